@@ -1,0 +1,462 @@
+// =============================================================================
+// lhs_pkg.sv
+// Shared parameters, types and message formats
+// =============================================================================
+
+package lhs_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned NUM_PART        = 24;
+  localparam int unsigned PART_W          = 5;
+  localparam int unsigned NUM_CHAINS      = 256;
+  localparam int unsigned NUM_GROUPS      = 16;
+  localparam int unsigned GROUP_W         = 4;
+  localparam int unsigned CHAINS_PER_GRP  = 16;
+  localparam int unsigned MAX_CHAIN_LEN   = 1024;
+  localparam int unsigned CHAIN_LEN_W     = 11;
+  localparam int unsigned MAX_PATTERNS    = 1 << 20;
+  localparam int unsigned PATTERN_W       = 21;
+  localparam int unsigned DIV_MIN         = 4;
+  localparam int unsigned DIV_MAX         = 16;
+  localparam int unsigned DIV_W           = 5;
+  localparam int unsigned PRPG_W          = 64;
+  localparam int unsigned MISR_W          = 64;
+  localparam int unsigned WEIGHT_PRPG_W   = 32;
+  localparam int unsigned SEED_DEPTH      = 512;
+  localparam int unsigned SEED_ADDR_W     = 9;
+  localparam int unsigned MASK_DEPTH      = 64;
+  localparam int unsigned MASK_ADDR_W     = 6;
+  localparam int unsigned MASK_COUNT_W    = 7;
+  localparam int unsigned SIG_DEPTH       = 32;
+  localparam int unsigned SIG_ADDR_W      = 5;
+  localparam int unsigned WINDOW_EXP_MAX  = 20;
+  localparam int unsigned WINDOW_EXP_W    = 5;
+  localparam int unsigned QUEUE_DEPTH     = 16;
+  localparam int unsigned QUEUE_IDX_W     = 4;
+  localparam int unsigned NUM_CGROUPS     = 8;
+  localparam int unsigned NUM_LEVELS      = 8;
+  localparam int unsigned LEVEL_W         = 3;
+  localparam int unsigned NUM_MODES       = 4;
+
+  // ===========================================================================
+  // Tokens
+  // ===========================================================================
+
+  // base 0..1023, factor 0..15 eighths, rate 16..64: largest price is 7,673
+  localparam int unsigned BUDGET_W        = 10;
+  localparam int unsigned BASE_W          = 10;
+  localparam int unsigned FACTOR_W        = 4;
+  localparam int unsigned RATE_W          = 7;
+  localparam int unsigned COST_W          = 13;
+  localparam int unsigned TOTAL_W         = 18;
+  localparam int unsigned RAMP_WINDOW     = 256;
+  localparam int unsigned WAIT_BOUND_W    = 24;
+  localparam int unsigned QUIESCE_TO_W    = 16;
+
+  // rate(d) = ceil(256 / d) for d = 4 .. 16
+  localparam logic [RATE_W-1:0] RATE_TABLE [DIV_MIN:DIV_MAX] = '{
+    7'd64,  // 4
+    7'd52,  // 5
+    7'd43,  // 6
+    7'd37,  // 7
+    7'd32,  // 8
+    7'd29,  // 9
+    7'd26,  // 10
+    7'd24,  // 11
+    7'd22,  // 12
+    7'd20,  // 13
+    7'd19,  // 14
+    7'd18,  // 15
+    7'd16   // 16
+  };
+
+  function automatic logic [RATE_W-1:0] rate_of(input logic [DIV_W-1:0] div);
+    logic [RATE_W-1:0] rate;
+    rate = RATE_TABLE[DIV_MAX];
+    for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
+      if (div == DIV_W'(d)) begin
+        rate = RATE_TABLE[d];
+      end
+    end
+    return rate;
+  endfunction
+
+  // ===========================================================================
+  // Bus widths
+  // ===========================================================================
+
+  localparam int unsigned APB_ADDR_W      = 12;
+  localparam int unsigned APB_DATA_W      = 32;
+  localparam int unsigned AXI_ADDR_W      = 32;
+  localparam int unsigned AXI_DATA_W      = 64;
+  localparam int unsigned AXI_STRB_W      = 8;
+  localparam int unsigned AXI_ID_W        = 2;
+  localparam int unsigned AXI_MAX_OUTST   = 4;
+  localparam int unsigned AXI_MAX_BURST   = 16;
+  localparam int unsigned RECORD_BEATS    = 4;
+  localparam int unsigned RECORD_BYTES    = 32;
+  localparam int unsigned DESC_WORDS      = 8;
+  localparam int unsigned DESC_BYTES      = 64;
+  localparam int unsigned CONFIG_WORDS    = 5;
+  localparam int unsigned MASK_BEATS      = 4;
+
+  localparam logic [1:0] AXI_RESP_OKAY    = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY  = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR  = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR  = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR   = 2'b01;
+
+  // ===========================================================================
+  // Modes
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    TOGGLE_PLAIN = 2'd0,
+    TOGGLE_HALF  = 2'd1,
+    TOGGLE_QUART = 2'd2,
+    TOGGLE_EIGHT = 2'd3
+  } toggle_mode_e;
+
+  typedef enum logic [1:0] {
+    MASK_NONE    = 2'd0,
+    MASK_MEMORY  = 2'd1,
+    MASK_PRPG    = 2'd2
+  } mask_mode_e;
+
+  typedef enum logic [1:0] {
+    CAPTURE_FULL      = 2'd0,
+    CAPTURE_HALF      = 2'd1,
+    CAPTURE_FULL_HALF = 2'd2,
+    CAPTURE_HALF_FULL = 2'd3
+  } capture_order_e;
+
+  typedef struct packed {
+    logic             pause;
+    logic [DIV_W-1:0] div;
+  } rate_t;
+
+  // ===========================================================================
+  // Session command
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] desc_addr;
+    logic [DIV_W-1:0]      target_div;
+    toggle_mode_e          mode;
+    logic [PART_W-1:0]     part;
+  } lhs_cmd_t;
+
+  // ===========================================================================
+  // Descriptor in memory, eight 64-bit words
+  // ===========================================================================
+
+  localparam logic [15:0] DESC_MAGIC = 16'h4C42;
+
+  typedef struct packed {
+    logic [MASK_COUNT_W-1:0] mask_count;
+    mask_mode_e              mask_mode;
+    logic                    reseed;
+    logic                    flush;
+    logic [WINDOW_EXP_W-1:0] window_exp;
+    logic [PATTERN_W-1:0]    pattern_count;
+    logic [CHAIN_LEN_W-1:0]  chain_len;
+    logic [15:0]             magic;
+  } desc_w0_t;
+
+  typedef struct packed {
+    logic [55:0]    reserved;
+    capture_order_e order;
+    logic [2:0]     dead_after;
+    logic [2:0]     dead_before;
+  } desc_w1_t;
+
+  typedef struct packed {
+    logic [31:0]              reserved;
+    logic [WEIGHT_PRPG_W-1:0] weight_seed;
+  } desc_w3_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] mask_addr;
+    logic [AXI_ADDR_W-1:0] seed_addr;
+  } desc_w5_t;
+
+  typedef struct packed {
+    logic [31:0]           reserved;
+    logic [AXI_ADDR_W-1:0] expect_addr;
+  } desc_w6_t;
+
+  typedef struct packed {
+    logic [63:0]       reserved7;
+    desc_w6_t          w6;
+    desc_w5_t          w5;
+    logic [PRPG_W-1:0] mask_seed;
+    desc_w3_t          w3;
+    logic [PRPG_W-1:0] prpg_seed;
+    desc_w1_t          w1;
+    desc_w0_t          w0;
+  } lhs_desc_t;
+
+  // Session configuration as held by an engine (descriptor words 0 to 4)
+  typedef struct packed {
+    logic [PRPG_W-1:0]        mask_seed;
+    logic [WEIGHT_PRPG_W-1:0] weight_seed;
+    logic [PRPG_W-1:0]        prpg_seed;
+    logic [2:0]               dead_after;
+    logic [2:0]               dead_before;
+    capture_order_e           order;
+    logic [MASK_COUNT_W-1:0]  mask_count;
+    mask_mode_e               mask_mode;
+    logic                     reseed;
+    logic                     flush;
+    logic [WINDOW_EXP_W-1:0]  window_exp;
+    logic [PATTERN_W-1:0]     pattern_count;
+    logic [CHAIN_LEN_W-1:0]   chain_len;
+    toggle_mode_e             mode;
+  } lhs_eng_cfg_t;
+
+  // ===========================================================================
+  // Result record in memory, four 64-bit beats
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    STATUS_PASS            = 4'd0,
+    STATUS_FAIL            = 4'd1,
+    STATUS_BAD_DESCRIPTOR  = 4'd2,
+    STATUS_AXI_ERROR       = 4'd3,
+    STATUS_QUIESCE_TIMEOUT = 4'd4,
+    STATUS_SOFTWARE_ABORT  = 4'd5,
+    STATUS_ENGINE_RESET    = 4'd6,
+    STATUS_CENTRAL_RESET   = 4'd7,
+    STATUS_INVALID_STATE   = 4'd8
+  } status_e;
+
+  localparam logic [PATTERN_W-1:0] NO_FAIL_WINDOW = '1;
+
+  typedef struct packed {
+    // beat 3
+    logic [MISR_W-1:0]      signature;
+    // beat 2
+    logic [7:0]             reserved2;
+    logic [7:0]             flush_chain;
+    logic [5:0]             reserved2b;
+    logic [PATTERN_W-1:0]   windows;
+    logic [PATTERN_W-1:0]   fail_window;
+    // beat 1
+    logic [15:0]            stalls;
+    logic [15:0]            throttles;
+    logic [31:0]            cycles;
+    // beat 0
+    logic [10:0]            reserved0;
+    logic [PATTERN_W-1:0]   patterns;
+    logic [12:0]            reserved0b;
+    logic                   flush_run;
+    logic                   flush_pass;
+    logic                   pass;
+    logic [3:0]             tag;
+    status_e                status;
+    logic [2:0]             reserved0c;
+    logic [PART_W-1:0]      part;
+  } lhs_record_t;
+
+  // ===========================================================================
+  // Link messages
+  // ===========================================================================
+
+  localparam int unsigned TAG_W      = 4;
+  localparam int unsigned SEQ_W      = 8;
+  localparam int unsigned LINK_DEPTH = 4;
+  localparam int unsigned LINK_PTR_W = 3;
+
+  typedef enum logic [3:0] {
+    DN_CONFIG   = 4'd0,
+    DN_MASK     = 4'd1,
+    DN_SEED     = 4'd2,
+    DN_EXPECTED = 4'd3,
+    DN_START    = 4'd4,
+    DN_SET_RATE = 4'd5,
+    DN_ABORT    = 4'd6,
+    DN_RELEASE  = 4'd7
+  } dn_kind_e;
+
+  typedef enum logic [3:0] {
+    UP_RATE_DONE  = 4'd0,
+    UP_STALL      = 4'd1,
+    UP_SEED_CRED  = 4'd2,
+    UP_EXP_CRED   = 4'd3,
+    UP_ISO_STATUS = 4'd4,
+    UP_RESULT     = 4'd5,
+    UP_DONE       = 4'd6,
+    UP_ABORTED    = 4'd7,
+    UP_LOADED     = 4'd8
+  } up_kind_e;
+
+  typedef struct packed {
+    logic [63:0]      payload;
+    logic [TAG_W-1:0] tag;
+    logic [3:0]       kind;
+  } lhs_msg_t;
+
+  localparam int unsigned MSG_W = $bits(lhs_msg_t);
+
+  // SET_RATE payload, echoed in RATE_DONE
+  typedef struct packed {
+    logic [39:0]      reserved;
+    logic             no_effect;
+    logic             start;
+    logic [SEQ_W-1:0] epoch;
+    logic [SEQ_W-1:0] seq;
+    rate_t            rate;
+  } rate_msg_t;
+
+  // Partition sequencer states as reported in ISO_STATUS
+  typedef enum logic [3:0] {
+    ISO_IDLE      = 4'd0,
+    ISO_QUIESCE   = 4'd1,
+    ISO_CLAMP     = 4'd2,
+    ISO_READY     = 4'd3,
+    ISO_RESET     = 4'd4,
+    ISO_UNCLAMP   = 4'd5,
+    ISO_UNQUIESCE = 4'd6,
+    ISO_HELD      = 4'd7,
+    ISO_ACK_WAIT  = 4'd8
+  } iso_state_e;
+
+  typedef struct packed {
+    logic [51:0] reserved;
+    logic        live;
+    logic        held;
+    logic        timeout;
+    logic        engine_reset;
+    iso_state_e  state;
+    logic [3:0]  reserved_b;
+  } iso_msg_t;
+
+  // RESULT words follow DONE's order: beats 0 to 3 of the record, engine fields
+  localparam int unsigned RESULT_WORDS = 4;
+
+  // ===========================================================================
+  // Link crossing bundles
+  // ===========================================================================
+
+  typedef struct packed {
+    lhs_msg_t [LINK_DEPTH-1:0] mem;
+    logic [LINK_PTR_W-1:0]     wptr_gray;
+    logic                      alive;
+  } link_fwd_t;
+
+  typedef struct packed {
+    logic [LINK_PTR_W-1:0] rptr_gray;
+    logic                  alive;
+  } link_bwd_t;
+
+  // ===========================================================================
+  // Debug segment access from the TAP, in the TCK domain
+  // ===========================================================================
+
+  typedef struct packed {
+    logic select;
+    logic capture;
+    logic shift;
+    logic update;
+    logic tdi;
+  } lhs_dbg_req_t;
+
+  // ===========================================================================
+  // RAS report
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SEV_INFO  = 2'd0,
+    SEV_WARN  = 2'd1,
+    SEV_ERROR = 2'd2,
+    SEV_FATAL = 2'd3
+  } severity_e;
+
+  typedef enum logic [3:0] {
+    RAS_SESSION     = 4'd0,
+    RAS_RECORD_LOST = 4'd1,
+    RAS_LINK_DOWN   = 4'd2,
+    RAS_UNFUNDABLE  = 4'd3
+  } ras_event_e;
+
+  typedef struct packed {
+    logic [11:0]       info;
+    logic [3:0]        tag;
+    status_e           status;
+    ras_event_e        event_code;
+    logic              reserved;
+    logic [PART_W-1:0] part;
+    severity_e         severity;
+  } lhs_ras_t;
+
+  // ===========================================================================
+  // Registers seen by the central units
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [NUM_PART-1:0][BASE_W-1:0]      base;
+    logic [NUM_MODES-1:0][FACTOR_W-1:0]   factor;
+    logic [NUM_LEVELS-1:0][BUDGET_W-1:0]  level_budget;
+    logic [BUDGET_W-1:0]                  cap;
+    logic [BUDGET_W-1:0]                  ramp_step;
+  } lhs_tables_t;
+
+  typedef struct packed {
+    logic                                 enable;
+    logic [WAIT_BOUND_W-1:0]              wait_bound;
+    logic [NUM_CGROUPS-1:0][NUM_PART-1:0] cgroup;
+    logic [AXI_ADDR_W-1:0]                ring_base;
+    logic [15:0]                          ring_size;
+    logic [15:0]                          ring_tail;
+  } lhs_cfg_t;
+
+  // Per-partition row of the session table
+  typedef enum logic [2:0] {
+    ROW_IDLE     = 3'd0,
+    ROW_ADMITTED = 3'd1,
+    ROW_STARTING = 3'd2,
+    ROW_RUNNING  = 3'd3,
+    ROW_ENDING   = 3'd4,
+    ROW_RECORD   = 3'd5
+  } row_state_e;
+
+  // Readback of one session-table row
+  typedef struct packed {
+    logic [DIV_W-1:0]  div;
+    logic              paused;
+    logic              link_up;
+    logic [TAG_W-1:0]  tag;
+    iso_state_e        iso;
+    logic              held;
+    row_state_e        row;
+  } lhs_part_status_t;
+
+  // Token manager state for readback
+  typedef struct packed {
+    logic [LEVEL_W-1:0]  level;
+    logic                cut_active;
+    logic                reserve_active;
+    logic                grants_stopped;
+    logic [BUDGET_W-1:0] budget_acked;
+    logic [BUDGET_W-1:0] budget_in_force;
+    logic [TOTAL_W-1:0]  held_total;
+  } lhs_pwr_status_t;
+
+  // One-cycle hardware set pulses for the sticky status registers
+  typedef struct packed {
+    logic session_done;
+    logic session_fail;
+    logic bad_descriptor;
+    logic quiesce_timeout;
+    logic unfundable;
+    logic record_lost;
+    logic axi_error;
+    logic engine_reset;
+    logic link_down;
+    logic invalid_state;
+  } lhs_events_t;
+
+endpackage

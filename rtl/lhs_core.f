@@ -1,0 +1,2 @@
+-F common/files.f
+-F core/files.f

@@ -1,0 +1,2 @@
+-F common/files.f
+-F eng/files.f
