@@ -1,0 +1,115 @@
+.. ============================================================================
+.. architecture.rst
+.. Structure of the design and its internal interfaces
+.. ============================================================================
+
+#########################
+Lahnstein-LBIST design
+#########################
+
+1 Structure
+===========
+
+The design is one central controller, ``lhs_core``, and 24 partition engines,
+``lhs_eng``, joined by 24 asynchronous links. ``lhs_top`` holds them and
+carries the ports listed in the interface specification. The central
+controller decides which partitions test and at what shift rate, and it owns
+every memory transfer. An engine isolates its partition, generates the
+patterns, drives the chains and compacts the responses. Every engine has its
+own clock, so the engines and the central controller are placed and timed
+separately.
+
+.. code-block:: text
+
+   lhs_top
+   +-- lhs_core                       clk_i, 300 MHz
+   |   +-- lhs_regs                   APB4 registers, shadow tables, status
+   |   |   +-- lhs_cmd_queue          16 commands, age matrix, periodic timers
+   |   +-- lhs_tap                    TAP, register access, SIB chain (tck_i)
+   |   +-- lhs_sched                  eligibility, aging, selection
+   |   +-- lhs_pwr                    pricing, grants, ramp, cuts, budget handshake
+   |   +-- lhs_sess                   session table, central ends of 24 links
+   |   +-- lhs_dma                    AXI4 reads and record writes
+   |   +-- lhs_log                    record ring, RAS reports, events
+   +-- lhs_eng x 24                   part_clk_i[p], 600 MHz
+       +-- link ends                  down reader, up writer
+       +-- lhs_iso                    quiesce, clamp, reset (part_por_ni)
+       +-- lhs_occ                    scan enable, shift and capture enables
+       +-- lhs_stim                   PRPG, phase shifter, seed ring, low toggle
+       +-- lhs_resp                   X-mask, compactor, MISR, signature buffer
+
+The unit boundaries follow the clock domains and the timing. The central units
+exchange packed structs from ``lhs_pkg`` (``lhs_cfg_t``, ``lhs_tables_t``,
+``lhs_cmd_t``, ``lhs_part_status_t``, ``lhs_pwr_status_t``,
+``lhs_events_t``), and every per-partition signal between them is a vector of
+24, so no unit handles one session at a time.
+
+2 Clock domains and crossings
+=============================
+
+Four wrappers carry every crossing: ``lhs_sync`` (two flops, for levels and
+Gray codes), ``lhs_reset_sync`` (asynchronous assertion, synchronous release),
+``lhs_hs_sync`` (four-phase request and acknowledge with held data, used for
+the budget level and for TAP register access) and the two halves of
+``lhs_link_fifo`` (``lhs_link_fifo_wr`` in the writer's domain with the storage
+and write pointer, ``lhs_link_fifo_rd`` in the reader's domain). The halves of
+one FIFO meet only through ``link_fwd_t`` and ``link_bwd_t``.
+
+A reset of one domain must never change, between clock edges, a flop that the
+other domain samples. The link pointers and the resynchronization counters are
+therefore reset only while both domains are in reset. After a reset of one side
+the two halves resynchronize with a stop request and a go request, each a
+Gray-coded counter and an echo. A side that was reset clears its pointer only
+after the peer has stopped, and a side that stopped stays down until the
+matching go. The protocol was checked with the model ``lhs_link_reset.m``.
+
+The partition sequencer ``lhs_iso`` is reset only by the partition power-on
+reset. Its inputs from the rest of the engine are one-hot levels whose reset
+value is the safe one, and they pass a synchronizer on the power-on reset, so
+an engine reset can only withdraw a request.
+
+3 Session flow
+==============
+
+A session goes through the following steps. Each step is pipelined over all
+partitions.
+
+1. A command enters the queue from APB or from a periodic timer. A trigger for
+   a partition that is already queued merges with the queued command.
+2. ``lhs_sched`` registers an eligible bit for every queue entry and offers the
+   oldest eligible entry whose start cost fits the headroom.
+3. ``lhs_pwr`` admits it and books its divider-16 start cost against the
+   budget. The session-table row becomes ADMITTED and gets a new tag.
+4. ``lhs_dma`` fetches the descriptor. ``lhs_sess`` checks it and sends the
+   configuration words into the link, then the mask beats, then START.
+5. The engine quiesces and clamps the partition and reports it ready.
+   ``lhs_pwr`` sends the start grant, charged to the ramp allowance.
+6. The engine runs the flush, if programmed, and the patterns, while seeds and
+   expected signatures stream under credit. ``lhs_pwr`` raises the rate one
+   divider step at a time.
+7. After the final unload the engine compares the last window, releases the
+   partition in reverse order and sends its results and DONE.
+8. The tokens are released, ``lhs_log`` writes the record and sends any RAS
+   report, and the row returns to IDLE.
+
+4 Rate protocol
+===============
+
+Every rate change is a SET_RATE message with a sequence number and an epoch.
+The engine applies it at the next shift-period boundary, or at once if it has
+not yet shifted, and confirms it exactly once. A change that is superseded
+before its boundary is confirmed at once with no effect. The central side
+lowers a holding only on the confirmation of the newest change sent, so the
+cost an engine runs at never exceeds what it holds. A stall longer than one
+shift period makes the engine pause itself under a new epoch, and it ignores
+every older change until a resume grant of that epoch arrives. The model
+``lhs_rate.m`` checks these rules with a cut, a raise, a stall and an abort
+able to meet at any point.
+
+5 Physical partitioning
+=======================
+
+The seed memory is two 256 x 64 macros and the mask memory one 64 x 256 macro,
+both behind ``lhs_ram_sp``. The signature buffer and the link FIFOs are flops.
+The datapath of an idle engine is clock-gated by ``lhs_clk_gate``, while the
+link ends, ``lhs_iso`` and the debug segment stay clocked.

@@ -1,0 +1,276 @@
+.. ============================================================================
+.. design_review.rst
+.. Faults found in the plan, their fixes and tests
+.. ============================================================================
+
+######################
+Design review findings
+######################
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case.
+The table gives the case, its severity, the fix now in the specification and
+the test or run that covers it. A test name refers to a line of a
+``tests.list`` file under ``dv/``, and a model to a file under ``dv/murphi/``.
+Where a cell says "not yet covered", the fix is in the specification but no
+test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two commands queued for one partition. The first session ends while the
+       record ring is full, the second is admitted into the same session-table
+       row and overwrites the first session's results before its record is
+       written.
+     - high
+     - A command is eligible only when its partition's row is idle, which
+       needs the previous record accepted by the log and every read returned.
+       A row that is not idle never reserves.
+     - not yet covered
+   * - 2
+     - Two members of a conflict group are offered in consecutive cycles from
+       a stale active mask and both are admitted. Two pushed commands for one
+       partition race the same way.
+     - high
+     - The scheduler keeps an in-flight mask from offer to answer.
+       Eligibility tests active or in flight, and at most one admission is
+       made per cycle.
+     - not yet covered
+   * - 3
+     - Memory mask mode with short chains. START overtakes the mask beats and
+       the first patterns are masked with the previous session's entries.
+     - high
+     - START is sent only after the configuration words and every mask beat
+       have entered the link.
+     - not yet covered
+   * - 4
+     - Budget 800 with 780 held. A commit of a budget of 500 leaves the held
+       total above the budget in force with no handshake. After a commit
+       raises a base cost, a raise priced as a difference of new prices leaves
+       the session holding less than its price.
+     - high
+     - A commit stops grants and reprices every running session. If the
+       repriced total does not fit, the commit runs as a cut and the old
+       tables stay in force until it fits. A raise costs
+       max(0, cost - held).
+     - not yet covered
+   * - 5
+     - An aged command whose start cost exceeds the budget or the ramp step
+       reserves forever, so nothing else is granted again. A paused session
+       that cannot resume blocks the same way.
+     - high
+     - Only a command whose start cost fits both the budget in force and the
+       ramp step can reserve. Within each grant class a request that fits goes
+       ahead of an older one that does not. An unfundable command sets a
+       sticky status bit and interrupt.
+     - not yet covered
+   * - 6
+     - A cut pauses a session whose descriptor is still being fetched. A
+       pause that overtakes START either hangs the cut or lets START run an
+       unpaid session.
+     - high
+     - The engine shifts only after a start grant, sent once it reports that
+       the partition is isolated. A session paused before its start grant is
+       released at once in the session table, and no rate change is sent
+       before the start grant.
+     - not yet covered
+   * - 7
+     - Prices saturate at 1,023. A session with base 400 is raised from
+       divider 6 to 4 for free and runs at 1,600 tokens under a budget of
+       1,023.
+     - high
+     - Prices are computed at full width and never saturated.
+     - not yet covered
+   * - 8
+     - Software aborts partition 9 as its engine sends DONE, and the engine
+       then clamps a partition already returned to service. A central reset
+       clamps all 24 partitions, idle ones too.
+     - high
+     - Engines act on ABORT, SET_RATE and link loss only for a live session
+       and otherwise confirm with no effect. The central controller updates
+       the held state from every ABORTED and ISO_STATUS message.
+     - model ``lhs_rate.m`` (abort racing DONE); top-level test not yet
+       written
+   * - 9
+     - An engine reset in mid-session returns the partition outputs to their
+       reset values, so the partition leaves isolation full of scan data.
+     - high
+     - The partition sequencer is reset only by the partition power-on reset.
+       An engine reset aborts a live session into the held state.
+     - not yet covered
+   * - 10
+     - Budget 1,023 with three sessions of 280. The oldest eligible command
+       costs 200 and does not fit, younger 40-token commands are never tried,
+       and utilization stays at 82 %.
+     - high
+     - The oldest eligible command that fits is admitted. An aged reservation
+       throttles running sessions, newest first, until its cost fits, and
+       never pauses them.
+     - not yet covered
+   * - 11
+     - A cut decoded at the start of a long capture window takes effect after
+       72 partition cycles. The latency budget also left out the wait for a
+       free down-FIFO entry.
+     - medium
+     - Dead cycles are 0 to 7. A pause may be taken in a dead cycle but never
+       inside a capture pair. The solve takes at most 6 central cycles, and
+       the budget includes the FIFO wait.
+     - not yet covered
+   * - 12
+     - A 16-beat read burst into a 4-entry link FIFO stalls the R channel.
+       Engines that stall for seeds return to full rate in one cycle, a
+       current step outside the ramp.
+     - medium
+     - A central read buffer of 4 x 16 beats is reserved when each read is
+       issued. A stall longer than one shift period pauses the engine, which
+       resumes at divider 16 through a resume grant charged to the ramp.
+     - not yet covered
+   * - 13
+     - Random conflict-group masks block almost every queue entry under
+       random scan patterns, so 90 % stuck-at coverage of the scheduler
+       cannot be reached.
+     - medium
+     - The scheduler registers its per-entry eligible bits before selection.
+       It is graded as soon as it exists and adjusted before it is frozen.
+     - not yet covered
+
+2 Findings of the second review
+===============================
+
+A second review worked six further cases through the plan. The table lists
+them in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - A session is raised to divider 4 while it waits 20,000 cycles for its
+       quiesce acknowledge. When the acknowledge arrives, the partition goes
+       from no current to the divider-4 current at once. Ten sessions
+       admitted in ten windows can start shifting in the same window.
+     - high
+     - Admission books the start cost against the budget only. The start
+       grant, which lets an isolated engine begin shifting, is charged to the
+       ramp allowance of its window, and no raise is granted before the
+       engine confirms the start grant.
+     - model ``lhs_rate.m`` (no raise before the start grant is confirmed)
+   * - 15
+     - An engine reset clears the central end of its link asynchronously, so
+       flops that feed the session table and the token count can go
+       metastable. The same holds between the engine and the partition
+       sequencer.
+     - high
+     - Each link half is reset only by its own domain. The pointers and the
+       resynchronization counters survive a reset of one domain alone, and
+       the link comes back through a stop-and-go request on Gray counters.
+       Signals from the engine into the partition sequencer are one-hot
+       levels whose reset value is safe, and pass a synchronizer on the
+       power-on reset.
+     - model ``lhs_link_reset.m``
+   * - 16
+     - A low-toggle session is priced at its low-toggle factor, but its flush
+       toggles half of all chain inputs, so twelve such flushes together draw
+       far more than the budget.
+     - high
+     - A session is priced with the larger of its own factor and the plain
+       factor until the engine reports that the flush and the first load are
+       complete.
+     - not yet covered
+   * - 17
+     - An engine restarts at divider 16 after a long stall while a raise to
+       divider 4 is in flight. If the central side lowers the holding on the
+       report, the raise then runs unpaid. If it keeps the holding, the engine
+       jumps from divider 16 to 4 in one step.
+     - high
+     - A long stall is a pause with its own epoch number. The engine rejects
+       every rate change of an older epoch and waits for a resume grant of
+       the new epoch, which is charged to the ramp. The central side releases
+       the holding when the stall is reported.
+     - model ``lhs_rate.m`` (stalled engine resumes, engine draws no more
+       than it holds)
+   * - 18
+     - A paused session never resumes while smaller commands keep arriving,
+       because it is never aged and a request that does not fit blocks
+       nothing.
+     - medium
+     - A paused session that has waited for the programmed bound reserves as
+       an aged command does, if its divider-16 cost fits the budget and the
+       ramp step.
+     - not yet covered
+   * - 19
+     - Group 0 is {A, B} and group 1 is {A, C}. Sessions on B and C alternate
+       so that one of them is always active, and the command for A ages past
+       its bound without ever being admitted.
+     - medium
+     - Once a command is aged, younger commands whose partition shares a
+       conflict group with it are ineligible until it is admitted. Aged
+       commands whose partition is held or whose cost can never fit are
+       exempt.
+     - not yet covered
+
+3 Findings of the protocol models
+=================================
+
+The link protocols were checked with two Murphi models before their RTL was
+fixed (``make model``). The cases below were found by the models and changed
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A link half leaves its reset state as soon as it sees the peer down.
+       When the peer's low pulse is shorter than the half's synchronizer
+       period, the half never sees it and the link stays down.
+     - high
+     - Resynchronization uses Gray-coded request counters and echoes instead
+       of levels, so no pulse can be missed.
+     - model ``lhs_link_reset.m`` (link comes back up)
+   * - 21
+     - A side reset during its own resynchronization takes an acknowledge
+       left over from its earlier request, comes up, and reads a pointer
+       that the peer clears a moment later.
+     - high
+     - The request counters survive a reset of one side, so an old echo never
+       matches a new request. A side that serves a stop stays down until it
+       serves the matching go.
+     - model ``lhs_link_reset.m`` (no slot read that was not written since
+       the clear)
+   * - 22
+     - A freshly reset side serves a request that is only the reset value of
+       its own synchronizer and clears its pointer while the peer reads it.
+     - high
+     - A side serves no request for two ticks after its reset, until its
+       synchronizers hold fresh values.
+     - model ``lhs_link_reset.m``
+   * - 23
+     - A rate change arrives while an earlier one waits for its shift
+       boundary, or with an abort or a long stall. Without a rule, one of the
+       two is never confirmed or the holding falls before the engine slows.
+     - medium
+     - The earlier change is confirmed at once with no effect. The holding
+       falls only on the confirmation of the newest change sent, in the
+       current epoch.
+     - model ``lhs_rate.m``
