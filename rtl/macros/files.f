@@ -1,0 +1,2 @@
+fakeram_256x64.sv
+fakeram7_64x256.sv
