@@ -1,0 +1,105 @@
+# =============================================================================
+# Makefile
+# Lint, test and elaboration targets
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+SIM       ?= default
+JOBS      ?= $(shell nproc)
+
+# ==============================================================================
+# Builds and wrapper configurations
+# ==============================================================================
+
+# Shipped builds as top:file-list
+BUILDS        = lhs_top:rtl/lhs_top.f lhs_core:rtl/lhs_core.f lhs_eng:rtl/lhs_eng.f
+
+# Wrappers checked alone, as top[:NAME=VALUE,...]
+COMMON_TOPS   = lhs_sync lhs_reset_sync lhs_hs_sync lhs_hs_sync_src lhs_hs_sync_dst \
+                lhs_link_fifo_wr lhs_link_fifo_rd lhs_clk_gate \
+                lhs_ram_sp lhs_ram_sp:DEPTH=512,WIDTH=64 lhs_ram_sp:DEPTH=64,WIDTH=256
+
+# The clock gate is a black box in the elaboration check, so it is no top there
+COMMON_ELAB   = $(filter-out lhs_clk_gate,$(COMMON_TOPS))
+
+# ==============================================================================
+# Check loop
+# ==============================================================================
+
+# $(1) kind (lint or elab), $(2) log folder, $(3) list of top:argument words,
+# $(4) command for one word with $$top, $$list and $$params set. Prints one
+# line per word and ends with the pass and fail counts.
+define run_checks
+	@mkdir -p $(2); passed=0; failed=0; \
+	for word in $(3); do \
+	  top=$${word%%:*}; rest=$${word#*:}; [ "$$rest" = "$$word" ] && rest=; \
+	  label=$$top; case "$$rest" in *=*) label="$$top $$rest";; esac; \
+	  log=$(2)/$$(echo $$label | tr ' ,=' '___').log; \
+	  if ( $(4) ) > $$log 2>&1; then \
+	    echo "PASS  $(1) $$label"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL  $(1) $$label  (see $$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+endef
+
+# Waivers live in rtl/lint only, each with its reason. The folders searched
+# are those that the build's file list names.
+NO_INLINE_WAIVERS = folders=$$(sed -e 's/^-F *//' $$list | xargs -n1 dirname | \
+                      sed -e "s|^|$$(dirname $$list)/|" | sort -u); \
+                    if grep -rn --include='*.sv' --include='*.svh' -e 'lint_off' $$folders; then \
+                      echo "inline lint waivers found: move them to rtl/lint with a reason"; \
+                      false; \
+                    fi
+
+PARAMS_OF_REST  = params=$$(echo $$rest | tr ',' ' ' | sed -e 's/\([^ ]*=[^ ]*\)/-G\1/g')
+BUILD_CMD_LINT  = list=$$rest; $(NO_INLINE_WAIVERS) && \
+                  $(call LINT_VERILATOR,$$list,$$top,) && \
+                  $(call LINT_SLANG,$$list,$$top,)
+COMMON_CMD_LINT = $(PARAMS_OF_REST); \
+                  $(call LINT_VERILATOR,rtl/lhs_common.f,$$top,$$params) && \
+                  $(call LINT_SLANG,rtl/lhs_common.f,$$top,$$params)
+BUILD_CMD_ELAB  = list=$$rest; $(call ELAB_CHECK,$$list,$$top,)
+COMMON_CMD_ELAB = $(PARAMS_OF_REST); \
+                  $(call ELAB_CHECK,rtl/lhs_common.f,$$top,$$params)
+
+# ==============================================================================
+# Targets
+# ==============================================================================
+
+.PHONY: help lint lint-common test elab elab-common clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint          Verilator -Wall and slang on every shipped build"
+	@echo "  lint-common   the same on each wrapper of rtl/common alone"
+	@echo "  test          every test of dv/**/tests.list (SIM=verilator for Verilator,"
+	@echo "                TESTS=regex to filter by name, SEED=n to override the seeds)"
+	@echo "  elab          elaboration check of every shipped build: no latch but the"
+	@echo "                clock gate, no loop, no undriven or multiply driven net"
+	@echo "  elab-common   the same on each wrapper alone"
+	@echo "  clean         remove $(BUILD_DIR)"
+	@echo "Builds: $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))"
+	@echo "Outputs go to BUILD_DIR ($(BUILD_DIR)). Tool commands are in tools/tools.mk."
+
+lint:
+	$(call run_checks,lint,$(BUILD_DIR)/lint,$(BUILDS),$(BUILD_CMD_LINT))
+
+lint-common:
+	$(call run_checks,lint,$(BUILD_DIR)/lint-common,$(COMMON_TOPS),$(COMMON_CMD_LINT))
+
+elab:
+	$(call run_checks,elab,$(BUILD_DIR)/elab,$(BUILDS),$(BUILD_CMD_ELAB))
+
+elab-common:
+	$(call run_checks,elab,$(BUILD_DIR)/elab-common,$(COMMON_ELAB),$(COMMON_CMD_ELAB))
+
+test:
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --out $(BUILD_DIR)/test \
+	  $(if $(SEED),--seed $(SEED)) '$(TESTS)'
+
+clean:
+	rm -rf $(BUILD_DIR)
