@@ -1,0 +1,324 @@
+.. ============================================================================
+.. tokens.rst
+.. Token pricing, admission, grants and budget cuts
+.. ============================================================================
+
+8 Tokens and power
+==================
+
+Every session pays for its shift power in tokens. The session selector picks
+queued commands whose partitions are free, and the token manager admits them,
+grants them their start and their rate raises, and takes tokens back when the
+power controller cuts the budget. The tokens that a session holds always cover
+the fastest rate at which its engine may be shifting, and the sum over all
+sessions (the held total) never exceeds the acknowledged budget.
+
+In this section a cycle is one period of ``clk_i`` and an edge is its rising
+edge. Cycle 0 is the first cycle after ``rst_ni`` is released. Register names
+refer to section 4. Tables "in force" are the ones read back through the
+``_IF`` registers, and the shadow tables are the ones written by software.
+
+8.1 Pricing
+-----------
+
+A session of partition ``p`` in toggle mode ``m`` shifting at divider ``d`` costs
+
+.. code-block:: text
+
+   price(p, m, d) = ceil(base[p] x factor(m) x rate(d) / 128)
+
+where ``base[p]`` is BASE_COST ``p`` (0 to 1,023), ``factor(m)`` is MODE_FACTOR of
+mode ``m`` in eighths (0 to 15) and ``rate(d) = ceil(256 / d)``. The following
+table gives ``rate(d)``.
+
+=======  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+Divider  4   5   6   7   8   9   10  11  12  13  14  15  16
+Rate     64  52  43  37  32  29  26  24  22  20  19  18  16
+=======  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+TOK-1
+  Prices are exact integers of 13 bits and are never saturated. The largest
+  price is ``price = ceil(1023 x 15 x 64 / 128) = 7673`` tokens. A price above the
+  budget never fits, so the grant that needs it is never made.
+
+TOK-2
+  From its admission until the engine reports its first load complete
+  (UP_LOADED), a session is priced with ``max(factor(m), factor(PLAIN))``,
+  because a chain-integrity flush runs in plain mode. From UP_LOADED on it is
+  priced with ``factor(m)``.
+
+TOK-3
+  The start cost of a command is ``price(p, m, 16)`` with the factor of TOK-2,
+  that is ``ceil(base[p] x max(factor(m), factor(PLAIN)) / 8)``.
+
+TOK-4
+  The covered divider of a session is the fastest divider at which its engine may
+  be shifting: 16 at admission, the divider of every raise from the cycle it is
+  granted, and 16 again once the engine confirms a throttle or pause, once it
+  reports a stall, or at a resume grant. Prices used below are at the covered
+  divider unless a divider is named.
+
+8.2 Budget
+----------
+
+The power controller requests a budget level on ``pwr_level_i`` with a four-phase
+handshake on ``pwr_req_i`` and ``pwr_ack_o``. It must hold ``pwr_level_i`` stable
+from before it raises ``pwr_req_i`` until it sees ``pwr_ack_o`` high, and may
+raise a new request only after ``pwr_ack_o`` has fallen. The budget of a level
+is ``min(LEVEL_BUDGET[level], BUDGET_CAP)`` under the tables in force. After
+reset the acknowledged level is 0.
+
+TOK-5
+  The acknowledged budget is the budget of the last acknowledged level. The budget
+  in force is the acknowledged budget, or the requested budget while a cut is
+  pending. The held total never exceeds the acknowledged budget, and no grant
+  raises it above the budget in force.
+
+TOK-6
+  A request whose budget is at least the acknowledged budget is a rise. It is
+  acknowledged at once. Counting the first edge that samples ``pwr_req_i`` high
+  as edge 0, ``pwr_ack_o`` rises at edge 3, so a monitor that samples at every
+  edge first sees it high at edge 4. The acknowledged budget changes at edge 3.
+
+TOK-7
+  A request whose budget is below the acknowledged budget is a cut. From edge 3
+  (counted as in TOK-6) every grant stops (TOK-18) and CUT_ACTIVE reads 1.
+  ``pwr_ack_o`` rises once the held total fits the new budget, at most 3 cycles
+  after the first cycle in which it fits, and the new budget becomes the
+  acknowledged budget at the same edge.
+
+TOK-8
+  Counting the first edge that samples ``pwr_req_i`` low as edge 0, ``pwr_ack_o``
+  falls at edge 2 and is first sampled low at edge 3. In the cycle a commit is
+  applied and the 5 cycles after it (TOK-30), a decision on a request waits.
+
+8.3 Admission
+-------------
+
+A command is admitted when its partition is free, it is the oldest such command
+whose start cost fits, and no higher grant class (TOK-17) takes the cycle.
+Admission books the whole start cost at once. It is not charged to the ramp.
+
+TOK-9
+  A command is eligible when all of these hold:
+
+  * its partition's session-table row is IDLE and the partition is not held;
+  * its partition, and every partition that shares a conflict group with it, is
+    neither active (admitted and not yet ended) nor in flight;
+  * no older queued command that is aged, fundable and whose row is IDLE and not
+    held shares a conflict group or the partition with it (TOK-13);
+  * the queue is enabled.
+
+  A partition is in flight from the cycle its command is offered to the token
+  manager until the admission is visible as active. Two commands that share a
+  partition or a conflict group are therefore never admitted in consecutive
+  cycles, and members of one conflict group are never active together. A change
+  of CGROUP applies to later admissions only and stops no running session. A
+  command cancelled in the cycle it is selected is not offered.
+
+TOK-10
+  Eligibility is registered. A command written into the queue in cycle ``c`` can
+  be admitted in cycle ``c + 6`` at the earliest, and a change of the session
+  table, the conflict groups, the ages or the budget reaches the selection within
+  3 cycles.
+
+TOK-11
+  Among eligible commands that are fundable (TOK-14) and whose start cost fits the
+  headroom (budget in force minus held total), the oldest is admitted. A younger
+  command that fits goes ahead of an older one that does not. At most one command
+  is admitted per cycle, and it leaves the queue.
+
+TOK-12
+  A queued command ages: it counts cycles from the cycle after it is written and
+  is aged once the count reaches WAIT_BOUND, that is from cycle
+  ``c + WAIT_BOUND + 1``. A WAIT_BOUND of 0 ages every command at once.
+
+TOK-13
+  An aged command that is fundable and whose row is IDLE and not held makes every
+  younger command that shares its partition or one of its conflict groups
+  ineligible until it is admitted or leaves the queue.
+
+TOK-14
+  A command is unfundable while its start cost exceeds RAMP_STEP in force or the
+  budget in force. It is never admitted and never reserves. The first cycle in
+  which a queued command is unfundable sets the UNFUNDABLE status bit. This
+  happens once per command.
+
+TOK-15
+  The oldest aged command that is eligible apart from its tokens (TOK-9) and
+  fundable reserves. While it reserves, no other command is admitted and no raise
+  is granted, and running sessions are throttled as in TOK-27 until its start
+  cost fits. An aged command blocked by a conflict group does not reserve.
+
+TOK-16
+  A session paused by a cut or a stall whose pause has lasted WAIT_BOUND cycles
+  reserves as in TOK-15, ahead of any command, provided its price at divider 16
+  fits RAMP_STEP and the budget in force. The oldest such session reserves.
+
+8.4 Grants
+----------
+
+A grant is all or nothing: a request is granted its whole amount or nothing, and
+at most one grant of any class is made per cycle.
+
+TOK-17
+  Grants are served in this order of classes:
+
+  #. start grants, resume grants and re-bookings, oldest session first;
+  #. the admission of the reserving command (TOK-15);
+  #. raises, oldest session first;
+  #. other admissions, oldest command first.
+
+  Within a class the oldest request that fits is served, so a request that does
+  not fit never blocks one that does. Sessions are ordered by admission.
+
+TOK-18
+  No grant is made while a budget request waits for its decision (from edge 2,
+  counted as in TOK-6, to the decision), while a cut is pending, while
+  COMMIT_PENDING is 1, or in the 5 cycles after a commit is applied.
+
+TOK-19
+  A grant fits when its budget amount is at most the headroom and its ramp amount
+  is at most the ramp allowance. The following table lists the amounts of each
+  grant.
+
+  ====================  ============================  ============================
+  Grant                 Budget amount                 Ramp amount
+  ====================  ============================  ============================
+  Admission             start cost                    0
+  Start grant           0                             tokens held
+  Resume grant          ``price(p, m, 16)``           ``price(p, m, 16)``
+  Re-booking            ``price(p, m, 16)``           0
+  Raise to divider d    ``max(0, price(p, m, d) -     same as budget amount
+                        held)``
+  ====================  ============================  ============================
+
+TOK-20
+  The ramp allowance is loaded with RAMP_STEP in force in cycles 0, 256, 512 and
+  so on, and every grant reduces it by its ramp amount. Nothing else changes it,
+  so the ramp amounts granted within one 256-cycle window never exceed the
+  RAMP_STEP loaded at its start. A repricing at a commit changes no engine's rate
+  and is not charged.
+
+TOK-21
+  A session gets its start grant (SET_RATE with start = 1 and divider 16) only
+  after its engine has reported ISO_STATUS READY. A session paused before its
+  start grant is re-booked (no message) before it can get its start grant. A
+  session paused after its start grant resumes with a resume grant (SET_RATE,
+  start = 0, pause = 0, divider 16) that carries its current epoch. A session
+  whose holding exceeds RAMP_STEP (after a commit that lowered it) waits for its
+  start grant until RAMP_STEP is raised or the session ends.
+
+TOK-22
+  A raise lowers the divider by exactly one step, to no less than the command's
+  target divider (target dividers below 4 are taken as 4, above 16 as 16). A
+  raise is granted only after the engine has confirmed the start grant and while
+  no rate change of the session is unconfirmed. It may wait up to 4 cycles after
+  any change of the covered divider or of the pricing factor. After a raise to
+  ``d`` the session holds ``max(held, price(p, m, d))``.
+
+8.5 Holdings
+------------
+
+A session's holding rises only at a grant and at a commit. The following table
+lists every change of a holding.
+
+==============================================  ==========================================
+Event                                           Holding afterwards
+==============================================  ==========================================
+Admission                                       start cost
+Resume grant or re-booking                      ``price(p, m, 16)``
+Raise to divider d                              ``max(held, price(p, m, d))``
+Confirmation of the newest throttle             ``min(held, price(p, m, 16))``, within 4
+                                                cycles
+Confirmation of the newest pause                0
+Pause of a session before its start grant       0, with no message
+UP_STALL                                        0
+UP_LOADED                                       ``min(held, price(p, m, covered divider))``
+                                                with ``factor(m)``, within 4 cycles
+Commit applied                                  repriced (TOK-30)
+Session end                                     0
+==============================================  ==========================================
+
+TOK-23
+  A confirmation (RATE_DONE) counts only if its seq equals the seq of the newest
+  SET_RATE sent to the session, that SET_RATE is still unconfirmed, and no_effect
+  is 0. Confirmations of older SET_RATE messages change nothing.
+
+TOK-24
+  Every SET_RATE of a session carries seq, which is 0 for its first message and
+  rises by one (mod 256) with every message, and epoch, which is 0 at admission and
+  takes the value reported by every UP_STALL.
+
+8.6 Budget cuts
+---------------
+
+A cut is solved in parallel over all sessions. Throttles come first, newest
+admission first, then pauses, newest first.
+
+TOK-25
+  Let the sessions be ordered by admission, ``now(s)`` be the holding of ``s``
+  and ``low(s)`` be ``price(p, m, 16)`` for a session that has its start grant and
+  is not paused, or its holding otherwise. For the new budget ``B``:
+
+  * ``s`` is throttled to divider 16 if ``s`` and every older session at ``now``,
+    with every newer session at ``low``, would not fit ``B``;
+  * ``s`` is paused if ``s`` and every older session at ``low`` would not fit ``B``.
+
+  So nothing is paused while every session at divider 16 fits.
+
+TOK-26
+  The solver decides at edge 7 (counted as in TOK-6). The throttle and pause
+  messages for every affected engine are handed to the session table together in
+  the next cycle, or later for a partition whose control message slot is busy. A
+  session paused before its start grant loses its holding at once without a
+  message. A throttle is not sent to a session already at divider 16 or with a
+  throttle or pause unconfirmed.
+
+8.7 Reservations
+----------------
+
+TOK-27
+  A reservation (TOK-15, TOK-16) with cost ``C`` throttles sessions as a cut to
+  ``B - C`` would (TOK-25), where ``B`` is the budget in force, but never pauses a
+  session. Other grants of classes 1 and 2 go on.
+
+8.8 Commit
+----------
+
+TOK-28
+  While COMMIT_PENDING is 1, grants stop and every session that holds tokens is
+  repriced under the shadow tables at its covered divider (with the factor of
+  TOK-2). The new budget is the budget of the acknowledged level under the shadow
+  tables.
+
+TOK-29
+  If the repriced total fits the new budget, the commit is applied. Otherwise the
+  sessions are throttled and paused as for a cut (TOK-25) with the repriced
+  holdings and prices under the shadow tables against the new budget, while the
+  tables in force stay in force, until the repriced total fits. A commit waits
+  while a cut is pending.
+
+TOK-30
+  A commit is applied in one cycle: at its edge the shadow tables come into force,
+  COMMIT_PENDING clears, and every session that holds tokens takes its repriced
+  holding. The commit is applied no earlier than 7 cycles after COMMIT_PENDING
+  rises and after the shadow tables last changed.
+
+8.9 Invariants
+--------------
+
+The following table lists the invariants checked by assertions in the design.
+
+================================  ==============================================================
+Invariant                         Statement
+================================  ==============================================================
+Token total                       The held total never exceeds the acknowledged budget
+Grant budget                      No grant raises the held total above the budget in force
+Grant ramp                        No grant exceeds the ramp allowance
+Conflict groups                   No two members of a conflict group are active or in flight
+One admission                     At most one grant, and so one admission, per cycle
+Handshakes                        ``pwr_ack_o`` rises only on a request and falls only without one.
+                                  A rate message leaves only when the session table can take it
+Commit                            A commit is applied only when the repriced total fits
+================================  ==============================================================

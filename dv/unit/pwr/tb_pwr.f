@@ -1,0 +1,7 @@
+-F ../../../rtl/common/files.f
+../../../rtl/core/lhs_pwr_price.sv
+../../../rtl/core/lhs_pwr_budget.sv
+../../../rtl/core/lhs_pwr_solve.sv
+../../../rtl/core/lhs_pwr_grant.sv
+../../../rtl/core/lhs_pwr.sv
+tb_pwr.sv

@@ -1,0 +1,1235 @@
+// =============================================================================
+// tb_pwr.sv
+// Token manager testbench with engine and power controller models
+// =============================================================================
+
+module tb_pwr;
+  import lhs_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and scenario
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  string       scenario;
+  bit          verbose;
+  int unsigned cycles;
+  int unsigned errors;
+  int unsigned cycle;
+
+  task automatic fail(string text);
+    $error("ERROR: cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                            pwr_req;
+  logic [LEVEL_W-1:0]              pwr_level;
+  logic                            pwr_ack;
+  lhs_cfg_t                        cfg;
+  lhs_tables_t                     tables;
+  lhs_tables_t                     shadow;
+  logic                            commit_pending;
+  logic                            commit_apply;
+  logic                            offer_valid;
+  lhs_cmd_t                        offer_cmd;
+  logic [COST_W-1:0]               offer_cost;
+  logic                            offer_reserved;
+  logic                            offer_take;
+  logic                            reserve_valid;
+  logic [COST_W-1:0]               reserve_cost;
+  logic [TOTAL_W-1:0]              room;
+  logic [BUDGET_W-1:0]             budget_in_force;
+  logic                            admit;
+  logic [PART_W-1:0]               admit_part;
+  lhs_cmd_t                        admit_cmd;
+  logic [NUM_PART-1:0]             rate_req;
+  rate_msg_t [NUM_PART-1:0]        rate_msg;
+  logic [NUM_PART-1:0]             rate_ready;
+  logic [NUM_PART-1:0]             iso_ready;
+  logic [NUM_PART-1:0]             loaded;
+  logic [NUM_PART-1:0]             rate_done;
+  rate_msg_t [NUM_PART-1:0]        rate_done_msg;
+  logic [NUM_PART-1:0]             stall;
+  logic [NUM_PART-1:0][SEQ_W-1:0]  stall_epoch;
+  logic [NUM_PART-1:0]             sess_end;
+  lhs_pwr_status_t                 status;
+  logic [NUM_PART-1:0][COST_W-1:0] held;
+
+  lhs_pwr dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .pwr_req_i         (pwr_req),
+    .pwr_level_i       (pwr_level),
+    .pwr_ack_o         (pwr_ack),
+    .cfg_i             (cfg),
+    .tables_i          (tables),
+    .shadow_i          (shadow),
+    .commit_pending_i  (commit_pending),
+    .commit_apply_o    (commit_apply),
+    .offer_valid_i     (offer_valid),
+    .offer_cmd_i       (offer_cmd),
+    .offer_cost_i      (offer_cost),
+    .offer_reserved_i  (offer_reserved),
+    .offer_take_o      (offer_take),
+    .reserve_valid_i   (reserve_valid),
+    .reserve_cost_i    (reserve_cost),
+    .room_o            (room),
+    .budget_in_force_o (budget_in_force),
+    .admit_o           (admit),
+    .admit_part_o      (admit_part),
+    .admit_cmd_o       (admit_cmd),
+    .rate_req_o        (rate_req),
+    .rate_msg_o        (rate_msg),
+    .rate_ready_i      (rate_ready),
+    .iso_ready_i       (iso_ready),
+    .loaded_i          (loaded),
+    .rate_done_i       (rate_done),
+    .rate_done_msg_i   (rate_done_msg),
+    .stall_i           (stall),
+    .stall_epoch_i     (stall_epoch),
+    .end_i             (sess_end),
+    .pwr_status_o      (status),
+    .held_tokens_o     (held)
+  );
+
+  // ===========================================================================
+  // Token model
+  // ===========================================================================
+
+  function automatic int price(int b, int f, int d);
+    int rate;
+    rate = (256 + d - 1) / d;
+    return (b * f * rate + 127) / 128;
+  endfunction
+
+  function automatic int factor_eff(lhs_tables_t t, int mode, bit is_loaded);
+    int own;
+    int plain;
+    own   = int'(t.factor[mode]);
+    plain = int'(t.factor[TOGGLE_PLAIN]);
+    return (is_loaded || own >= plain) ? own : plain;
+  endfunction
+
+  function automatic int budget_of(lhs_tables_t t, int level);
+    int entry;
+    entry = int'(t.level_budget[level]);
+    return (entry < int'(t.cap)) ? entry : int'(t.cap);
+  endfunction
+
+  // Per-partition view kept by the testbench
+  bit       live      [NUM_PART];
+  int       order     [NUM_PART];
+  int       mode      [NUM_PART];
+  int       target    [NUM_PART];
+  bit       is_loaded [NUM_PART];
+  int       cov_div   [NUM_PART];
+  bit       started   [NUM_PART];
+  bit       paused    [NUM_PART];
+  int       last_seq  [NUM_PART];
+  bit       slowing   [NUM_PART];
+  int       newest_kind [NUM_PART];
+  int       end_at    [NUM_PART];
+  int       iso_at    [NUM_PART];
+  int       loaded_at [NUM_PART];
+  int       idle_until[NUM_PART];
+
+  // Engine models
+  bit       eng_started [NUM_PART];
+  bit       eng_paused  [NUM_PART];
+  int       eng_div     [NUM_PART];
+  int       eng_epoch   [NUM_PART];
+  int       eng_min_div [NUM_PART];
+  int       ack_div     [NUM_PART];
+  bit       ack_paused  [NUM_PART];
+  rate_msg_t down_msg   [NUM_PART][$];
+  int        down_due   [NUM_PART][$];
+
+  localparam int KIND_NONE     = 0;
+  localparam int KIND_START    = 1;
+  localparam int KIND_RESUME   = 2;
+  localparam int KIND_RAISE    = 3;
+  localparam int KIND_THROTTLE = 4;
+  localparam int KIND_PAUSE    = 5;
+
+  function automatic int sess_price(int p, int d);
+    return price(int'(tables.base[p]), factor_eff(tables, mode[p], is_loaded[p]), d);
+  endfunction
+
+  function automatic int start_cost(lhs_tables_t t, int p, int m);
+    return price(int'(t.base[p]), factor_eff(t, m, 1'b0), DIV_MAX);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus knobs
+  // ===========================================================================
+
+  int unsigned p_offer;
+  int unsigned p_ready;
+  int unsigned p_stall;
+  int unsigned p_abort;
+  int unsigned max_engine_delay;
+  int unsigned run_min;
+  int unsigned run_max;
+  bit          random_traffic;
+  int          forced_part;
+  int          forced_mode;
+  int          forced_target;
+
+  // ===========================================================================
+  // Coverage counters
+  // ===========================================================================
+
+  int n_admit;
+  int n_start;
+  int n_raise;
+  int n_throttle;
+  int n_pause;
+  int n_resume;
+  int n_stall;
+  int n_commit;
+  int n_reset;
+  bit quiet;
+  bit resets;
+  bit in_reset_check;
+  int n_cut;
+  int n_rise;
+  int max_cut_latency;
+  int max_window_charge;
+
+  // ===========================================================================
+  // Power controller model
+  // ===========================================================================
+
+  int acked_level;
+  int req_level;
+  int req_cycle;
+  bit cut_window;
+  bit pwr_busy;
+
+  task automatic pwr_request(int level);
+    int start;
+    int edges;
+    int commits;
+    wait (pwr_ack == 1'b0);
+    @(posedge clk);
+    pwr_level <= LEVEL_W'(level);
+    @(posedge clk);
+    pwr_req   <= 1'b1;
+    req_level  = level;
+    req_cycle  = cycle;
+    pwr_busy   = 1'b1;
+    start      = cycle;
+    cut_window = budget_of(tables, level) < budget_of(tables, acked_level);
+    if (verbose) begin
+      $display("cycle %0d request level %0d cut %0d", cycle, level, cut_window);
+    end
+    if (cut_window) begin
+      n_cut++;
+    end else begin
+      n_rise++;
+    end
+    commits = n_commit;
+    edges   = 0;
+    while (pwr_ack !== 1'b1) begin
+      @(posedge clk);
+      edges++;
+      if (cycle - start > 20000) begin
+        fail($sformatf("no acknowledge for level %0d", level));
+        break;
+      end
+    end
+    if (cut_window && (cycle - start) > max_cut_latency) begin
+      max_cut_latency = cycle - start;
+    end
+    // A rise is acknowledged at edge 3, counting the first edge that samples the request as 0
+    if (!cut_window && !commit_pending && commits == n_commit && edges != 5) begin
+      fail($sformatf("rise acknowledged after %0d edges", edges));
+    end
+    @(posedge clk);
+    pwr_req <= 1'b0;
+    edges = 0;
+    while (pwr_ack !== 1'b0) begin
+      @(posedge clk);
+      edges++;
+    end
+    if (edges != 4) begin
+      fail($sformatf("acknowledge fell after %0d edges", edges));
+    end
+    pwr_busy = 1'b0;
+  endtask
+
+  // Acknowledge edge updates the acknowledged level
+  logic ack_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= pwr_ack;
+    end
+  end
+
+  // ===========================================================================
+  // Registers model: commit
+  // ===========================================================================
+
+  task automatic commit(lhs_tables_t next);
+    int start;
+    wait (commit_pending == 1'b0);
+    @(posedge clk);
+    shadow <= next;
+    @(posedge clk);
+    commit_pending <= 1'b1;
+    start = cycle;
+    while (1) begin
+      @(posedge clk);
+      if (!commit_pending) begin
+        break;
+      end
+      if (cycle - start > 50000) begin
+        fail("commit never applied");
+        break;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Cycle monitor and models
+  // ===========================================================================
+
+  bit          expect_held [NUM_PART];
+  int          expect_value[NUM_PART];
+  bit          expect_raise[NUM_PART];
+  int          raise_before[NUM_PART];
+  int          window_charge;
+  int          window_step;
+  int          admissions;
+  bit          admit_last;
+  lhs_cmd_t    admit_cmd_last;
+  int          fit_cycles;
+  int          hold_sum;
+
+  task automatic charge(int amount);
+    if (verbose) begin
+      $display("cycle %0d charge %0d window %0d", cycle, amount, window_charge);
+    end
+    window_charge += amount;
+    if (window_charge > max_window_charge) begin
+      max_window_charge = window_charge;
+    end
+    if (window_charge > window_step) begin
+      fail($sformatf("ramp: %0d tokens granted in one window, step %0d", window_charge, window_step));
+    end
+  endtask
+
+  function automatic bit newer(int a, int b);
+    return order[a] > order[b];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle         <= 0;
+      window_charge  = 0;
+      window_step    = int'(tables.ramp_step);
+      acked_level    = 0;
+      cut_window     = 1'b0;
+      admit_last     = 1'b0;
+      fit_cycles     = 0;
+      for (int p = 0; p < NUM_PART; p++) begin
+        live[p]         = 1'b0;
+        expect_held[p]  = 1'b0;
+        expect_raise[p] = 1'b0;
+        eng_started[p]  = 1'b0;
+        eng_paused[p]   = 1'b0;
+        down_msg[p].delete();
+        down_due[p].delete();
+      end
+      // Nothing is acknowledged or held while the reset is asserted
+      if (in_reset_check && (pwr_ack !== 1'b0 || held !== '0 || rate_req !== '0 || offer_take !== 1'b0)) begin
+        fail("outputs not at their reset values during reset");
+      end
+    end else begin
+      automatic int          sum_held;
+      automatic int          acked_budget;
+      automatic bit          commit_now;
+      automatic bit          other_event [NUM_PART];
+
+      cycle <= cycle + 1;
+
+      // Expectations from the previous cycle
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (expect_held[p] && int'(held[p]) != expect_value[p]) begin
+          fail($sformatf("partition %0d holds %0d, model %0d", p, held[p], expect_value[p]));
+        end
+        if (expect_raise[p]) begin
+          charge(int'(held[p]) - raise_before[p]);
+        end
+        expect_held[p]  = 1'b0;
+        expect_raise[p] = 1'b0;
+      end
+
+      // Ramp window: reloaded in the first cycle after reset and every 256 after
+      if (cycle % RAMP_WINDOW == 0) begin
+        window_charge = 0;
+        window_step   = int'(tables.ramp_step);
+      end
+
+      // Acknowledged level, engine states seen at the acknowledge
+      if (pwr_ack && !ack_q) begin
+        acked_level = req_level;
+        cut_window  = 1'b0;
+        for (int p = 0; p < NUM_PART; p++) begin
+          ack_div[p]    = eng_div[p];
+          ack_paused[p] = eng_paused[p];
+        end
+      end
+
+      // Status and headroom agree with the model
+      if (status.level != LEVEL_W'(acked_level) ||
+          int'(status.budget_acked) != budget_of(tables, acked_level)) begin
+        fail($sformatf("status shows level %0d budget %0d, model level %0d budget %0d",
+                       status.level, status.budget_acked, acked_level,
+                       budget_of(tables, acked_level)));
+      end
+      if (budget_in_force > status.budget_acked || status.budget_in_force != budget_in_force) begin
+        fail($sformatf("budget in force %0d above the acknowledged budget", budget_in_force));
+      end
+
+      // Admission reaches the session table in the next cycle
+      if (admit != admit_last || (admit && (admit_part != admit_cmd_last.part ||
+                                            admit_cmd != admit_cmd_last))) begin
+        fail("admission not passed to the session table");
+      end
+      admit_last     = offer_take;
+      admit_cmd_last = offer_cmd;
+
+      // Token invariant and engine coverage
+      sum_held     = 0;
+      acked_budget = budget_of(tables, acked_level);
+      for (int p = 0; p < NUM_PART; p++) begin
+        sum_held += int'(held[p]);
+        if (live[p] && eng_started[p] && !eng_paused[p]) begin
+          if (sess_price(p, eng_div[p]) > int'(held[p])) begin
+            fail($sformatf("partition %0d runs at divider %0d (%0d tokens) holding %0d",
+                           p, eng_div[p], sess_price(p, eng_div[p]), held[p]));
+          end
+        end
+      end
+      hold_sum = sum_held;
+
+      // A cut is acknowledged within 3 cycles of the held total fitting
+      if (cut_window && pwr_busy && cycle > req_cycle + 6 && !pwr_ack &&
+          sum_held <= budget_of(tables, req_level)) begin
+        fit_cycles++;
+        if (fit_cycles > 3) begin
+          fail($sformatf("cut to %0d not acknowledged %0d cycles after the held total fit",
+                         budget_of(tables, req_level), fit_cycles));
+        end
+      end else begin
+        fit_cycles = 0;
+      end
+      if (sum_held > acked_budget) begin
+        fail($sformatf("held total %0d above acknowledged budget %0d", sum_held, acked_budget));
+      end
+
+      // Grants stop during a cut, once the request has crossed
+      if (cut_window && cycle > req_cycle + 6) begin
+        if (offer_take) begin
+          fail("admission during a cut");
+        end
+        for (int p = 0; p < NUM_PART; p++) begin
+          if (rate_req[p] && !rate_msg[p].rate.pause && rate_msg[p].rate.div != DIV_W'(DIV_MAX)) begin
+            fail($sformatf("raise for partition %0d during a cut", p));
+          end
+        end
+        if (commit_apply) begin
+          fail("commit applied during a cut");
+        end
+      end
+
+      for (int p = 0; p < NUM_PART; p++) begin
+        other_event[p] = rate_done[p] || stall[p] || sess_end[p] || loaded[p];
+      end
+
+      // Admission
+      if (offer_take) begin
+        automatic int p = int'(offer_cmd.part);
+        if (!offer_valid) begin
+          fail("offer taken without an offer");
+        end
+        if (live[p]) begin
+          fail($sformatf("partition %0d admitted twice", p));
+        end
+        if (sum_held + int'(offer_cost) > int'(budget_in_force_model())) begin
+          fail($sformatf("admission of %0d tokens over budget in force", offer_cost));
+        end
+        live[p]         = 1'b1;
+        order[p]        = admissions;
+        admissions++;
+        mode[p]         = int'(offer_cmd.mode);
+        target[p]       = (offer_cmd.target_div < DIV_MIN) ? DIV_MIN :
+                          (offer_cmd.target_div > DIV_MAX) ? DIV_MAX : int'(offer_cmd.target_div);
+        is_loaded[p]    = 1'b0;
+        cov_div[p]      = DIV_MAX;
+        started[p]      = 1'b0;
+        paused[p]       = 1'b0;
+        slowing[p]      = 1'b0;
+        newest_kind[p]  = KIND_NONE;
+        last_seq[p]     = -1;
+        iso_at[p]       = cycle + 4 + $urandom_range(0, 60);
+        loaded_at[p]    = -1;
+        end_at[p]       = cycle + $urandom_range(run_min, run_max);
+        eng_started[p]  = 1'b0;
+        eng_paused[p]   = 1'b0;
+        eng_div[p]      = DIV_MAX;
+        eng_epoch[p]    = 0;
+        eng_min_div[p]  = DIV_MAX;
+        down_msg[p].delete();
+        down_due[p].delete();
+        expect_held[p]  = 1'b1;
+        expect_value[p] = int'(offer_cost);
+        n_admit++;
+      end
+
+      // Rate messages from the DUT
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (verbose && (rate_req[p] || rate_done[p] || stall[p] || sess_end[p] || loaded[p])) begin
+          $display("cycle %0d p%0d req %0d msg %p done %0d %p stall %0d end %0d loaded %0d held %0d",
+                   cycle, p, rate_req[p], rate_msg[p], rate_done[p], rate_done_msg[p], stall[p],
+                   sess_end[p], loaded[p], held[p]);
+        end
+        if (rate_req[p]) begin
+          automatic rate_msg_t m = rate_msg[p];
+          if (!rate_ready[p]) begin
+            fail($sformatf("rate message to partition %0d without ready", p));
+          end
+          if (!live[p]) begin
+            fail($sformatf("rate message to idle partition %0d", p));
+          end
+          if (int'(m.seq) != ((last_seq[p] + 1) & 8'hff)) begin
+            fail($sformatf("partition %0d seq %0d after %0d", p, m.seq, last_seq[p]));
+          end
+          last_seq[p] = int'(m.seq);
+          if (m.start) begin
+            if (started[p]) begin
+              fail($sformatf("second start grant for partition %0d", p));
+            end
+            started[p]     = 1'b1;
+            newest_kind[p] = KIND_START;
+            charge(int'(held[p]));
+            n_start++;
+          end else if (m.rate.pause) begin
+            newest_kind[p] = KIND_PAUSE;
+            slowing[p]     = 1'b1;
+            n_pause++;
+            check_newest_first(p, 1'b1);
+          end else if (paused[p]) begin
+            newest_kind[p]  = KIND_RESUME;
+            paused[p]       = 1'b0;
+            cov_div[p]      = DIV_MAX;
+            expect_held[p]  = !other_event[p];
+            expect_value[p] = sess_price(p, DIV_MAX);
+            charge(sess_price(p, DIV_MAX));
+            n_resume++;
+          end else if (int'(m.rate.div) < cov_div[p]) begin
+            if (int'(m.rate.div) != cov_div[p] - 1) begin
+              fail($sformatf("partition %0d raised by more than one step", p));
+            end
+            if (int'(m.rate.div) < target[p]) begin
+              fail($sformatf("partition %0d raised past its target", p));
+            end
+            newest_kind[p]  = KIND_RAISE;
+            cov_div[p]      = int'(m.rate.div);
+            expect_held[p]  = !other_event[p];
+            expect_value[p] = (sess_price(p, cov_div[p]) > int'(held[p])) ? sess_price(p, cov_div[p]) :
+                              int'(held[p]);
+            expect_raise[p] = 1'b1;
+            raise_before[p] = int'(held[p]);
+            n_raise++;
+          end else if (int'(m.rate.div) == DIV_MAX) begin
+            newest_kind[p] = KIND_THROTTLE;
+            slowing[p]     = 1'b1;
+            n_throttle++;
+            check_newest_first(p, 1'b0);
+          end else begin
+            fail($sformatf("partition %0d: rate message %0d not understood", p, m.rate.div));
+          end
+          down_msg[p].push_back(m);
+          down_due[p].push_back(cycle + 2 + $urandom_range(0, max_engine_delay));
+        end
+      end
+
+      // Commit
+      commit_now = commit_apply;
+      if (commit_apply) begin
+        automatic int repriced = 0;
+        for (int p = 0; p < NUM_PART; p++) begin
+          automatic int value = 0;
+          if (live[p] && held[p] != 0) begin
+            value = price(int'(shadow.base[p]), factor_eff(shadow, mode[p], is_loaded[p]), cov_div[p]);
+          end
+          repriced += value;
+          if (live[p] && !other_event[p] && !rate_req[p]) begin
+            expect_held[p]  = 1'b1;
+            expect_value[p] = value;
+          end
+        end
+        if (repriced > budget_of(shadow, acked_level)) begin
+          fail($sformatf("commit applied with repriced total %0d over %0d", repriced,
+                         budget_of(shadow, acked_level)));
+        end
+        n_commit++;
+      end
+
+      // Session-table inputs of the previous cycle took effect in the DUT
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (loaded[p]) begin
+          is_loaded[p] = 1'b1;
+        end
+        if (stall[p]) begin
+          paused[p]       = 1'b1;
+          slowing[p]      = 1'b0;
+          cov_div[p]      = DIV_MAX;
+          newest_kind[p]  = KIND_NONE;
+          expect_held[p]  = 1'b1;
+          expect_value[p] = 0;
+        end
+        if (rate_done[p] && int'(rate_done_msg[p].seq) == last_seq[p] && !rate_req[p]) begin
+          if (!rate_done_msg[p].no_effect) begin
+            if (newest_kind[p] == KIND_THROTTLE) begin
+              cov_div[p] = DIV_MAX;
+              slowing[p] = 1'b0;
+            end
+            if (newest_kind[p] == KIND_PAUSE) begin
+              cov_div[p]      = DIV_MAX;
+              paused[p]       = 1'b1;
+              slowing[p]      = 1'b0;
+              expect_held[p]  = !stall[p];
+              expect_value[p] = 0;
+            end
+          end else begin
+            slowing[p] = 1'b0;
+          end
+          newest_kind[p] = KIND_NONE;
+        end
+        if (sess_end[p]) begin
+          live[p]         = 1'b0;
+          expect_held[p]  = 1'b1;
+          expect_value[p] = 0;
+          idle_until[p]   = cycle + $urandom_range(2, 40);
+        end
+      end
+      if (commit_now) begin
+        tables         <= shadow;
+        commit_pending <= 1'b0;
+      end
+    end
+  end
+
+  function automatic int budget_in_force_model();
+    int acked_budget;
+    int cut_budget;
+    acked_budget = budget_of(tables, acked_level);
+    if (!pwr_busy) begin
+      return acked_budget;
+    end
+    cut_budget = budget_of(tables, req_level);
+    return (cut_budget < acked_budget) && (cycle > req_cycle + 6) ? cut_budget : acked_budget;
+  endfunction
+
+  // Throttles and pauses go to the newest sessions first
+  task automatic check_newest_first(int s, bit is_pause);
+    if (!cut_window || commit_pending) begin
+      if (is_pause && !commit_pending) begin
+        fail($sformatf("pause for partition %0d outside a cut or commit", s));
+      end
+      return;
+    end
+    for (int n = 0; n < NUM_PART; n++) begin
+      if (n != s && live[n] && newer(n, s) && rate_ready[n] && !sess_end[n]) begin
+        if (is_pause && !started[n]) begin
+          // Released in the same cycle without a message
+          expect_held[n]  = 1'b1;
+          expect_value[n] = 0;
+        end else if (is_pause) begin
+          if (!paused[n] && !(slowing[n] && newest_kind[n] == KIND_PAUSE) && held[n] != 0 &&
+              !(rate_req[n] && rate_msg[n].rate.pause)) begin
+            fail($sformatf("partition %0d paused before newer partition %0d", s, n));
+          end
+        end else begin
+          if (started[n] && !paused[n] && cov_div[n] < DIV_MAX && !slowing[n] && !rate_req[n]) begin
+            fail($sformatf("partition %0d throttled before newer partition %0d", s, n));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Session table and engine drivers
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rate_ready    <= '0;
+      iso_ready     <= '0;
+      loaded        <= '0;
+      rate_done     <= '0;
+      rate_done_msg <= '0;
+      stall         <= '0;
+      stall_epoch   <= '0;
+      sess_end      <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        automatic bit up_used = 1'b0;
+        rate_ready[p] <= ($urandom_range(0, 99) < p_ready);
+        iso_ready[p]  <= 1'b0;
+        loaded[p]     <= 1'b0;
+        rate_done[p]  <= 1'b0;
+        stall[p]      <= 1'b0;
+        sess_end[p]   <= 1'b0;
+
+        if (live[p] && !offer_take_for(p)) begin
+          // Engine reports its partition ready for the start grant
+          if (cycle == iso_at[p]) begin
+            iso_ready[p] <= 1'b1;
+          end
+
+          // Apply the oldest rate message when it is due
+          if (down_msg[p].size() != 0 && cycle >= down_due[p][0]) begin
+            automatic rate_msg_t m = down_msg[p].pop_front();
+            automatic rate_msg_t echo = m;
+            void'(down_due[p].pop_front());
+            if (int'(m.epoch) != eng_epoch[p]) begin
+              echo.no_effect = 1'b1;
+            end else if (m.start) begin
+              eng_started[p] = 1'b1;
+              eng_div[p]     = DIV_MAX;
+              loaded_at[p]   = cycle + 10 + $urandom_range(0, 200);
+            end else if (m.rate.pause) begin
+              eng_paused[p] = 1'b1;
+            end else begin
+              eng_paused[p] = 1'b0;
+              eng_div[p]    = int'(m.rate.div);
+              if (eng_div[p] < eng_min_div[p]) begin
+                eng_min_div[p] = eng_div[p];
+              end
+            end
+            rate_done[p]     <= 1'b1;
+            rate_done_msg[p] <= echo;
+            up_used = 1'b1;
+          end
+
+          // First load complete
+          if (!up_used && cycle == loaded_at[p]) begin
+            loaded[p] <= 1'b1;
+            up_used = 1'b1;
+          end
+          if (!up_used && loaded_at[p] >= 0 && cycle > loaded_at[p] && !is_loaded[p]) begin
+            loaded[p] <= 1'b1;
+            loaded_at[p] = cycle;
+            up_used = 1'b1;
+          end
+
+          // Engine pauses itself after a long stall
+          if (!up_used && eng_started[p] && !eng_paused[p] && ($urandom_range(0, 99999) < p_stall)) begin
+            eng_epoch[p]   = (eng_epoch[p] + 1) & 8'hff;
+            eng_paused[p]  = 1'b1;
+            eng_div[p]     = DIV_MAX;
+            stall[p]       <= 1'b1;
+            stall_epoch[p] <= SEQ_W'(eng_epoch[p]);
+            n_stall++;
+            up_used = 1'b1;
+          end
+
+          // Session end, or an abort at any time
+          if (!up_used && (cycle >= end_at[p] || ($urandom_range(0, 99999) < p_abort))) begin
+            sess_end[p] <= 1'b1;
+            down_msg[p].delete();
+            down_due[p].delete();
+            eng_started[p] = 1'b0;
+            eng_paused[p]  = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit offer_take_for(int p);
+    return offer_take && int'(offer_cmd.part) == p;
+  endfunction
+
+  // ===========================================================================
+  // Offers
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid    <= 1'b0;
+      offer_cmd      <= '0;
+      offer_cost     <= '0;
+      offer_reserved <= 1'b0;
+    end else begin
+      offer_valid    <= 1'b0;
+      offer_reserved <= 1'b0;
+      if (forced_part >= 0) begin
+        if (!live[forced_part] && !offer_take) begin
+          automatic lhs_cmd_t c = '0;
+          c.part       = PART_W'(forced_part);
+          c.mode       = toggle_mode_e'(forced_mode);
+          c.target_div = DIV_W'(forced_target);
+          offer_valid <= 1'b1;
+          offer_cmd   <= c;
+          offer_cost  <= COST_W'(start_cost(tables, forced_part, forced_mode));
+          offer_reserved <= reserve_valid;
+        end
+      end else if (random_traffic && !offer_valid && !commit_apply &&
+                   $urandom_range(0, 99) < p_offer) begin
+        automatic int p = $urandom_range(0, NUM_PART - 1);
+        if (!live[p] && cycle > idle_until[p]) begin
+          automatic lhs_cmd_t c = '0;
+          c.part       = PART_W'(p);
+          c.mode       = toggle_mode_e'($urandom_range(0, 3));
+          c.target_div = DIV_W'($urandom_range(DIV_MIN, DIV_MAX));
+          offer_valid <= 1'b1;
+          offer_cmd   <= c;
+          offer_cost  <= COST_W'(start_cost(tables, p, int'(c.mode)));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table helpers
+  // ===========================================================================
+
+  function automatic lhs_tables_t random_tables(int base_max, int step_min);
+    lhs_tables_t t;
+    t = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      t.base[p] = BASE_W'($urandom_range(8, base_max));
+    end
+    t.factor[TOGGLE_PLAIN] = 4'd8;
+    t.factor[TOGGLE_HALF]  = FACTOR_W'($urandom_range(3, 10));
+    t.factor[TOGGLE_QUART] = FACTOR_W'($urandom_range(2, 8));
+    t.factor[TOGGLE_EIGHT] = FACTOR_W'($urandom_range(1, 6));
+    t.level_budget[0] = 10'd1023;
+    for (int l = 1; l < NUM_LEVELS; l++) begin
+      t.level_budget[l] = BUDGET_W'($urandom_range(0, 1023));
+    end
+    t.cap       = BUDGET_W'($urandom_range(700, 1023));
+    t.ramp_step = BUDGET_W'($urandom_range(step_min, 1023));
+    return t;
+  endfunction
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  task automatic wait_live(int p);
+    int start;
+    start = cycle;
+    while (!live[p]) begin
+      @(posedge clk);
+      if (cycle - start > 5000) begin
+        fail($sformatf("partition %0d never admitted", p));
+        break;
+      end
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Central reset in mid-traffic, with the power controller and commits idle
+  task automatic reset_in_traffic();
+    forever begin
+      repeat ($urandom_range(4000, 12000)) @(posedge clk);
+      quiet = 1'b1;
+      while (pwr_busy || commit_pending) begin
+        @(posedge clk);
+      end
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      in_reset_check = 1'b1;
+      repeat ($urandom_range(1, 4)) @(posedge clk);
+      in_reset_check = 1'b0;
+      rst_n <= 1'b1;
+      n_reset++;
+      quiet = 1'b0;
+    end
+  endtask
+
+  task automatic run_random();
+    int step_min;
+    if (!$value$plusargs("step_min=%d", step_min)) begin
+      step_min = 40;
+    end
+    tables         = random_tables(300, step_min);
+    shadow         = tables;
+    random_traffic = 1'b1;
+    reset_dut();
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+      end
+      begin
+        forever begin
+          repeat ($urandom_range(300, 2500)) @(posedge clk);
+          if (!quiet) begin
+            pwr_request($urandom_range(0, NUM_LEVELS - 1));
+          end
+        end
+      end
+      begin
+        wait (resets);
+        reset_in_traffic();
+      end
+      begin
+        forever begin
+          automatic lhs_tables_t next;
+          repeat ($urandom_range(1000, 5000)) @(posedge clk);
+          next = tables;
+          // Lower budgets and raise base costs as often as the reverse
+          for (int p = 0; p < NUM_PART; p++) begin
+            if ($urandom_range(0, 2) == 0) begin
+              next.base[p] = BASE_W'($urandom_range(8, 400));
+            end
+          end
+          for (int l = 0; l < NUM_LEVELS; l++) begin
+            if ($urandom_range(0, 2) == 0) begin
+              next.level_budget[l] = BUDGET_W'($urandom_range(100, 1023));
+            end
+          end
+          if ($urandom_range(0, 3) == 0) begin
+            next.cap = BUDGET_W'($urandom_range(300, 1023));
+          end
+          if ($urandom_range(0, 3) == 0) begin
+            next.ramp_step = BUDGET_W'($urandom_range(step_min, 1023));
+          end
+          if ($urandom_range(0, 3) == 0) begin
+            next.factor[TOGGLE_HALF] = FACTOR_W'($urandom_range(3, 12));
+          end
+          if (!quiet) begin
+            commit(next);
+          end
+        end
+      end
+    join_any
+    disable fork;
+  endtask
+
+  // One session with a large base raises only as far as the budget allows
+  task automatic run_dr7();
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd400;
+    end
+    tables.base[1]         = 10'd1023;
+    tables.factor          = '{4'd15, 4'd15, 4'd15, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    reset_dut();
+
+    // Start cost ceil(1023 x 15 / 8) = 1919 never fits a budget of 1023
+    forced_part   = 1;
+    forced_mode   = TOGGLE_EIGHT;
+    forced_target = 4;
+    repeat (200) @(posedge clk);
+    if (live[1]) begin
+      fail("a command priced above the budget was admitted");
+    end
+
+    // Base 400 plain: divider 7 costs 925 tokens, divider 6 costs 1075
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 4;
+    repeat (3000) @(posedge clk);
+    forced_part = -1;
+    if (eng_div[0] != 7 || int'(held[0]) != price(400, 8, 7) || eng_min_div[0] != 7) begin
+      fail($sformatf("divider %0d (fastest %0d) holding %0d, model divider 7 holding %0d",
+                     eng_div[0], eng_min_div[0], held[0], price(400, 8, 7)));
+    end
+  endtask
+
+  // Cuts below the slowest cost of the newest sessions
+  task automatic run_cut();
+    int bases[4];
+    int parts[4];
+    int target_budget;
+    int lows[4];
+    int keep;
+    int sum;
+    tables = '0;
+    bases  = '{60, 100, 80, 45};
+    parts  = '{5, 2, 17, 9};
+    for (int i = 0; i < 4; i++) begin
+      tables.base[parts[i]] = BASE_W'(bases[i]);
+    end
+    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget[0] = 10'd1023;
+    tables.level_budget[1] = 10'd200;
+    tables.level_budget[2] = 10'd40;
+    tables.level_budget[3] = 10'd200;
+    tables.level_budget[4] = 10'd500;
+    tables.level_budget[5] = 10'd700;
+    tables.level_budget[6] = 10'd900;
+    tables.level_budget[7] = 10'd1023;
+    tables.cap          = 10'd1023;
+    tables.ramp_step    = 10'd1023;
+    shadow              = tables;
+    run_min             = 200000;
+    run_max             = 200000;
+    reset_dut();
+
+    // Admit the four sessions in order, each to divider 8 (570 tokens in all)
+    for (int i = 0; i < 4; i++) begin
+      forced_part   = parts[i];
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = 8;
+      wait_live(parts[i]);
+      forced_part = -1;
+      repeat (100) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+
+    // Level 1: 200 tokens fit only the two oldest sessions at divider 16
+    pwr_request(1);
+    target_budget = 200;
+    keep = 0;
+    sum  = 0;
+    for (int i = 0; i < 4; i++) begin
+      lows[i] = price(bases[i], 8, DIV_MAX);
+      if (sum + lows[i] <= target_budget && keep == i) begin
+        sum += lows[i];
+        keep++;
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      automatic int p = parts[i];
+      if (i < keep && (ack_paused[p] || ack_div[p] != DIV_MAX)) begin
+        fail($sformatf("partition %0d: paused %0d divider %0d, model divider 16", p, ack_paused[p], ack_div[p]));
+      end
+      if (i >= keep && !ack_paused[p]) begin
+        fail($sformatf("partition %0d runs, model paused", p));
+      end
+    end
+    if (keep != 2) begin
+      fail($sformatf("cut scenario set up wrongly, %0d kept", keep));
+    end
+
+    // Back to full budget: paused sessions resume and raise again
+    pwr_request(7);
+    repeat (3000) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      if (eng_paused[parts[i]]) begin
+        fail($sformatf("partition %0d never resumed", parts[i]));
+      end
+    end
+
+    // Level 4 (500): the two newest sessions are throttled and nothing pauses
+    pwr_request(4);
+    for (int i = 0; i < 4; i++) begin
+      automatic int p = parts[i];
+      if (ack_paused[p]) begin
+        fail($sformatf("partition %0d paused where throttling was enough", p));
+      end
+      if (ack_div[p] != ((i < 2) ? 8 : DIV_MAX)) begin
+        fail($sformatf("partition %0d at divider %0d after the cut to 500", p, ack_div[p]));
+      end
+    end
+    repeat (500) @(posedge clk);
+  endtask
+
+  // A reservation throttles newest first and never pauses
+  task automatic run_reserve();
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget = '{default: 10'd700};
+    tables.cap          = 10'd1023;
+    tables.ramp_step    = 10'd1023;
+    shadow              = tables;
+    run_min             = 200000;
+    run_max             = 200000;
+    reset_dut();
+    for (int i = 0; i < 4; i++) begin
+      forced_part   = i;
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = 4;
+      wait_live(i);
+      forced_part = -1;
+      repeat (50) @(posedge clk);
+    end
+    repeat (3000) @(posedge clk);
+
+    // 4 sessions at divider 4 hold 4 x 240 = 960 > 700, so they stop short
+    reserve_valid <= 1'b1;
+    reserve_cost  <= COST_W'(start_cost(tables, 10, TOGGLE_PLAIN) + 200);
+    repeat (10) @(posedge clk);
+    begin
+      automatic int start = cycle;
+      while (hold_sum + int'(reserve_cost) > budget_of(tables, acked_level)) begin
+        @(posedge clk);
+        if (cycle - start > 5000) begin
+          fail("reservation never fits");
+          break;
+        end
+      end
+    end
+    if (n_pause != 0) begin
+      fail("a reservation paused a session");
+    end
+    if (!eng_paused[0] && eng_div[0] == DIV_MAX && eng_div[3] != DIV_MAX) begin
+      fail("reservation throttled the oldest session before the newest");
+    end
+    // No raise is granted while the reservation stands
+    begin
+      automatic int raises = n_raise;
+      repeat (500) @(posedge clk);
+      if (n_raise != raises) begin
+        fail("raise granted during a reservation");
+      end
+    end
+    forced_part    = 10;
+    forced_mode    = TOGGLE_PLAIN;
+    forced_target  = 16;
+    repeat (20) @(posedge clk);
+    if (!live[10]) begin
+      fail("reserved command not admitted once it fit");
+    end
+    forced_part   = -1;
+    reserve_valid <= 1'b0;
+    repeat (200) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    errors            = 0;
+    cycle             = 0;
+    acked_level       = 0;
+    req_level         = 0;
+    cut_window        = 1'b0;
+    pwr_busy          = 1'b0;
+    admissions        = 0;
+    fit_cycles        = 0;
+    forced_part       = -1;
+    forced_mode       = 0;
+    forced_target     = 16;
+    random_traffic    = 1'b0;
+    max_cut_latency   = 0;
+    max_window_charge = 0;
+    {n_admit, n_start, n_raise, n_throttle, n_pause, n_resume} = '0;
+    {n_stall, n_commit, n_cut, n_rise, n_reset} = '0;
+    quiet          = 1'b0;
+    in_reset_check = 1'b0;
+    resets         = $test$plusargs("resets");
+    for (int p = 0; p < NUM_PART; p++) begin
+      live[p]         = 1'b0;
+      idle_until[p]   = 0;
+      expect_held[p]  = 1'b0;
+      expect_raise[p] = 1'b0;
+    end
+
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "random";
+    end
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 60000;
+    end
+    p_offer          = 20;
+    p_ready          = 90;
+    p_stall          = 8;
+    p_abort          = 2;
+    max_engine_delay = 30;
+    run_min          = 2000;
+    run_max          = 12000;
+
+    cfg             = '0;
+    cfg.enable      = 1'b1;
+    cfg.wait_bound  = 24'd3000;
+    commit_pending  = 1'b0;
+    pwr_req         = 1'b0;
+    pwr_level       = '0;
+    reserve_valid   = 1'b0;
+    reserve_cost    = '0;
+    rst_n           = 1'b0;
+
+    case (scenario)
+      "random": begin
+        run_random();
+      end
+      "dr7": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_dr7();
+      end
+      "cut": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_cut();
+      end
+      "reserve": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_reserve();
+      end
+      default: begin
+        fail($sformatf("unknown scenario %s", scenario));
+      end
+    endcase
+
+    $display("admit %0d start %0d raise %0d throttle %0d pause %0d resume %0d stall %0d",
+             n_admit, n_start, n_raise, n_throttle, n_pause, n_resume, n_stall);
+    $display("commit %0d cut %0d rise %0d reset %0d longest cut %0d cycles, largest window charge %0d",
+             n_commit, n_cut, n_rise, n_reset, max_cut_latency, max_window_charge);
+    if (resets && n_reset == 0) begin
+      fail("no reset was applied");
+    end
+
+    // The checks above only count if the traffic reached them
+    if (scenario == "random") begin
+      if (n_admit < 20 || n_raise < 20 || n_throttle == 0 || n_pause == 0 || n_resume == 0 ||
+          n_stall == 0 || n_commit == 0 || n_cut == 0 || n_rise == 0) begin
+        fail("random traffic did not reach every kind of event");
+      end
+    end
+    if (scenario == "cut" && (n_pause == 0 || n_throttle == 0 || n_resume == 0)) begin
+      fail("cut scenario saw no pause, throttle or resume");
+    end
+    if (scenario == "reserve" && n_throttle == 0) begin
+      fail("reservation throttled nothing");
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "FATAL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
