@@ -1,0 +1,642 @@
+// =============================================================================
+// lhs_eng_ctrl.sv
+// Engine session, pattern and shift sequencer
+// =============================================================================
+
+`include "lhs_assert.svh"
+
+module lhs_eng_ctrl
+  import lhs_pkg::*;
+#(
+  parameter int unsigned PART = 0
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Configuration and control events from the link end
+  input  lhs_eng_cfg_t          cfg_i,
+  input  logic                  link_up_i,
+  input  logic                  start_i,
+  input  logic                  start_ok_i,
+  input  logic [TAG_W-1:0]      start_tag_i,
+  input  logic                  rate_set_i,
+  input  rate_msg_t             rate_msg_i,
+  input  logic                  abort_i,
+  input  logic                  release_i,
+
+  // Session state for the link end
+  output logic                  live_o,
+  output logic                  abortable_o,
+  output logic [TAG_W-1:0]      tag_o,
+  output logic [SEQ_W-1:0]      epoch_o,
+  output logic                  session_end_o,
+
+  // Partition sequencer, as seen through the synchronizer
+  input  iso_state_e            iso_state_i,
+  input  logic                  iso_held_i,
+  input  logic                  iso_timeout_i,
+  output logic                  run_req_o,
+  output logic                  abort_req_o,
+  output logic                  release_req_o,
+
+  // Clock controller
+  output logic                  occ_enable_o,
+  output rate_t                 rate_req_o,
+  output logic                  op_valid_o,
+  output logic                  op_capture_o,
+  input  logic                  take_i,
+  input  logic                  period_end_i,
+  input  logic                  occ_busy_i,
+  input  logic                  apply_i,
+  input  rate_t                 rate_in_force_i,
+  input  logic [NUM_GROUPS-1:0] shift_en_i,
+  input  logic [NUM_CHAINS-1:0] chain_out_i,
+
+  // Stimulus
+  output logic                  pattern_o,
+  output logic                  stim_step_o,
+  input  logic                  seed_ready_i,
+  output logic                  flush_active_o,
+  output logic                  flush_bit_o,
+
+  // Response
+  output logic                  unload_o,
+  output logic                  resp_step_o,
+  output logic                  pattern_done_o,
+  output logic                  last_o,
+  output logic                  mask_seed_load_o,
+  input  logic                  window_full_i,
+  input  logic                  compared_all_i,
+  input  logic                  fail_i,
+  input  logic [PATTERN_W-1:0]  fail_window_i,
+  input  logic [PATTERN_W-1:0]  windows_i,
+  input  logic [MISR_W-1:0]     misr_i,
+
+  // Reports
+  output logic                  loaded_o,
+  output logic                  stall_o,
+  output logic                  aborted_req_o,
+  output status_e               aborted_status_o,
+  output logic                  aborted_no_effect_o,
+  output logic                  report_req_o,
+  output lhs_record_t           record_o,
+  input  logic                  report_done_i,
+
+  // Debug view
+  output logic [3:0]            state_o,
+  output logic [PATTERN_W-1:0]  pattern_count_o,
+  output logic                  stalled_o
+);
+
+  // ===========================================================================
+  // States
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    C_IDLE       = 4'd0,
+    C_ISO        = 4'd1,
+    C_ARM        = 4'd2,
+    C_ARM2       = 4'd3,
+    C_LOAD       = 4'd4,
+    C_CAPT       = 4'd5,
+    C_WINDOW     = 4'd6,
+    C_TAIL       = 4'd7,
+    C_COMPARE    = 4'd8,
+    C_RELEASE    = 4'd9,
+    C_REPORT     = 4'd10,
+    C_ABORT      = 4'd11,
+    C_ABORT_SEND = 4'd12
+  } ctrl_state_e;
+
+  localparam int unsigned COUNT16_W = 16;
+  localparam int unsigned CYCLES_W  = 32;
+  localparam int unsigned TIMER_W   = 5;
+  localparam int unsigned SETTLE_W  = 2;
+  localparam rate_t       RATE_PAUSED = '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
+
+  ctrl_state_e            state_q;
+  ctrl_state_e            state_d;
+  logic [TAG_W-1:0]       tag_q;
+  logic [SEQ_W-1:0]       epoch_q;
+  rate_t                  rate_req_q;
+  logic                   self_pause_q;
+  logic                   granted_q;
+  logic                   running_q;
+  status_e                abort_status_q;
+  status_e                abort_status_d;
+  logic                   run_req_q;
+  logic                   abort_req_q;
+  logic                   release_q;
+  logic                   start_bad_q;
+
+  // Block being shifted
+  logic [CHAIN_LEN_W-1:0] shift_q;
+  logic [CHAIN_LEN_W-1:0] shift_last_q;
+  logic                   last_shift_q;
+  logic                   last_running_q;
+  logic                   blk_load_q;
+  logic                   blk_unload_q;
+  logic                   blk_flush_q;
+  logic                   blk_final_q;
+  logic                   op_valid_q;
+  logic                   op_capture_q;
+
+  // Patterns and windows
+  logic [PATTERN_W-1:0]   pattern_q;
+  logic                   all_done_q;
+  logic [PATTERN_W-1:0]   window_mask_q;
+  logic                   window_close_q;
+  logic                   pattern_done_q;
+  logic                   last_q;
+  logic [SETTLE_W-1:0]    settle_q;
+
+  // Stall and record counters
+  logic                   stall_active_q;
+  logic [TIMER_W-1:0]     stall_timer_q;
+  logic [COUNT16_W-1:0]   stalls_q;
+  logic [COUNT16_W-1:0]   throttles_q;
+  logic [CYCLES_W-1:0]    cycles_q;
+  logic                   cycles_run_q;
+
+  logic                   abortable;
+  logic                   abort_now;
+  logic                   block_end;
+  logic                   arm_final;
+  logic                   arm_closes;
+  logic                   arm_blocked;
+  logic                   arm_paused;
+  logic                   arm_go;
+  logic                   self_pause;
+  logic                   rate_lowered;
+
+  // Once the final compare is done the partition is being returned, so an
+  // abort no longer touches it and the session ends with DONE.
+  assign abortable = (state_q != C_IDLE) && (state_q != C_RELEASE) && (state_q != C_REPORT)
+                  && (state_q != C_ABORT) && (state_q != C_ABORT_SEND);
+
+  // ===========================================================================
+  // Abort causes
+  // ===========================================================================
+
+  always_comb begin
+    abort_now      = 1'b0;
+    abort_status_d = abort_status_q;
+    if (abortable) begin
+      if (!link_up_i) begin
+        abort_now      = 1'b1;
+        abort_status_d = STATUS_CENTRAL_RESET;
+      end else if (iso_held_i) begin
+        abort_now      = 1'b1;
+        abort_status_d = iso_timeout_i ? STATUS_QUIESCE_TIMEOUT : STATUS_INVALID_STATE;
+      end else if ((state_q != C_ISO) && (iso_state_i != ISO_READY)) begin
+        // The partition left READY on its own, as after a power-on reset
+        abort_now      = 1'b1;
+        abort_status_d = STATUS_INVALID_STATE;
+      end else if (abort_i) begin
+        abort_now      = 1'b1;
+        abort_status_d = STATUS_SOFTWARE_ABORT;
+      end else if (start_i) begin
+        abort_now      = 1'b1;
+        abort_status_d = STATUS_INVALID_STATE;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pattern boundary
+  // ===========================================================================
+
+  assign arm_final   = all_done_q;
+  assign arm_closes  = arm_final || window_close_q;
+  assign arm_blocked = (!arm_final && cfg_i.reseed && !seed_ready_i)
+                    || (arm_closes && window_full_i);
+  assign arm_paused  = rate_req_q.pause || rate_in_force_i.pause;
+  assign arm_go      = (state_q == C_ARM) && !arm_paused && !arm_blocked;
+  assign self_pause  = (state_q == C_ARM) && !arm_paused && arm_blocked && stall_active_q
+                    && (stall_timer_q == TIMER_W'(rate_req_q.div));
+
+  // The end of the last period of a block
+  assign block_end = period_end_i && last_running_q;
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+
+    unique case (state_q)
+      C_IDLE: begin
+        if (start_i) begin
+          state_d = start_ok_i ? C_ISO : C_ABORT_SEND;
+        end
+      end
+
+      C_ISO: begin
+        if ((iso_state_i == ISO_READY) && granted_q) begin
+          state_d = cfg_i.flush ? C_ARM2 : C_ARM;
+        end
+      end
+
+      C_ARM: begin
+        if (arm_go) begin
+          state_d = C_ARM2;
+        end
+      end
+
+      C_ARM2: begin
+        state_d = C_LOAD;
+      end
+
+      C_LOAD: begin
+        if (take_i && last_shift_q) begin
+          state_d = blk_load_q ? C_CAPT : C_TAIL;
+        end
+      end
+
+      C_CAPT: begin
+        if (take_i) begin
+          state_d = C_WINDOW;
+        end
+      end
+
+      C_WINDOW: begin
+        if (!occ_busy_i) begin
+          state_d = C_ARM;
+        end
+      end
+
+      C_TAIL: begin
+        if (block_end) begin
+          state_d = blk_final_q ? C_COMPARE : C_ARM;
+        end
+      end
+
+      C_COMPARE: begin
+        if ((settle_q == '1) && compared_all_i) begin
+          state_d = C_RELEASE;
+        end
+      end
+
+      C_RELEASE: begin
+        if (iso_state_i == ISO_IDLE) begin
+          state_d = C_REPORT;
+        end
+      end
+
+      C_REPORT: begin
+        if (report_done_i) begin
+          state_d = C_IDLE;
+        end
+      end
+
+      C_ABORT: begin
+        if (iso_held_i || !run_req_q) begin
+          state_d = C_ABORT_SEND;
+        end
+      end
+
+      C_ABORT_SEND: begin
+        if (report_done_i) begin
+          state_d = C_IDLE;
+        end
+      end
+
+      default: begin
+        state_d = C_IDLE;
+      end
+    endcase
+
+    if (abort_now) begin
+      state_d = C_ABORT;
+    end
+  end
+
+  // ===========================================================================
+  // Session registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= C_IDLE;
+      tag_q          <= '0;
+      epoch_q        <= '0;
+      rate_req_q     <= RATE_PAUSED;
+      self_pause_q   <= 1'b0;
+      granted_q      <= 1'b0;
+      running_q      <= 1'b0;
+      abort_status_q <= STATUS_INVALID_STATE;
+      run_req_q      <= 1'b0;
+      abort_req_q    <= 1'b0;
+      release_q      <= 1'b0;
+      start_bad_q    <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      abort_status_q <= abort_status_d;
+
+      // Session start
+      if ((state_q == C_IDLE) && start_i) begin
+        tag_q          <= start_tag_i;
+        epoch_q        <= '0;
+        rate_req_q     <= RATE_PAUSED;
+        self_pause_q   <= 1'b0;
+        granted_q      <= 1'b0;
+        abort_status_q <= STATUS_INVALID_STATE;
+        start_bad_q    <= !start_ok_i;
+      end
+
+      // Rate requests from the central side
+      if (rate_set_i) begin
+        rate_req_q   <= rate_msg_i.rate;
+        self_pause_q <= 1'b0;
+        if (rate_msg_i.start) begin
+          granted_q <= 1'b1;
+        end
+      end
+
+      // Stall longer than one shift period
+      if (self_pause) begin
+        epoch_q      <= epoch_q + 1'b1;
+        rate_req_q   <= RATE_PAUSED;
+        self_pause_q <= 1'b1;
+      end
+
+      // Partition requests
+      run_req_q   <= (state_d == C_ISO) || (state_d == C_ARM) || (state_d == C_ARM2)
+                  || (state_d == C_LOAD) || (state_d == C_CAPT) || (state_d == C_WINDOW)
+                  || (state_d == C_TAIL) || (state_d == C_COMPARE)
+                  || ((state_d == C_ABORT) && run_req_q);
+      abort_req_q <= (state_d == C_ABORT) && run_req_q;
+      running_q   <= (state_d == C_ARM) || (state_d == C_ARM2) || (state_d == C_LOAD)
+                  || (state_d == C_CAPT) || (state_d == C_WINDOW) || (state_d == C_TAIL);
+
+      if (release_i && (state_q == C_IDLE) && iso_held_i) begin
+        release_q <= 1'b1;
+      end else if (!iso_held_i || (state_q != C_IDLE)) begin
+        release_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shift block
+  // ===========================================================================
+
+  logic start_flush;
+
+  assign start_flush = (state_q == C_ISO) && (state_d == C_ARM2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q        <= '0;
+      shift_last_q   <= '0;
+      last_shift_q   <= 1'b0;
+      last_running_q <= 1'b0;
+      blk_load_q     <= 1'b0;
+      blk_unload_q   <= 1'b0;
+      blk_flush_q    <= 1'b0;
+      blk_final_q    <= 1'b0;
+      op_valid_q     <= 1'b0;
+      op_capture_q   <= 1'b0;
+    end else begin
+      last_shift_q <= (shift_q == shift_last_q);
+
+      if (start_flush) begin
+        shift_q      <= '0;
+        shift_last_q <= cfg_i.chain_len + CHAIN_LEN_W'(3);
+        blk_load_q   <= 1'b0;
+        blk_unload_q <= 1'b0;
+        blk_flush_q  <= 1'b1;
+        blk_final_q  <= 1'b0;
+      end else if (arm_go) begin
+        shift_q      <= '0;
+        shift_last_q <= cfg_i.chain_len - 1'b1;
+        blk_load_q   <= !arm_final;
+        blk_unload_q <= (pattern_q != '0);
+        blk_flush_q  <= 1'b0;
+        blk_final_q  <= arm_final;
+      end else if (take_i && !op_capture_q) begin
+        shift_q <= shift_q + 1'b1;
+      end
+
+      if (take_i && !op_capture_q) begin
+        last_running_q <= last_shift_q;
+      end else if (period_end_i) begin
+        last_running_q <= 1'b0;
+      end
+
+      if (state_q == C_ARM2) begin
+        op_valid_q   <= 1'b1;
+        op_capture_q <= 1'b0;
+      end else if (take_i && op_capture_q) begin
+        op_valid_q   <= 1'b0;
+        op_capture_q <= 1'b0;
+      end else if (take_i && last_shift_q) begin
+        op_valid_q   <= blk_load_q;
+        op_capture_q <= blk_load_q;
+      end
+
+      if (abort_now || (state_q == C_ABORT)) begin
+        op_valid_q     <= 1'b0;
+        op_capture_q   <= 1'b0;
+        last_running_q <= 1'b0;
+        blk_unload_q   <= 1'b0;
+        blk_flush_q    <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pattern counter and windows
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pattern_q      <= '0;
+      all_done_q     <= 1'b0;
+      window_mask_q  <= '0;
+      window_close_q <= 1'b0;
+      pattern_done_q <= 1'b0;
+      last_q         <= 1'b0;
+      settle_q       <= '0;
+    end else begin
+      if ((state_q == C_IDLE) && start_i) begin
+        pattern_q <= '0;
+      end else if ((state_q == C_CAPT) && take_i) begin
+        pattern_q <= pattern_q + 1'b1;
+      end
+
+      window_mask_q  <= ~({PATTERN_W{1'b1}} << cfg_i.window_exp);
+      all_done_q     <= (pattern_q == cfg_i.pattern_count);
+      window_close_q <= (pattern_q != '0) && ((pattern_q & window_mask_q) == '0);
+
+      pattern_done_q <= block_end && blk_unload_q;
+      last_q         <= block_end && blk_final_q;
+
+      if (state_q != C_COMPARE) begin
+        settle_q <= '0;
+      end else if (settle_q != '1) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stall, throttle and cycle counters
+  // ===========================================================================
+
+  assign rate_lowered = (rate_req_q.pause && !rate_in_force_i.pause)
+                     || (!rate_req_q.pause && !rate_in_force_i.pause
+                         && (rate_req_q.div > rate_in_force_i.div));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_active_q <= 1'b0;
+      stall_timer_q  <= '0;
+      stalls_q       <= '0;
+      throttles_q    <= '0;
+      cycles_q       <= '0;
+      cycles_run_q   <= 1'b0;
+    end else if ((state_q == C_IDLE) && start_i) begin
+      stall_active_q <= 1'b0;
+      stall_timer_q  <= '0;
+      stalls_q       <= '0;
+      throttles_q    <= '0;
+      cycles_q       <= '0;
+      cycles_run_q   <= 1'b0;
+    end else begin
+      if ((state_q != C_ARM) || arm_paused || !arm_blocked || self_pause) begin
+        stall_active_q <= 1'b0;
+        stall_timer_q  <= '0;
+      end else if (!stall_active_q) begin
+        stall_active_q <= 1'b1;
+        stall_timer_q  <= '0;
+        if (stalls_q != '1) begin
+          stalls_q <= stalls_q + 1'b1;
+        end
+      end else if (stall_timer_q != '1) begin
+        stall_timer_q <= stall_timer_q + 1'b1;
+      end
+
+      if (apply_i && cycles_run_q && !self_pause_q && rate_lowered && (throttles_q != '1)) begin
+        throttles_q <= throttles_q + 1'b1;
+      end
+
+      if (rate_set_i && rate_msg_i.start && !granted_q) begin
+        cycles_run_q <= 1'b1;
+      end else if ((block_end && blk_final_q) || abort_now) begin
+        cycles_run_q <= 1'b0;
+      end
+      if (cycles_run_q && (cycles_q != '1)) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Flush check
+  // ===========================================================================
+
+  logic       flush_bit;
+  logic       flush_pass;
+  logic [7:0] flush_chain;
+
+  lhs_eng_flush u_flush (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (start_flush),
+    .active_i    (blk_flush_q),
+    .take_i      (take_i),
+    .shift_i     (shift_q),
+    .chain_len_i (cfg_i.chain_len),
+    .shift_en_i  (shift_en_i),
+    .chain_out_i (chain_out_i),
+    .flush_bit_o (flush_bit),
+    .pass_o      (flush_pass),
+    .chain_o     (flush_chain)
+  );
+
+  // ===========================================================================
+  // Record
+  // ===========================================================================
+
+  always_comb begin
+    record_o             = '0;
+    record_o.signature   = misr_i;
+    record_o.flush_chain = flush_chain;
+    record_o.windows     = windows_i;
+    record_o.fail_window = fail_window_i;
+    record_o.stalls      = stalls_q;
+    record_o.throttles   = throttles_q;
+    record_o.cycles      = cycles_q;
+    record_o.patterns    = pattern_q;
+    record_o.flush_run   = cfg_i.flush;
+    record_o.flush_pass  = cfg_i.flush && flush_pass;
+    record_o.pass        = !fail_i && (!cfg_i.flush || flush_pass);
+    record_o.tag         = tag_q;
+    record_o.status      = record_o.pass ? STATUS_PASS : STATUS_FAIL;
+    record_o.part        = PART_W'(PART);
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign live_o           = (state_q != C_IDLE);
+  assign abortable_o      = abortable;
+  assign tag_o            = tag_q;
+  assign epoch_o          = epoch_q;
+  assign session_end_o    = ((state_q == C_REPORT) || (state_q == C_ABORT_SEND)) && report_done_i;
+
+  assign run_req_o        = run_req_q;
+  assign abort_req_o      = abort_req_q;
+  assign release_req_o    = release_q;
+
+  assign occ_enable_o     = running_q;
+  assign rate_req_o       = rate_req_q;
+  assign op_valid_o       = op_valid_q;
+  assign op_capture_o     = op_capture_q;
+
+  assign pattern_o        = arm_go && !arm_final;
+  assign stim_step_o      = take_i && !op_capture_q && blk_load_q;
+  assign flush_active_o   = blk_flush_q;
+  assign flush_bit_o      = flush_bit;
+
+  assign unload_o         = blk_unload_q;
+  assign resp_step_o      = period_end_i && !blk_flush_q;
+  assign pattern_done_o   = pattern_done_q;
+  assign last_o           = last_q;
+  assign mask_seed_load_o = (state_q == C_ARM2) && blk_load_q;
+
+  assign loaded_o         = (state_q == C_CAPT) && take_i && (pattern_q == '0);
+  assign stall_o          = self_pause;
+  assign aborted_req_o    = (state_q == C_ABORT_SEND);
+  assign aborted_status_o    = abort_status_q;
+  assign aborted_no_effect_o = start_bad_q;
+  assign report_req_o     = (state_q == C_REPORT);
+
+  assign state_o          = state_q;
+  assign pattern_count_o  = pattern_q;
+  assign stalled_o        = stall_active_q;
+
+  // Configuration and message fields used elsewhere
+  logic unused_fields;
+
+  assign unused_fields = ^{cfg_i.mask_seed, cfg_i.weight_seed, cfg_i.prpg_seed,
+                           cfg_i.dead_after, cfg_i.dead_before, cfg_i.order,
+                           cfg_i.mask_count, cfg_i.mask_mode, cfg_i.mode,
+                           rate_msg_i.reserved, rate_msg_i.no_effect, rate_msg_i.epoch,
+                           rate_msg_i.seq};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `LHS_ASSERT(a_no_op_before_ready, op_valid_q |-> run_req_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_take_needs_op, take_i |-> op_valid_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_shift_bounded, take_i && !op_capture_q |-> shift_q <= shift_last_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_patterns_bounded, pattern_q <= cfg_i.pattern_count || state_q == C_IDLE, clk_i, rst_ni)
+  `LHS_ASSERT(a_one_request, !(run_req_q && release_q), clk_i, rst_ni)
+  `LHS_ASSERT(a_start_after_grant, running_q |-> granted_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,579 @@
+// =============================================================================
+// lhs_eng_link.sv
+// Engine link end, message decode and report arbitration
+// =============================================================================
+
+`include "lhs_assert.svh"
+
+module lhs_eng_link
+  import lhs_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Link halves
+  input  link_fwd_t             down_fwd_i,
+  output link_bwd_t             down_bwd_o,
+  output link_fwd_t             up_fwd_o,
+  input  link_bwd_t             up_bwd_i,
+  output logic                  link_up_o,
+
+  // Session configuration
+  output lhs_eng_cfg_t          cfg_o,
+  output logic                  cfg_active_o,
+  output logic                  load_o,
+
+  // Control events to the sequencer
+  output logic                  start_o,
+  output logic                  start_ok_o,
+  output logic [TAG_W-1:0]      start_tag_o,
+  output logic                  rate_set_o,
+  output rate_msg_t             rate_msg_o,
+  output logic                  abort_o,
+  output logic                  release_o,
+
+  // Sequencer state used for decode
+  input  logic                  live_i,
+  input  logic                  abortable_i,
+  input  logic [TAG_W-1:0]      live_tag_i,
+  input  logic [SEQ_W-1:0]      epoch_i,
+  input  logic                  session_end_i,
+
+  // Rate in force
+  input  logic                  apply_i,
+  input  rate_t                 apply_rate_i,
+  input  rate_t                 rate_in_force_i,
+
+  // Data to the datapath
+  output logic                  seed_wr_valid_o,
+  output logic [63:0]           seed_wr_data_o,
+  input  logic                  seed_wr_ready_i,
+  output logic                  mask_wr_valid_o,
+  output logic [63:0]           mask_wr_data_o,
+  output logic                  exp_wr_valid_o,
+  output logic [63:0]           exp_wr_data_o,
+  input  logic                  seed_credit_i,
+  input  logic                  exp_credit_i,
+
+  // Reports from the sequencer
+  input  iso_msg_t              iso_status_i,
+  input  logic                  loaded_i,
+  input  logic                  stall_i,
+  input  logic                  aborted_req_i,
+  input  status_e               aborted_status_i,
+  input  logic                  aborted_no_effect_i,
+  input  logic                  report_req_i,
+  input  lhs_record_t           record_i,
+  output logic                  report_done_o
+);
+
+  // ===========================================================================
+  // Link halves
+  // ===========================================================================
+
+  logic     down_valid;
+  lhs_msg_t down_data;
+  logic     down_ready;
+  logic     down_up;
+  logic     up_valid;
+  lhs_msg_t up_data;
+  logic     up_ready;
+  logic     up_up;
+
+  lhs_link_fifo_rd u_down (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rd_valid_o (down_valid),
+    .rd_data_o  (down_data),
+    .rd_ready_i (down_ready),
+    .link_up_o  (down_up),
+    .fwd_i      (down_fwd_i),
+    .bwd_o      (down_bwd_o)
+  );
+
+  lhs_link_fifo_wr u_up (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_valid_i (up_valid),
+    .wr_data_i  (up_data),
+    .wr_ready_o (up_ready),
+    .link_up_o  (up_up),
+    .fwd_o      (up_fwd_o),
+    .bwd_i      (up_bwd_i)
+  );
+
+  logic link_up_q;
+  logic link_rise;
+  logic link_fall;
+  logic link_up;
+
+  assign link_up   = down_up && up_up;
+  assign link_rise = link_up && !link_up_q;
+  assign link_fall = !link_up && link_up_q;
+  assign link_up_o = link_up_q;
+
+  // ===========================================================================
+  // Receive register
+  // ===========================================================================
+
+  logic     msg_valid_q;
+  lhs_msg_t msg_q;
+  logic     msg_live;
+  logic     dispatch;
+  logic     load_q;
+
+  assign down_ready = !msg_valid_q || dispatch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_q <= 1'b0;
+      msg_q       <= '0;
+      link_up_q   <= 1'b0;
+    end else begin
+      link_up_q <= link_up;
+      if (down_ready) begin
+        msg_valid_q <= down_valid && link_up;
+        msg_q       <= down_data;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  localparam int unsigned CONF_DEPTH = 4;
+  localparam int unsigned CONF_PTR_W = 2;
+  localparam int unsigned NOEFF_W    = 2;
+
+  dn_kind_e               kind;
+  rate_msg_t              set_rate;
+  logic                   is_config;
+  logic                   data_tag_ok;
+  logic                   conf_full;
+  logic [NOEFF_W-1:0]     noeff_q;
+  logic                   noeff_full;
+  logic                   rate_live;
+  logic                   abort_hit;
+
+  // The message after the last CONFIG word waits one cycle, so that the
+  // datapath load never meets a data write of the new session.
+  assign msg_live    = msg_valid_q && !load_q;
+  assign kind        = dn_kind_e'(msg_q.kind);
+  assign set_rate    = rate_msg_t'(msg_q.payload);
+  assign is_config   = msg_live && (kind == DN_CONFIG);
+  assign noeff_full  = (noeff_q == '1);
+  assign rate_live   = live_i && (set_rate.epoch == epoch_i) && (msg_q.tag == live_tag_i);
+  assign abort_hit   = abortable_i && (msg_q.tag == live_tag_i);
+
+  always_comb begin
+    dispatch = !load_q;
+    unique case (kind)
+      DN_SEED:     dispatch = !load_q && (seed_wr_ready_i || !data_tag_ok);
+      DN_SET_RATE: dispatch = !load_q && !conf_full;
+      DN_ABORT:    dispatch = !load_q && (abort_hit || !noeff_full);
+      default:     dispatch = !load_q;
+    endcase
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  localparam int unsigned WORD_W = 3;
+
+  lhs_eng_cfg_t      cfg_q;
+  logic [TAG_W-1:0]  cfg_tag_q;
+  logic [WORD_W-1:0] cfg_words_q;
+  logic              cfg_active_q;
+  logic              cfg_done;
+  logic              config_new;
+  logic              abort_config;
+  desc_w0_t          word0;
+  desc_w1_t          word1;
+  desc_w3_t          word3;
+
+  assign word0 = desc_w0_t'(msg_q.payload);
+  assign word1 = desc_w1_t'(msg_q.payload);
+  assign word3 = desc_w3_t'(msg_q.payload);
+
+  assign cfg_done    = (cfg_words_q == WORD_W'(CONFIG_WORDS));
+  assign config_new  = cfg_done || !cfg_active_q || (msg_q.tag != cfg_tag_q);
+  assign data_tag_ok = cfg_active_q && (msg_q.tag == cfg_tag_q);
+
+  // An ABORT for a session that has its configuration but no START
+  assign abort_config = msg_live && (kind == DN_ABORT) && !live_i && data_tag_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q        <= '0;
+      cfg_tag_q    <= '0;
+      cfg_words_q  <= '0;
+      cfg_active_q <= 1'b0;
+      load_q       <= 1'b0;
+    end else begin
+      load_q <= 1'b0;
+      if (link_fall || session_end_i || (abort_config && dispatch)) begin
+        cfg_active_q <= 1'b0;
+        cfg_words_q  <= '0;
+      end else if (is_config && !live_i) begin
+        if (config_new) begin
+          cfg_tag_q    <= msg_q.tag;
+          cfg_active_q <= 1'b1;
+          cfg_words_q  <= WORD_W'(1);
+          cfg_q.pattern_count <= word0.pattern_count;
+          cfg_q.chain_len     <= word0.chain_len;
+          cfg_q.window_exp    <= word0.window_exp;
+          cfg_q.flush         <= word0.flush;
+          cfg_q.reseed        <= word0.reseed;
+          cfg_q.mask_mode     <= word0.mask_mode;
+          cfg_q.mask_count    <= word0.mask_count;
+        end else begin
+          cfg_words_q <= cfg_words_q + 1'b1;
+          unique case (cfg_words_q)
+            WORD_W'(1): begin
+              cfg_q.dead_before <= word1.dead_before;
+              cfg_q.dead_after  <= word1.dead_after;
+              cfg_q.order       <= word1.order;
+            end
+            WORD_W'(2): cfg_q.prpg_seed   <= msg_q.payload;
+            WORD_W'(3): cfg_q.weight_seed <= word3.weight_seed;
+            default:    cfg_q.mask_seed   <= msg_q.payload;
+          endcase
+          load_q <= (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
+        end
+      end
+
+      // The toggle mode comes with START
+      if (start_o && start_ok_o) begin
+        cfg_q.mode <= toggle_mode_e'(msg_q.payload[1:0]);
+      end
+    end
+  end
+
+  assign cfg_o        = cfg_q;
+  assign cfg_active_o = cfg_active_q;
+  assign load_o       = load_q;
+
+  // ===========================================================================
+  // Events and data
+  // ===========================================================================
+
+  assign start_o     = msg_live && (kind == DN_START);
+  assign start_ok_o  = cfg_active_q && cfg_done && (msg_q.tag == cfg_tag_q) && !live_i;
+  assign start_tag_o = msg_q.tag;
+  assign rate_set_o  = msg_live && (kind == DN_SET_RATE) && dispatch && rate_live;
+  assign rate_msg_o  = set_rate;
+  assign abort_o     = msg_live && (kind == DN_ABORT) && abort_hit;
+  assign release_o   = msg_live && (kind == DN_RELEASE);
+
+  assign seed_wr_valid_o = msg_live && (kind == DN_SEED) && data_tag_ok;
+  assign seed_wr_data_o  = msg_q.payload;
+  assign mask_wr_valid_o = msg_live && (kind == DN_MASK) && data_tag_ok && !live_i;
+  assign mask_wr_data_o  = msg_q.payload;
+  assign exp_wr_valid_o  = msg_live && (kind == DN_EXPECTED) && data_tag_ok;
+  assign exp_wr_data_o   = msg_q.payload;
+
+  // ===========================================================================
+  // Rate confirmations
+  // ===========================================================================
+
+  // Confirmations leave in arrival order. An entry that waits for its rate to
+  // be applied blocks the ones behind it.
+  typedef struct packed {
+    logic             wait_apply;
+    logic [TAG_W-1:0] tag;
+    rate_msg_t        msg;
+  } conf_entry_t;
+
+  conf_entry_t [CONF_DEPTH-1:0] conf_q;
+  logic [CONF_PTR_W:0]          conf_count_q;
+  logic [CONF_PTR_W-1:0]        conf_head_q;
+  logic [CONF_PTR_W-1:0]        conf_tail;
+  logic                         conf_push;
+  logic                         conf_pop;
+  conf_entry_t                  conf_new;
+  logic                         conf_ready;
+
+  assign conf_full  = (conf_count_q == (CONF_PTR_W + 1)'(CONF_DEPTH));
+  assign conf_tail  = conf_head_q + conf_count_q[CONF_PTR_W-1:0];
+  assign conf_push  = msg_live && (kind == DN_SET_RATE) && !conf_full;
+  assign conf_ready = (conf_count_q != '0) && !conf_q[conf_head_q].wait_apply;
+
+  always_comb begin
+    conf_new                = '0;
+    conf_new.tag            = msg_q.tag;
+    conf_new.msg            = set_rate;
+    conf_new.msg.reserved   = '0;
+    conf_new.msg.no_effect  = !rate_live;
+    conf_new.msg.rate       = rate_in_force_i;
+    conf_new.wait_apply     = rate_live;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conf_q       <= '0;
+      conf_count_q <= '0;
+      conf_head_q  <= '0;
+    end else if (link_fall) begin
+      conf_count_q <= '0;
+      conf_head_q  <= '0;
+    end else begin
+      if (apply_i) begin
+        for (int unsigned i = 0; i < CONF_DEPTH; i++) begin
+          if (conf_q[i].wait_apply) begin
+            conf_q[i].wait_apply <= 1'b0;
+            conf_q[i].msg.rate   <= apply_rate_i;
+          end
+        end
+      end
+      if (conf_push) begin
+        conf_q[conf_tail] <= conf_new;
+      end
+      if (conf_pop) begin
+        conf_head_q <= conf_head_q + 1'b1;
+      end
+      conf_count_q <= conf_count_q + (CONF_PTR_W + 1)'(conf_push) - (CONF_PTR_W + 1)'(conf_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Partition status reports
+  // ===========================================================================
+
+  // Every change is queued so that no intermediate state is lost
+  localparam int unsigned ISO_DEPTH = 4;
+  localparam int unsigned ISO_PTR_W = 2;
+
+  typedef struct packed {
+    logic       live;
+    logic       held;
+    logic       timeout;
+    logic       engine_reset;
+    iso_state_e state;
+  } iso_entry_t;
+
+  iso_entry_t                  iso_now;
+  iso_entry_t                  iso_last_q;
+  iso_entry_t [ISO_DEPTH-1:0]  iso_q;
+  logic [ISO_PTR_W:0]          iso_count_q;
+  logic [ISO_PTR_W-1:0]        iso_head_q;
+  logic [ISO_PTR_W-1:0]        iso_tail;
+  logic                        iso_push;
+  logic                        iso_pop;
+  logic                        iso_full;
+
+  assign iso_now  = '{live:         iso_status_i.live,
+                      held:         iso_status_i.held,
+                      timeout:      iso_status_i.timeout,
+                      engine_reset: iso_status_i.engine_reset,
+                      state:        iso_status_i.state};
+  assign iso_full = (iso_count_q == (ISO_PTR_W + 1)'(ISO_DEPTH));
+  assign iso_tail = iso_head_q + iso_count_q[ISO_PTR_W-1:0];
+  assign iso_push = link_up && ((iso_now != iso_last_q) || link_rise
+                 || (msg_live && (kind == DN_RELEASE)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iso_q       <= '0;
+      iso_last_q  <= '0;
+      iso_count_q <= '0;
+      iso_head_q  <= '0;
+    end else if (!link_up) begin
+      iso_last_q  <= iso_now;
+      iso_count_q <= '0;
+      iso_head_q  <= '0;
+    end else begin
+      iso_last_q <= iso_now;
+      // A full queue keeps the newest state in its last entry
+      if (iso_push) begin
+        if (iso_full && !iso_pop) begin
+          iso_q[iso_head_q + ISO_PTR_W'(ISO_DEPTH - 1)] <= iso_now;
+        end else begin
+          iso_q[iso_tail] <= iso_now;
+        end
+      end
+      if (iso_pop) begin
+        iso_head_q <= iso_head_q + 1'b1;
+      end
+      iso_count_q <= iso_count_q + (ISO_PTR_W + 1)'(iso_push && (!iso_full || iso_pop))
+                   - (ISO_PTR_W + 1)'(iso_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Pending reports
+  // ===========================================================================
+
+  localparam int unsigned CRED_W = 16;
+
+  logic [NOEFF_W-1:0] noeff_d;
+  logic [TAG_W-1:0]   noeff_tag_q;
+  logic               loaded_q;
+  logic               stall_q;
+  logic [CRED_W-1:0]  seed_cred_q;
+  logic [CRED_W-1:0]  exp_cred_q;
+  logic [2:0]         beat_q;
+  logic               aborted_sent;
+  logic               done_sent;
+  logic               noeff_push;
+  logic               noeff_pop;
+  logic               loaded_pop;
+  logic               stall_pop;
+  logic               seed_pop;
+  logic               exp_pop;
+  logic               beat_pop;
+
+  assign noeff_push = msg_live && (kind == DN_ABORT) && !abort_hit && !noeff_full;
+  assign noeff_d    = noeff_q + NOEFF_W'(noeff_push) - NOEFF_W'(noeff_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noeff_q     <= '0;
+      noeff_tag_q <= '0;
+      loaded_q    <= 1'b0;
+      stall_q     <= 1'b0;
+      seed_cred_q <= '0;
+      exp_cred_q  <= '0;
+      beat_q      <= '0;
+    end else if (!link_up) begin
+      noeff_q     <= '0;
+      loaded_q    <= 1'b0;
+      stall_q     <= 1'b0;
+      seed_cred_q <= '0;
+      exp_cred_q  <= '0;
+      beat_q      <= '0;
+    end else begin
+      noeff_q <= noeff_d;
+      if (noeff_push) begin
+        noeff_tag_q <= msg_q.tag;
+      end
+      loaded_q    <= (loaded_q && !loaded_pop) || loaded_i;
+      stall_q     <= (stall_q && !stall_pop) || stall_i;
+      seed_cred_q <= (seed_pop ? '0 : seed_cred_q) + CRED_W'(seed_credit_i);
+      exp_cred_q  <= (exp_pop ? '0 : exp_cred_q) + CRED_W'(exp_credit_i);
+      if (done_sent) begin
+        beat_q <= '0;
+      end else if (beat_pop) begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Up arbitration
+  // ===========================================================================
+
+  logic [RESULT_WORDS-1:0][63:0] record_beats;
+  iso_msg_t                      iso_payload;
+  iso_entry_t                    iso_head;
+
+  assign record_beats = record_i;
+  assign iso_head     = iso_q[iso_head_q];
+
+  always_comb begin
+    iso_payload              = '0;
+    iso_payload.live         = iso_head.live;
+    iso_payload.held         = iso_head.held;
+    iso_payload.timeout      = iso_head.timeout;
+    iso_payload.engine_reset = iso_head.engine_reset;
+    iso_payload.state        = iso_head.state;
+  end
+
+  always_comb begin
+    up_valid     = 1'b0;
+    up_data      = '0;
+    up_data.tag  = live_tag_i;
+    aborted_sent = 1'b0;
+    done_sent    = 1'b0;
+    noeff_pop    = 1'b0;
+    conf_pop     = 1'b0;
+    iso_pop      = 1'b0;
+    stall_pop    = 1'b0;
+    loaded_pop   = 1'b0;
+    beat_pop     = 1'b0;
+    seed_pop     = 1'b0;
+    exp_pop      = 1'b0;
+
+    if (aborted_req_i) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_ABORTED;
+      up_data.payload = {59'd0, aborted_no_effect_i, aborted_status_i};
+      aborted_sent    = up_ready;
+    end else if ((noeff_q != '0) && (!live_i || abortable_i)) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_ABORTED;
+      up_data.tag     = noeff_tag_q;
+      up_data.payload = {59'd0, 1'b1, STATUS_SOFTWARE_ABORT};
+      noeff_pop       = up_ready;
+    end else if (conf_ready) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_RATE_DONE;
+      up_data.tag     = conf_q[conf_head_q].tag;
+      up_data.payload = conf_q[conf_head_q].msg;
+      conf_pop        = up_ready;
+    end else if (iso_count_q != '0) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_ISO_STATUS;
+      up_data.payload = iso_payload;
+      iso_pop         = up_ready;
+    end else if (stall_q) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_STALL;
+      up_data.payload = {56'd0, epoch_i};
+      stall_pop       = up_ready;
+    end else if (loaded_q) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_LOADED;
+      loaded_pop      = up_ready;
+    end else if (report_req_i) begin
+      up_valid        = 1'b1;
+      if (beat_q == 3'(RESULT_WORDS)) begin
+        up_data.kind  = UP_DONE;
+        done_sent     = up_ready;
+      end else begin
+        up_data.kind    = UP_RESULT;
+        up_data.payload = record_beats[beat_q[1:0]];
+        beat_pop        = up_ready;
+      end
+    end else if (seed_cred_q != '0) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_SEED_CRED;
+      up_data.tag     = cfg_tag_q;
+      up_data.payload = {48'd0, seed_cred_q};
+      seed_pop        = up_ready;
+    end else if (exp_cred_q != '0) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_EXP_CRED;
+      up_data.tag     = cfg_tag_q;
+      up_data.payload = {48'd0, exp_cred_q};
+      exp_pop         = up_ready;
+    end
+
+    // Nothing leaves while the link is down
+    if (!link_up) begin
+      up_valid = 1'b0;
+    end
+  end
+
+  // A report that cannot be sent because the link is down is dropped
+  assign report_done_o = aborted_sent || done_sent
+                      || (!link_up && (aborted_req_i || report_req_i));
+
+  // Descriptor and status fields this end does not use
+  logic unused_fields;
+
+  assign unused_fields = ^{word0.magic, word1.reserved, word3.reserved,
+                           iso_status_i.reserved, iso_status_i.reserved_b};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `LHS_ASSERT(a_conf_no_overflow, !(conf_full && conf_push), clk_i, rst_ni)
+  `LHS_ASSERT(a_iso_no_overflow, !(iso_full && iso_push && !iso_pop), clk_i, rst_ni)
+  `LHS_ASSERT(a_up_only_when_up, up_valid |-> link_up, clk_i, rst_ni)
+  `LHS_ASSERT(a_one_report, !(aborted_req_i && report_req_i), clk_i, rst_ni)
+  `LHS_ASSERT(a_data_hold_bounded, msg_valid_q && !dispatch |=> ##[0:63] dispatch, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,332 @@
+// =============================================================================
+// lhs_occ.sv
+// Shift stagger and launch-off-capture clock enables
+// =============================================================================
+
+`include "lhs_assert.svh"
+
+module lhs_occ
+  import lhs_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // Capture program, stable while a session is live
+  input  logic [2:0]            dead_before_i,
+  input  logic [2:0]            dead_after_i,
+  input  capture_order_e        order_i,
+
+  // Rate requested by the engine and rate in force
+  input  logic                  enable_i,
+  input  rate_t                 rate_i,
+  output rate_t                 rate_o,
+  output logic                  apply_o,
+
+  // Operations: one shift period or one capture window
+  input  logic                  op_valid_i,
+  input  logic                  op_capture_i,
+  output logic                  take_o,
+  output logic                  period_end_o,
+  output logic                  busy_o,
+
+  // Enables to the partition (through lhs_iso)
+  output logic                  scan_en_o,
+  output logic [NUM_GROUPS-1:0] shift_en_o,
+  output logic                  capture_full_o,
+  output logic                  capture_half_o
+);
+
+  // ===========================================================================
+  // Constant tables
+  // ===========================================================================
+
+  // Tables cover every index of their selector, so unused rows read as zero
+  localparam int unsigned PHASE_W  = 5;
+  localparam int unsigned WIN_MAX  = 1 << PHASE_W;
+  localparam int unsigned DIV_SEL  = 4;
+  localparam int unsigned NUM_DIVS = 1 << DIV_SEL;
+
+  typedef logic [DIV_MAX-1:0][NUM_GROUPS-1:0] fire_row_t;
+
+  // Groups whose shift enable fires at each phase: group g at floor(g * d / 16)
+  function automatic fire_row_t fire_row(input int unsigned div);
+    fire_row_t row;
+    row = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      row[(g * div) / NUM_GROUPS][g] = 1'b1;
+    end
+    return row;
+  endfunction
+
+  function automatic logic [NUM_DIVS-1:0][DIV_MAX-1:0][NUM_GROUPS-1:0] fire_table();
+    logic [NUM_DIVS-1:0][DIV_MAX-1:0][NUM_GROUPS-1:0] table_v;
+    table_v = '0;
+    for (int unsigned d = DIV_MIN; d <= DIV_MAX; d++) begin
+      table_v[d - DIV_MIN] = fire_row(d);
+    end
+    return table_v;
+  endfunction
+
+  localparam logic [NUM_DIVS-1:0][DIV_MAX-1:0][NUM_GROUPS-1:0] FIRE = fire_table();
+
+  // ===========================================================================
+  // Capture window program
+  // ===========================================================================
+
+  // Each step of the window: full pulse, half pulse, and whether the window
+  // may be held before the step (dead cycles and launch pulses only).
+  logic [WIN_MAX-1:0]   win_full_d;
+  logic [WIN_MAX-1:0]   win_half_d;
+  logic [WIN_MAX-1:0]   win_hold_d;
+  logic [PHASE_W-1:0]   win_last_d;
+  logic [WIN_MAX-1:0]   win_full_q;
+  logic [WIN_MAX-1:0]   win_half_q;
+  logic [WIN_MAX-1:0]   win_hold_q;
+  logic [PHASE_W-1:0]   win_last_q;
+
+  always_comb begin
+    logic [PHASE_W-1:0] first_pair;
+    logic [PHASE_W-1:0] second_pair;
+    logic [PHASE_W-1:0] pairs_end;
+    logic               first_half;
+    logic               second_half;
+    logic               two_pairs;
+
+    first_half  = (order_i == CAPTURE_HALF) || (order_i == CAPTURE_HALF_FULL);
+    two_pairs   = (order_i == CAPTURE_FULL_HALF) || (order_i == CAPTURE_HALF_FULL);
+    second_half = (order_i == CAPTURE_FULL_HALF);
+
+    first_pair  = PHASE_W'(dead_before_i);
+    second_pair = first_pair + (first_half ? PHASE_W'(3) : PHASE_W'(2));
+    pairs_end   = two_pairs ? second_pair + (second_half ? PHASE_W'(3) : PHASE_W'(2)) : second_pair;
+    win_last_d  = pairs_end + PHASE_W'(dead_after_i) - 1'b1;
+
+    win_full_d = '0;
+    win_half_d = '0;
+    win_hold_d = '1;
+
+    // First pair
+    if (first_half) begin
+      win_half_d[first_pair]        = 1'b1;
+      win_half_d[first_pair + 5'd2] = 1'b1;
+      win_hold_d[first_pair + 5'd1] = 1'b0;
+      win_hold_d[first_pair + 5'd2] = 1'b0;
+    end else begin
+      win_full_d[first_pair]        = 1'b1;
+      win_full_d[first_pair + 5'd1] = 1'b1;
+      win_hold_d[first_pair + 5'd1] = 1'b0;
+    end
+
+    // Second pair
+    if (two_pairs) begin
+      if (second_half) begin
+        win_half_d[second_pair]        = 1'b1;
+        win_half_d[second_pair + 5'd2] = 1'b1;
+        win_hold_d[second_pair + 5'd1] = 1'b0;
+        win_hold_d[second_pair + 5'd2] = 1'b0;
+      end else begin
+        win_full_d[second_pair]        = 1'b1;
+        win_full_d[second_pair + 5'd1] = 1'b1;
+        win_hold_d[second_pair + 5'd1] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_full_q <= '0;
+      win_half_q <= '0;
+      win_hold_q <= '1;
+      win_last_q <= 5'd1;
+    end else begin
+      win_full_q <= win_full_d;
+      win_half_q <= win_half_d;
+      win_hold_q <= win_hold_d;
+      win_last_q <= win_last_d;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    OCC_IDLE  = 2'd0,
+    OCC_SHIFT = 2'd1,
+    OCC_CAPT  = 2'd2,
+    OCC_HOLD  = 2'd3
+  } occ_mode_e;
+
+  occ_mode_e          mode_q;
+  occ_mode_e          mode_d;
+  logic [PHASE_W-1:0] phase_q;
+  logic [PHASE_W-1:0] phase_d;
+  logic [DIV_W-1:0]   div_q;
+  logic [DIV_W-1:0]   div_d;
+  logic [PHASE_W-1:0] last_phase_q;
+  logic [PHASE_W-1:0] last_phase_d;
+  rate_t              rate_q;
+  rate_t              rate_d;
+  logic               scan_q;
+  logic               scan_d;
+  logic               rate_point;
+  logic               boundary;
+  logic               take;
+  logic [DIV_W-1:0]   new_div;
+  logic [PHASE_W-1:0] next_step;
+
+  // Out-of-range dividers run at the slowest rate
+  assign new_div = ((rate_i.div < DIV_W'(DIV_MIN)) || (rate_i.div > DIV_W'(DIV_MAX)))
+                 ? DIV_W'(DIV_MAX) : rate_i.div;
+
+  assign next_step = phase_q + 1'b1;
+
+  always_comb begin
+    mode_d       = mode_q;
+    phase_d      = phase_q;
+    div_d        = div_q;
+    last_phase_d = last_phase_q;
+    rate_d       = rate_q;
+    rate_point   = 1'b0;
+    boundary     = 1'b0;
+    take         = 1'b0;
+
+    unique case (mode_q)
+      OCC_SHIFT: begin
+        if (phase_q == last_phase_q) begin
+          boundary = 1'b1;
+        end else begin
+          phase_d = next_step;
+        end
+      end
+
+      OCC_CAPT: begin
+        if (phase_q == win_last_q) begin
+          boundary = 1'b1;
+        end else begin
+          phase_d = next_step;
+          if (win_hold_q[next_step]) begin
+            rate_point = 1'b1;
+            if (rate_i.pause) begin
+              mode_d = OCC_HOLD;
+            end
+          end
+        end
+      end
+
+      OCC_HOLD: begin
+        rate_point = 1'b1;
+        if (!rate_i.pause) begin
+          mode_d = OCC_CAPT;
+        end
+      end
+
+      default: begin
+        boundary = 1'b1;
+      end
+    endcase
+
+    if (boundary) begin
+      rate_point = 1'b1;
+      mode_d     = OCC_IDLE;
+      phase_d    = '0;
+      if (enable_i && op_valid_i && !rate_i.pause) begin
+        take = 1'b1;
+        if (op_capture_i) begin
+          mode_d = OCC_CAPT;
+        end else begin
+          mode_d       = OCC_SHIFT;
+          div_d        = new_div;
+          last_phase_d = PHASE_W'(new_div) - 1'b1;
+        end
+      end
+    end
+
+    if (rate_point) begin
+      rate_d = rate_i;
+    end
+
+    // Session stopped: every enable falls at the next edge
+    if (!enable_i) begin
+      mode_d  = OCC_IDLE;
+      phase_d = '0;
+    end
+  end
+
+  always_comb begin
+    unique case (mode_d)
+      OCC_SHIFT: scan_d = 1'b1;
+      OCC_CAPT:  scan_d = 1'b0;
+      OCC_HOLD:  scan_d = 1'b0;
+      default:   scan_d = scan_q;
+    endcase
+    if (!enable_i) begin
+      scan_d = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Registers and outputs
+  // ===========================================================================
+
+  logic [NUM_GROUPS-1:0] shift_d;
+  logic [NUM_GROUPS-1:0] shift_q;
+  logic                  full_q;
+  logic                  half_q;
+  logic [DIV_SEL-1:0]    div_index;
+
+  assign div_index = DIV_SEL'(div_d - DIV_W'(DIV_MIN));
+  assign shift_d   = (mode_d == OCC_SHIFT) ? FIRE[div_index][phase_d[3:0]] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q       <= OCC_IDLE;
+      phase_q      <= '0;
+      div_q        <= DIV_W'(DIV_MAX);
+      last_phase_q <= PHASE_W'(DIV_MAX - 1);
+      rate_q       <= '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
+      scan_q       <= 1'b0;
+      shift_q      <= '0;
+      full_q       <= 1'b0;
+      half_q       <= 1'b0;
+    end else begin
+      mode_q       <= mode_d;
+      phase_q      <= phase_d;
+      div_q        <= div_d;
+      last_phase_q <= last_phase_d;
+      rate_q       <= rate_d;
+      scan_q       <= scan_d;
+      shift_q      <= shift_d;
+      full_q       <= (mode_d == OCC_CAPT) && win_full_q[phase_d];
+      half_q       <= (mode_d == OCC_CAPT) && win_half_q[phase_d];
+    end
+  end
+
+  assign rate_o         = rate_q;
+  assign apply_o        = rate_point;
+  assign take_o         = take;
+  assign period_end_o   = (mode_q == OCC_SHIFT) && (phase_q == last_phase_q);
+  assign busy_o         = (mode_q != OCC_IDLE);
+
+  assign scan_en_o      = scan_q;
+  assign shift_en_o     = shift_q;
+  assign capture_full_o = full_q;
+  assign capture_half_o = half_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Single-expression forms, also taken by the formal flow
+  `LHS_ASSERT_I(a_shift_needs_scan, !(|shift_q) || scan_q, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_capture_no_scan, !(full_q || half_q) || !scan_q, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_one_domain, !(full_q && half_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_hold_paused_i, (mode_q != OCC_HOLD) || rate_q.pause, clk_i, rst_ni)
+  `LHS_ASSERT(a_full_pair, full_q && enable_i && !$past(full_q) |=> full_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_half_pair, half_q && enable_i && !$past(half_q, 2) ##1 enable_i |=> half_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_div_stable, mode_q == OCC_SHIFT && phase_q != last_phase_q |=> $stable(div_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_div_range, (div_q >= DIV_W'(DIV_MIN)) && (div_q <= DIV_W'(DIV_MAX)),
+                clk_i, rst_ni)
+  `LHS_ASSERT(a_take_at_boundary, take |-> boundary && !rate_i.pause, clk_i, rst_ni)
+
+endmodule
