@@ -1,0 +1,578 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py
+# Draws the one-line RTL mutants for the campaign
+# =============================================================================
+"""Draw one-line RTL faults and write them as rows of mutants.csv.
+
+Candidate lines are the logic lines of the shipped RTL in rtl/common, rtl/core
+and rtl/eng. Each line is classed as control or datapath and gets the first
+operator of the fixed list that changes it. shuf, fed from a committed random
+source, orders the candidates of each class, and the first lines that keep
+within the per-file limit are taken.
+
+    draw.py                    print the drawn rows
+    draw.py --write            write dv/mutants/mutants.csv (refused if it exists)
+    draw.py --candidates DIR   also write the candidate lists into DIR
+"""
+
+import argparse
+import csv
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = ROOT / "dv" / "mutants"
+TABLE = HERE / "mutants.csv"
+RANDOM_SOURCE = HERE / "random_source.txt"
+
+FOLDERS = ["rtl/common", "rtl/core", "rtl/eng"]
+EXCLUDED = {"lhs_pkg.sv", "lhs_tables_pkg.sv"}
+
+PER_CLASS = 15
+PER_FILE = 4
+
+# =============================================================================
+# Units and the test of each
+# =============================================================================
+
+# File stem prefix, unit, test (a name from a tests.list) and seed. The first
+# matching prefix wins.
+UNITS = [
+    ("lhs_link_fifo", "common", "link_fifo", 5),
+    ("lhs_reset_sync", "common", "reset_sync", 1),
+    ("lhs_hs_sync", "common", "hs_sync", 1),
+    ("lhs_sync", "common", "sync", 1),
+    ("lhs_ram_sp", "common", "ram_sp", 1),
+    ("lhs_clk_gate", "common", "clk_gate", 1),
+    ("lhs_cmd_queue", "regs", "regs_random", 1),
+    ("lhs_regs", "regs", "regs_random", 1),
+    ("lhs_tap", "tap", "tap_reg_access", 1),
+    ("lhs_pwr_price", "pwr", "pwr_random", 1),
+    ("lhs_pwr", "pwr", "pwr_random", 1),
+    ("lhs_sched", "sched", "sched_groups", 1),
+    ("lhs_dma", "dma", "dma_basic", 1),
+    ("lhs_log", "log", "log_basic", 1),
+    ("lhs_sess", "sess", "sess_random", 1),
+    ("lhs_core", "top", "top_multi_random", 1),
+    ("lhs_iso", "eng", "eng_iso", 1),
+    ("lhs_seed_ring", "stim", "stim", 1),
+    ("lhs_stim", "stim", "stim", 1),
+    ("lhs_resp", "resp", "resp", 1),
+    ("lhs_sig_buf", "resp", "resp", 1),
+    ("lhs_occ", "eng", "eng_basic", 1),
+    ("lhs_eng", "eng", "eng_basic", 1),
+]
+
+# =============================================================================
+# Line classes
+# =============================================================================
+
+# A line is control when it is part of an if or case condition, or when the
+# signal it assigns has one of these words between its underscores. Every
+# other logic line is datapath.
+CONTROL_WORDS = {
+    "state", "valid", "ready", "req", "ack", "en", "enable", "count", "cnt",
+    "ptr", "full", "empty", "busy", "done", "start", "stop", "go", "grant",
+    "pending", "wait", "timeout", "pause", "abort", "push", "pop", "alloc",
+    "remove", "live", "idle", "last", "hold", "up", "phase", "settle",
+}
+
+DECL_WORDS = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "longint",
+    "shortint", "localparam", "parameter", "typedef", "input", "output",
+    "inout", "genvar", "import", "export", "package", "endpackage",
+    "interface", "endinterface", "struct", "enum", "union", "var", "tri",
+}
+
+SKIP_WORDS = {
+    "always_ff", "always_comb", "always_latch", "always", "initial", "final",
+    "begin", "end", "else", "endcase", "endmodule", "endfunction", "endtask",
+    "generate", "endgenerate", "default", "endgenerate",
+}
+
+IDENT = r"[A-Za-z_]\w*"
+
+
+def strip_comments(lines):
+    """Return the code of each line with comments blanked out."""
+    code = []
+    in_block = False
+    for line in lines:
+        out = []
+        i = 0
+        in_string = False
+        while i < len(line):
+            if in_block:
+                end = line.find("*/", i)
+                if end < 0:
+                    i = len(line)
+                else:
+                    i = end + 2
+                    in_block = False
+                continue
+            char = line[i]
+            if char == '"':
+                in_string = not in_string
+            if not in_string and line.startswith("//", i):
+                break
+            if not in_string and line.startswith("/*", i):
+                in_block = True
+                i += 2
+                continue
+            out.append(char)
+            i += 1
+        code.append("".join(out).rstrip())
+    return code
+
+
+def depth_change(text):
+    return text.count("(") + text.count("{") - text.count(")") - text.count("}")
+
+
+def first_word(text):
+    match = re.match(r"\s*(`?\w+)", text)
+    return match.group(1) if match else ""
+
+
+def is_instance(text):
+    words = re.match(r"\s*(" + IDENT + r")\s*(#\s*\(|" + IDENT + r"\s*\(|$)", text)
+    return bool(words) and words.group(1) not in DECL_WORDS | SKIP_WORDS | {
+        "if", "case", "unique", "priority", "for", "assign", "return", "module",
+        "function", "task", "unique0"}
+
+
+def only_begin_end(text):
+    words = re.sub(r":\s*\w+", "", text)
+    words = re.sub(r"[\s;]", " ", words).split()
+    return bool(words) and all(w in SKIP_WORDS or w.endswith(":") for w in words)
+
+
+def split_label(text):
+    """Split a leading case label (ISO_IDLE:, 4'd3:) from the statement."""
+    match = re.match(r"(\s*[\w'., ]+?:)(?!:)(\s*)(.*)$", text)
+    if match and not re.search(r"[=?]", match.group(1)):
+        return match.group(1) + match.group(2), match.group(3)
+    return "", text
+
+
+def find_assignment(text):
+    """Index just past the assignment operator at paren depth 0, or -1."""
+    depth = 0
+    i = 0
+    while i < len(text):
+        char = text[i]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=":
+            before = text[i - 1] if i else ""
+            after = text[i + 1] if i + 1 < len(text) else ""
+            if after == "=" or before in "=!>":
+                i += 2
+                continue
+            return i + 1
+        i += 1
+    return -1
+
+
+def target_name(text):
+    match = re.match(r"\s*(?:assign\s+)?\{?\s*(" + IDENT + r")", text)
+    return match.group(1) if match else ""
+
+
+def control_name(name):
+    words = [w for w in re.split(r"[_\d]+", name.lower()) if w]
+    return any(w in CONTROL_WORDS or any(len(c) >= 4 and w.startswith(c) for c in CONTROL_WORDS)
+               for w in words)
+
+
+def scan_file(path):
+    """Yield (line number, code, kind, region start, target) for logic lines.
+
+    kind is "cond" for if and case conditions and "stmt" for assignments;
+    the region start is the column where operators may act.
+    """
+    lines = path.read_text().splitlines()
+    code = strip_comments(lines)
+    state = None
+    depth = 0
+    target = ""
+    ifdef_skip = 0
+    for number, text in enumerate(code, 1):
+        stripped = text.strip()
+        if not stripped:
+            continue
+
+        # Simulation-only blocks
+        if re.match(r"`(ifndef|ifdef)\s+SYNTHESIS", stripped) or ifdef_skip:
+            if stripped.startswith(("`ifdef", "`ifndef")):
+                ifdef_skip += 1
+            elif stripped.startswith("`endif"):
+                ifdef_skip -= 1
+            continue
+
+        if state is None:
+            word = first_word(stripped)
+            depth = 0
+            if word.startswith("`"):
+                state = "macro"
+            elif word == "module":
+                state = "header"
+            elif word in ("function", "task"):
+                state = "decl"
+            elif word in DECL_WORDS:
+                state = "decl"
+            elif stripped.startswith(".") or stripped.startswith(")"):
+                state = "inst"
+            elif word == "assign":
+                state = "stmt"
+                target = target_name(stripped)
+                start = find_assignment(text)
+            elif word == "for":
+                state = "loop"
+            elif re.match(r"(end\s+)?(else\s+)?if\b", stripped) or \
+                    re.match(r"(unique|priority|unique0)?\s*case[zx]?\b", stripped):
+                state = "cond"
+                start = text.index("(") if "(" in text else len(text)
+            elif only_begin_end(stripped):
+                continue
+            elif word == "return":
+                state = "stmt"
+                target = ""
+                start = text.index("return") + len("return")
+            elif re.match(IDENT + r"(\s*\[[^\]]*\])*\s+" + IDENT + r"\s*(\[[^\]]*\]\s*)*[;,=]",
+                          stripped) and find_assignment(stripped) != stripped.find("=") + 1 \
+                    or re.match(IDENT + r"(::\w+)?(\s*\[[^\]]*\])*\s+" + IDENT + r"\s*(\[[^\]]*\]\s*)*;",
+                                stripped):
+                state = "decl"
+            elif is_instance(stripped) and find_assignment(stripped) < 0:
+                state = "inst"
+            else:
+                label, rest = split_label(text)
+                position = find_assignment(rest)
+                if position < 0:
+                    state = "other"
+                else:
+                    state = "stmt"
+                    target = target_name(rest)
+                    start = len(label) + position
+            first = True
+        else:
+            first = False
+            start = 0
+
+        # The asynchronous reset test of a register block is no candidate
+        reset_test = first and re.match(r"\s*if\s*\(\s*!\s*\w+_ni\s*\)", text)
+
+        # Lint sinks (unused_*) carry no logic
+        sink = target.startswith("unused")
+
+        if state in ("cond", "stmt") and not reset_test and not sink:
+            yield number, text, state, start if first else len(text) - len(text.lstrip()), \
+                target, first
+
+        # Statement end
+        depth += depth_change(stripped)
+        if state == "header":
+            if depth <= 0 and stripped.endswith(";") and ("(" in "".join(code[:number]) and
+                                                           ")" in stripped or stripped == ";"):
+                state = None
+        elif state == "macro":
+            if depth <= 0:
+                state = None
+        elif state in ("cond", "loop"):
+            if depth <= 0:
+                state = None
+        elif state == "inst":
+            if depth <= 0 and stripped.endswith(";"):
+                state = None
+        else:
+            if depth <= 0 and (stripped.endswith(";") or stripped.endswith("begin")
+                               or stripped.endswith("end")):
+                state = None
+
+
+# =============================================================================
+# Operators
+# =============================================================================
+
+def mask_brackets(text):
+    """Blank the inside of [...] so indices and widths are never mutated."""
+    out = []
+    depth = 0
+    for char in text:
+        if char == "[":
+            out.append(char if depth == 0 else " ")
+            depth += 1
+        elif char == "]":
+            depth -= 1
+            out.append(char if depth == 0 else " ")
+        else:
+            out.append(" " if depth else char)
+    return "".join(out)
+
+
+def replace_first(pattern, text, start, replace):
+    masked = mask_brackets(text)
+    for match in re.finditer(pattern, masked[start:]):
+        lo = start + match.start()
+        hi = start + match.end()
+        new = replace(text[lo:hi])
+        if new is not None:
+            return text[:lo] + new + text[hi:]
+    return None
+
+
+def op_equality(text, start, kind, first):
+    return replace_first(r"(?<![=!<>])(==|!=)(?!=)", text, start,
+                         lambda s: "!=" if s == "==" else "==")
+
+
+def op_relation(text, start, kind, first):
+    swap = {"<=": "<", "<": "<=", ">=": ">", ">": ">="}
+    return replace_first(r"(?<![<>=\-|])(<=|>=|<|>)(?![<>=])", text, start,
+                         lambda s: swap[s])
+
+
+def op_logical(text, start, kind, first):
+    return replace_first(r"&&|\|\|", text, start,
+                         lambda s: "||" if s == "&&" else "&&")
+
+
+def op_bitwise(text, start, kind, first):
+    return replace_first(r"(?<![&|])(&|\|)(?![&|=-])", text, start,
+                         lambda s: "|" if s == "&" else "&")
+
+
+def operand_end(text, position):
+    """End of the operand that starts at position (after blanks), or -1."""
+    while position < len(text) and text[position] in " ~":
+        position += 1
+    if position < len(text) and text[position] == "(":
+        depth = 0
+        for i in range(position, len(text)):
+            depth += {"(": 1, ")": -1}.get(text[i], 0)
+            if depth == 0:
+                return i + 1
+        return -1
+    match = re.compile(r"(" + IDENT + r"(?:\.\w+)*|\d*'[bdh][0-9a-fA-F_]+|\d+)(?:\s*\[[^\]]*\])*"
+                       ).match(text, position)
+    return match.end() if match else -1
+
+
+def op_xor_drop(text, start, kind, first):
+    masked = mask_brackets(text)
+    match = re.compile(r"(?<=[\w)\]'])\s*\^(?!~)").search(masked, start)
+    if not match:
+        return None
+    end = operand_end(masked, match.end())
+    if end < 0:
+        return None
+    return text[:match.start()] + text[end:]
+
+
+def op_arith(text, start, kind, first):
+    return replace_first(r"(?<=[\w)\]'])\s*[+\-](?![+\-:=>])", text, start,
+                         lambda s: s.replace("+", "-") if "+" in s else s.replace("-", "+"))
+
+
+def op_invert(text, start, kind, first):
+    if kind != "cond" or not first:
+        return None
+    match = re.match(r"(\s*(?:end\s+)?(?:else\s+)?if\s*)\(", text)
+    if not match:
+        return None
+    depth = 0
+    for i in range(match.end() - 1, len(text)):
+        if text[i] == "(":
+            depth += 1
+        elif text[i] == ")":
+            depth -= 1
+            if depth == 0:
+                inner = text[match.end():i]
+                return text[:match.end()] + "!(" + inner + ")" + text[i:]
+    return None
+
+
+def op_ternary_swap(text, start, kind, first):
+    match = re.compile(r"\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*;").search(text, start)
+    if not match or match.group(1) == match.group(2):
+        return None
+    return (text[:match.start()] + "? " + match.group(2) + " : " + match.group(1) + ";"
+            + text[match.end():])
+
+
+def op_const_bit(text, start, kind, first):
+    return replace_first(r"1'b[01]", text, start,
+                         lambda s: "1'b0" if s == "1'b1" else "1'b1")
+
+
+def op_off_by_one(text, start, kind, first):
+    def bump(literal):
+        sized = re.fullmatch(r"(\d+)'d(\d+)", literal)
+        if sized:
+            width, value = int(sized.group(1)), int(sized.group(2))
+            value = value + 1 if value + 1 < (1 << width) else value - 1
+            return f"{width}'d{value}"
+        if re.fullmatch(r"\d+", literal):
+            return str(int(literal) + 1)
+        return None
+    return replace_first(r"(?<![\w'])(\d+'d\d+|\d+)(?![\w'])", text, start, bump)
+
+
+def op_stuck_zero(text, start, kind, first):
+    if kind != "stmt" or not first or not text.rstrip().endswith(";"):
+        return None
+    rhs = text[start:].rstrip()[:-1].strip()
+    if rhs in ("'0", "1'b0", "'b0", "0") or not rhs:
+        return None
+    lead = text[:start]
+    return lead.rstrip() + " '0;"
+
+
+OPERATORS = [
+    ("eq_flip", "== and != swapped", op_equality),
+    ("rel_edge", "< <= > >= moved by one", op_relation),
+    ("logic_swap", "&& and || swapped", op_logical),
+    ("bit_swap", "& and | swapped", op_bitwise),
+    ("xor_drop", "one XOR term dropped", op_xor_drop),
+    ("arith_swap", "+ and - swapped", op_arith),
+    ("cond_invert", "if condition inverted", op_invert),
+    ("ternary_swap", "?: results swapped", op_ternary_swap),
+    ("const_bit", "1'b1 and 1'b0 swapped", op_const_bit),
+    ("const_step", "decimal constant plus one", op_off_by_one),
+    ("stuck_zero", "right side tied to '0", op_stuck_zero),
+]
+
+
+def pick_operator(text, start, kind, first):
+    for name, _, function in OPERATORS:
+        new = function(text, start, kind, first)
+        if new is not None and new != text:
+            return name, new
+    return None, None
+
+
+# =============================================================================
+# Candidates and draw
+# =============================================================================
+
+def unit_of(stem):
+    for prefix, unit, test, seed in UNITS:
+        if stem.startswith(prefix):
+            return unit, test, seed
+    return None
+
+
+def candidates():
+    rows = []
+    for folder in FOLDERS:
+        for path in sorted((ROOT / folder).glob("*.sv")):
+            if path.name in EXCLUDED:
+                continue
+            owner = unit_of(path.stem)
+            if owner is None:
+                sys.exit(f"no unit for {path}")
+            source = path.read_text().splitlines()
+            for number, code, kind, start, target, first in scan_file(path):
+                # Operators act on the code; the comment is left as it was
+                original = source[number - 1]
+                operator, new_code = pick_operator(code, start, kind, first)
+                if operator is None:
+                    continue
+                new = new_code + original[len(code):]
+                klass = "control" if kind == "cond" or control_name(target) else "datapath"
+                rows.append({
+                    "file": str(path.relative_to(ROOT)),
+                    "line": number,
+                    "class": klass,
+                    "operator": operator,
+                    "old": original.strip(),
+                    "new": new.strip(),
+                    "unit": owner[0],
+                    "test": owner[1],
+                    "seed": owner[2],
+                })
+    return rows
+
+
+def shuffled(keys):
+    with tempfile.NamedTemporaryFile("w", suffix=".txt") as handle:
+        handle.write("\n".join(keys) + "\n")
+        handle.flush()
+        result = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}", handle.name],
+                                check=True, stdout=subprocess.PIPE, text=True)
+    return result.stdout.split()
+
+
+def draw(rows):
+    by_key = {f"{r['file']}:{r['line']}": r for r in rows}
+    per_file = {}
+    chosen = []
+    for klass in ("control", "datapath"):
+        keys = sorted((k for k, r in by_key.items() if r["class"] == klass),
+                      key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
+        taken = 0
+        for key in shuffled(keys):
+            row = by_key[key]
+            if per_file.get(row["file"], 0) >= PER_FILE:
+                continue
+            per_file[row["file"]] = per_file.get(row["file"], 0) + 1
+            chosen.append(row)
+            taken += 1
+            if taken == PER_CLASS:
+                break
+    return chosen
+
+
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "seed"]
+
+
+def write_table(chosen, handle):
+    handle.write("# Deliberate test bugs: each row is applied only to a copy of rtl/ and dv/\n"
+                 "# by dv/mutants/run.py, never to the product. Drawn by dv/mutants/draw.py.\n")
+    writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+    writer.writeheader()
+    for number, row in enumerate(chosen, 1):
+        writer.writerow(dict(row, id=f"m{number:02d}"))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--write", action="store_true", help="write mutants.csv")
+    parser.add_argument("--candidates", help="folder for the candidate lists")
+    args = parser.parse_args()
+
+    rows = candidates()
+    if args.candidates:
+        folder = Path(args.candidates)
+        folder.mkdir(parents=True, exist_ok=True)
+        for klass in ("control", "datapath"):
+            with open(folder / f"{klass}.txt", "w") as handle:
+                for row in rows:
+                    if row["class"] == klass:
+                        handle.write(f"{row['file']}:{row['line']}  {row['operator']:12}  "
+                                     f"{row['old']}  =>  {row['new']}\n")
+    chosen = draw(rows)
+    counts = {k: sum(r["class"] == k for r in rows) for k in ("control", "datapath")}
+    print(f"candidates: {counts['control']} control, {counts['datapath']} datapath",
+          file=sys.stderr)
+
+    if args.write:
+        if TABLE.exists():
+            sys.exit(f"{TABLE.relative_to(ROOT)} exists: the draw is done once")
+        with open(TABLE, "w") as handle:
+            write_table(chosen, handle)
+    else:
+        write_table(chosen, sys.stdout)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
