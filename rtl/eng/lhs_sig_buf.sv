@@ -1,0 +1,267 @@
+// =============================================================================
+// lhs_sig_buf.sv
+// Signature buffer and compare against expected values
+// =============================================================================
+
+`include "lhs_assert.svh"
+
+module lhs_sig_buf
+  import lhs_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+
+  input  logic                 clear_i,
+
+  // Snapshots: reserved when the window closes, pushed once the MISR settles
+  input  logic                 reserve_i,
+  input  logic                 push_i,
+  input  logic                 push_last_i,
+  input  logic [MISR_W-1:0]    push_data_i,
+
+  // EXPECTED words from the link
+  input  logic                 exp_valid_i,
+  input  logic [MISR_W-1:0]    exp_data_i,
+  output logic                 exp_credit_o,
+
+  output logic                 full_o,
+  output logic                 fail_o,
+  output logic [PATTERN_W-1:0] fail_window_o,
+  output logic [PATTERN_W-1:0] windows_o,
+  output logic                 compared_all_o
+);
+
+  localparam int unsigned COUNT_W = SIG_ADDR_W + 1;
+
+  // ===========================================================================
+  // Buffer
+  // ===========================================================================
+
+  // Entries hold either snapshots waiting for their expected values or
+  // expected values waiting for their snapshots, never both, because a pair
+  // is compared as soon as both halves exist.
+  logic [MISR_W-1:0]     entry_q [SIG_DEPTH];
+  logic [SIG_ADDR_W-1:0] head_q;
+  logic [SIG_ADDR_W-1:0] tail_q;
+  logic [COUNT_W-1:0]    count_q;
+  logic                  holds_exp_q;
+  logic [MISR_W-1:0]     head_data;
+
+  assign head_data = entry_q[head_q];
+
+  // ===========================================================================
+  // Pairing
+  // ===========================================================================
+
+  logic              snap_waiting;
+  logic              exp_waiting;
+  logic              compare;
+  logic [MISR_W-1:0] compare_snap;
+  logic [MISR_W-1:0] compare_exp;
+  logic              pop;
+  logic              store;
+  logic [MISR_W-1:0] store_data;
+  logic              store_exp;
+
+  assign snap_waiting = !holds_exp_q && (count_q != '0);
+  assign exp_waiting  = holds_exp_q && (count_q != '0);
+
+  always_comb begin
+    compare      = 1'b0;
+    compare_snap = push_data_i;
+    compare_exp  = exp_data_i;
+    pop          = 1'b0;
+    store        = 1'b0;
+    store_data   = push_data_i;
+    store_exp    = holds_exp_q;
+
+    if (push_i && exp_valid_i) begin
+      compare = 1'b1;
+      if (snap_waiting) begin
+        compare_snap = head_data;
+        pop          = 1'b1;
+        store        = 1'b1;
+      end else if (exp_waiting) begin
+        compare_exp = head_data;
+        pop         = 1'b1;
+        store       = 1'b1;
+        store_data  = exp_data_i;
+      end
+    end else if (push_i) begin
+      if (exp_waiting) begin
+        compare     = 1'b1;
+        compare_exp = head_data;
+        pop         = 1'b1;
+      end else begin
+        store     = 1'b1;
+        store_exp = 1'b0;
+      end
+    end else if (exp_valid_i) begin
+      if (snap_waiting) begin
+        compare      = 1'b1;
+        compare_snap = head_data;
+        pop          = 1'b1;
+      end else begin
+        store      = 1'b1;
+        store_data = exp_data_i;
+        store_exp  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      holds_exp_q <= 1'b0;
+    end else if (clear_i) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      holds_exp_q <= 1'b0;
+    end else begin
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (store) begin
+        tail_q      <= tail_q + 1'b1;
+        holds_exp_q <= store_exp;
+      end
+      if (store && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !store) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Storage is data only and needs no reset
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      entry_q[tail_q] <= store_data;
+    end
+  end
+
+  // ===========================================================================
+  // Compare pipeline
+  // ===========================================================================
+
+  logic                 cmp_valid_q;
+  logic [MISR_W-1:0]    cmp_snap_q;
+  logic [MISR_W-1:0]    cmp_exp_q;
+  logic [PATTERN_W-1:0] cmp_window_q;
+  logic [PATTERN_W-1:0] compared_q;
+  logic [PATTERN_W-1:0] windows_q;
+  logic                 fail_q;
+  logic [PATTERN_W-1:0] fail_window_q;
+  logic                 credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q   <= 1'b0;
+      cmp_snap_q    <= '0;
+      cmp_exp_q     <= '0;
+      cmp_window_q  <= '0;
+      compared_q    <= '0;
+      windows_q     <= '0;
+      fail_q        <= 1'b0;
+      fail_window_q <= NO_FAIL_WINDOW;
+      credit_q      <= 1'b0;
+    end else if (clear_i) begin
+      cmp_valid_q   <= 1'b0;
+      compared_q    <= '0;
+      windows_q     <= '0;
+      fail_q        <= 1'b0;
+      fail_window_q <= NO_FAIL_WINDOW;
+      credit_q      <= 1'b0;
+    end else begin
+      cmp_valid_q <= compare;
+      credit_q    <= compare;
+      if (compare) begin
+        cmp_snap_q   <= compare_snap;
+        cmp_exp_q    <= compare_exp;
+        cmp_window_q <= compared_q;
+        compared_q   <= compared_q + 1'b1;
+      end
+      if (push_i) begin
+        windows_q <= windows_q + 1'b1;
+      end
+      if (cmp_valid_q && (cmp_snap_q != cmp_exp_q) && !fail_q) begin
+        fail_q        <= 1'b1;
+        fail_window_q <= cmp_window_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  // Reservations count as waiting snapshots, so the engine sees the buffer
+  // full before the snapshot of a closing window is pushed.
+  logic               reserved_q;
+  logic               final_q;
+  logic               full_q;
+  logic               done_q;
+  logic [COUNT_W-1:0] snaps_next;
+  logic [COUNT_W-1:0] count_next;
+  logic               holds_exp_next;
+
+  always_comb begin
+    count_next = count_q;
+    if (store && !pop) begin
+      count_next = count_q + 1'b1;
+    end else if (pop && !store) begin
+      count_next = count_q - 1'b1;
+    end
+    holds_exp_next = store ? store_exp : holds_exp_q;
+    snaps_next     = holds_exp_next ? '0 : count_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= 1'b0;
+      final_q    <= 1'b0;
+      full_q     <= 1'b0;
+      done_q     <= 1'b0;
+    end else if (clear_i) begin
+      reserved_q <= 1'b0;
+      final_q    <= 1'b0;
+      full_q     <= 1'b0;
+      done_q     <= 1'b0;
+    end else begin
+      if (reserve_i) begin
+        reserved_q <= 1'b1;
+      end else if (push_i) begin
+        reserved_q <= 1'b0;
+      end
+      if (push_i && push_last_i) begin
+        final_q <= 1'b1;
+      end
+      full_q <= ((snaps_next + COUNT_W'(reserve_i || (reserved_q && !push_i)))
+                 >= COUNT_W'(SIG_DEPTH));
+      done_q <= final_q && (snaps_next == '0) && !compare && !cmp_valid_q && !push_i;
+    end
+  end
+
+  assign exp_credit_o   = credit_q;
+  assign full_o         = full_q;
+  assign fail_o         = fail_q;
+  assign fail_window_o  = fail_window_q;
+  assign windows_o      = windows_q;
+  assign compared_all_o = done_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `LHS_ASSERT(a_no_snap_overflow, push_i && !compare |-> count_q < COUNT_W'(SIG_DEPTH) || pop,
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_no_exp_overflow, exp_valid_i && !compare |-> count_q < COUNT_W'(SIG_DEPTH) || pop,
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_push_reserved, push_i |-> reserved_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_one_reservation, reserve_i |-> !reserved_q, clk_i, rst_ni)
+  `LHS_ASSERT_KNOWN(a_status_known, {full_q, fail_q, done_q, credit_q}, clk_i, rst_ni)
+
+endmodule
