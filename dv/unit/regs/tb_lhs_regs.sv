@@ -1,0 +1,1017 @@
+// =============================================================================
+// tb_lhs_regs.sv
+// Unit testbench for the register file and command queue
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lhs_regs;
+
+  import lhs_pkg::*;
+  import regs_model_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1.667 clk = !clk;
+
+  logic [APB_ADDR_W-1:0]                   paddr = '0;
+  logic                                    psel = 1'b0;
+  logic                                    penable = 1'b0;
+  logic                                    pwrite = 1'b0;
+  logic [2:0]                              pprot = '0;
+  logic [31:0]                             pwdata = '0;
+  logic [3:0]                              pstrb = '0;
+  logic                                    pready;
+  logic [31:0]                             prdata;
+  logic                                    pslverr;
+  logic                                    tap_req = 1'b0;
+  logic                                    tap_write = 1'b0;
+  logic [APB_ADDR_W-1:0]                   tap_addr = '0;
+  logic [31:0]                             tap_wdata = '0;
+  logic [31:0]                             tap_rdata;
+  logic                                    tap_done;
+  logic                                    tap_lock = 1'b0;
+  lhs_cfg_t                                cfg;
+  lhs_tables_t                             tables;
+  lhs_tables_t                             shadow;
+  logic                                    commit_pending;
+  logic                                    commit_apply = 1'b0;
+  logic [QUEUE_DEPTH-1:0]                  q_valid;
+  lhs_cmd_t [QUEUE_DEPTH-1:0]              q_cmd;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older;
+  logic [QUEUE_DEPTH-1:0]                  q_alloc;
+  logic                                    q_remove = 1'b0;
+  logic [QUEUE_IDX_W-1:0]                  q_remove_idx = '0;
+  logic [QUEUE_DEPTH-1:0]                  inflight_tb = '0;
+  logic [QUEUE_DEPTH-1:0]                  q_inflight;
+  logic                                    sw_abort;
+  logic [PART_W-1:0]                       sw_abort_part;
+  logic                                    sw_release;
+  logic [PART_W-1:0]                       sw_release_part;
+  lhs_part_status_t [NUM_PART-1:0]         part_status = '0;
+  lhs_pwr_status_t                         pwr_status = '0;
+  logic [15:0]                             ring_head = '0;
+  lhs_events_t                             events = '0;
+  logic                                    irq;
+  logic                                    fault;
+
+  // The scheduler never keeps an entry in flight once it has left the queue
+  assign q_inflight = inflight_tb & q_valid;
+
+  lhs_regs u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .paddr_i           (paddr),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .pwrite_i          (pwrite),
+    .pprot_i           (pprot),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pstrb),
+    .pready_o          (pready),
+    .prdata_o          (prdata),
+    .pslverr_o         (pslverr),
+    .tap_req_i         (tap_req),
+    .tap_write_i       (tap_write),
+    .tap_addr_i        (tap_addr),
+    .tap_wdata_i       (tap_wdata),
+    .tap_rdata_o       (tap_rdata),
+    .tap_done_o        (tap_done),
+    .tap_lock_i        (tap_lock),
+    .cfg_o             (cfg),
+    .tables_o          (tables),
+    .shadow_o          (shadow),
+    .commit_pending_o  (commit_pending),
+    .commit_apply_i    (commit_apply),
+    .q_valid_o         (q_valid),
+    .q_cmd_o           (q_cmd),
+    .q_older_o         (q_older),
+    .q_alloc_o         (q_alloc),
+    .q_remove_i        (q_remove),
+    .q_remove_idx_i    (q_remove_idx),
+    .q_inflight_i      (q_inflight),
+    .sw_abort_o        (sw_abort),
+    .sw_abort_part_o   (sw_abort_part),
+    .sw_release_o      (sw_release),
+    .sw_release_part_o (sw_release_part),
+    .part_status_i     (part_status),
+    .pwr_status_i      (pwr_status),
+    .ring_head_i       (ring_head),
+    .events_i          (events),
+    .irq_o             (irq),
+    .fault_o           (fault)
+  );
+
+  // ===========================================================================
+  // Model and checker
+  // ===========================================================================
+
+  regs_inputs inputs = new();
+  regs_model  model = new(inputs);
+
+  int          errors = 0;
+  int          checks = 0;
+  bit          tap_pend = 0;
+  bit          tap_wr_q = 0;
+  int          tap_addr_q = 0;
+  bit [31:0]   tap_wdata_q = '0;
+  bit          exp_ready = 0;
+  bit [31:0]   exp_rdata = '0;
+  bit          exp_err = 0;
+  bit          exp_tap_done = 0;
+  bit [31:0]   exp_tap_rdata = '0;
+  bit          exp_abort = 0;
+  bit          exp_release = 0;
+  int          exp_part = 0;
+  bit          exp_irq = 0;
+  bit          exp_fault = 0;
+  bit [QUEUE_DEPTH-1:0] exp_alloc = '0;
+  bit          triggers_on = 0;
+  int          trigger_inserts [NUM_PART];
+
+  // Last completed APB transfer, for directed checks
+  bit [31:0]   last_rdata;
+  bit          last_err;
+  longint      last_exec_cycle;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("ERROR %s (cycle %0d)", msg, cycle);
+  endtask
+
+  function automatic bit older_expected(int i, int j);
+    return model.q_stamp[i] < model.q_stamp[j];
+  endfunction
+
+  // Compare outputs that reflect the state before this edge
+  task automatic compare_outputs();
+    lhs_tables_t t_force;
+    lhs_tables_t t_shadow;
+    checks++;
+    if (pready !== exp_ready) fail($sformatf("pready %0b, expected %0b", pready, exp_ready));
+    if (pready && (prdata !== exp_rdata || pslverr !== exp_err)) begin
+      fail($sformatf("APB response %08h/%0b, expected %08h/%0b", prdata, pslverr, exp_rdata, exp_err));
+    end
+    if (tap_done !== exp_tap_done) fail("tap_done");
+    if (tap_done && tap_rdata !== exp_tap_rdata) begin
+      fail($sformatf("tap_rdata %08h, expected %08h", tap_rdata, exp_tap_rdata));
+    end
+    if (sw_abort !== exp_abort || (sw_abort && sw_abort_part !== PART_W'(exp_part))) fail("sw_abort");
+    if (sw_release !== exp_release || (sw_release && sw_release_part !== PART_W'(exp_part))) begin
+      fail("sw_release");
+    end
+    if (!triggers_on && irq !== exp_irq) fail("irq_o");
+    if (fault !== exp_fault) fail("fault_o");
+    if (commit_pending !== model.commit_pending) fail("commit_pending_o");
+    t_force  = model.tables(0);
+    t_shadow = model.tables(1);
+    if (tables !== t_force) fail("tables_o");
+    if (shadow !== t_shadow) fail("shadow_o");
+    if (cfg !== model.cfg()) fail("cfg_o");
+
+    // Trigger insertions are adopted from the DUT, younger than all others
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (triggers_on && q_alloc[i] && !exp_alloc[i] && !model.q_valid[i] && q_valid[i]) begin
+        model.q_valid[i] = 1;
+        model.q_cmd[i]   = q_cmd[i];
+        model.q_stamp[i] = ++model.stamp;
+        exp_alloc[i]     = 1;
+        trigger_inserts[q_cmd[i].part]++;
+        if (q_cmd[i].target_div !== DIV_W'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][20:16])
+            || q_cmd[i].mode !== toggle_mode_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][9:8])
+            || q_cmd[i].desc_addr !== model.value[TEMPLATE_ADR + 4 * q_cmd[i].part]) begin
+          fail($sformatf("trigger entry %0d does not hold the template", i));
+        end
+      end
+    end
+    if (q_alloc !== exp_alloc) fail($sformatf("q_alloc %04h, expected %04h", q_alloc, exp_alloc));
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i] !== model.q_valid[i]) fail($sformatf("q_valid[%0d]", i));
+      if (model.q_valid[i] && q_cmd[i] !== model.q_cmd[i]) begin
+        fail($sformatf("q_cmd[%0d] %h, expected %h", i, q_cmd[i], model.q_cmd[i]));
+      end
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (model.q_valid[i] && model.q_valid[j] && i != j
+            && q_older[i][j] !== older_expected(i, j)) begin
+          fail($sformatf("q_older[%0d][%0d]", i, j));
+        end
+      end
+    end
+  endtask
+
+  // Apply this edge to the model in the order the specification gives
+  task automatic update_model();
+    bit        apb_exec;
+    bit        tap_exec;
+    bit        err;
+    bit [31:0] rdata;
+    bit [QUEUE_DEPTH-1:0] valid_before;
+    apb_exec = psel && penable && !pready;
+    tap_exec = tap_pend && !apb_exec;
+    for (int i = 0; i < QUEUE_DEPTH; i++) valid_before[i] = model.q_valid[i];
+
+    for (int p = 0; p < NUM_PART; p++) inputs.part_status[p] = part_status[p];
+    inputs.pwr_status  = pwr_status;
+    inputs.ring_head   = ring_head;
+    inputs.tap_lock    = tap_lock;
+
+    exp_irq   = model.irq();
+    exp_fault = model.fault();
+
+    if (commit_apply) model.commit_apply();
+
+    exp_abort   = 0;
+    exp_release = 0;
+    exp_ready   = apb_exec;
+    exp_tap_done = tap_exec;
+    if (apb_exec) begin
+      last_exec_cycle = cycle;
+      if (tap_lock) begin
+        exp_err   = 1;
+        exp_rdata = '0;
+      end else begin
+        err = model.access(pwrite, int'(paddr), pwdata, pstrb, q_inflight, q_remove,
+                           int'(q_remove_idx), rdata);
+        exp_err     = err;
+        exp_rdata   = (err || pwrite) ? '0 : rdata;
+        exp_abort   = model.abort_pulse;
+        exp_release = model.release_pulse;
+        exp_part    = model.pulse_part;
+      end
+    end else if (tap_exec) begin
+      err = model.access(tap_wr_q, tap_addr_q, tap_wdata_q, 4'hF, q_inflight, q_remove,
+                         int'(q_remove_idx), rdata);
+      exp_tap_rdata = (err || tap_wr_q) ? '0 : rdata;
+      exp_abort     = model.abort_pulse;
+      exp_release   = model.release_pulse;
+      exp_part      = model.pulse_part;
+    end
+    if (tap_req) begin
+      tap_wr_q    = tap_write;
+      tap_addr_q  = int'(tap_addr);
+      tap_wdata_q = tap_wdata;
+    end
+    tap_pend = (tap_pend && !tap_exec) || tap_req;
+
+    if (q_remove) model.remove(int'(q_remove_idx));
+    model.hw_set(events, 1'b0);
+
+    exp_alloc = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (model.q_valid[i] && !valid_before[i]) exp_alloc[i] = 1;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.reset();
+      tap_pend      = 0;
+      exp_ready     = 0;
+      exp_tap_done  = 0;
+      exp_abort     = 0;
+      exp_release   = 0;
+      exp_irq       = 0;
+      exp_fault     = 0;
+      exp_alloc     = '0;
+    end else begin
+      compare_outputs();
+      update_model();
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n && pready === 1'b1) fail("pready high in reset");
+  end
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+
+  task automatic apb(input bit write, input int addr, input bit [31:0] wdata = '0,
+                     input bit [3:0] strb = 4'hF);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(posedge clk); while (pready !== 1'b1);
+    last_rdata = prdata;
+    last_err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(int addr, bit [31:0] wdata, bit [3:0] strb = 4'hF, int expect_err = -1);
+    apb(1, addr, wdata, strb);
+    if (expect_err >= 0 && last_err !== expect_err[0]) begin
+      fail($sformatf("write %03h: PSLVERR %0b, expected %0d", addr, last_err, expect_err));
+    end
+  endtask
+
+  task automatic apb_read(int addr, output bit [31:0] data, input int expect_err = -1);
+    apb(0, addr);
+    data = last_rdata;
+    if (expect_err >= 0 && last_err !== expect_err[0]) begin
+      fail($sformatf("read %03h: PSLVERR %0b, expected %0d", addr, last_err, expect_err));
+    end
+  endtask
+
+  // Starts a transfer so that it executes at the rising edge ending cycle c
+  task automatic apb_at(input longint exec_cycle, input bit write, input int addr,
+                        input bit [31:0] wdata);
+    @(negedge clk);
+    if (cycle > exec_cycle - 2) fail("apb_at: target cycle already passed");
+    while (cycle < exec_cycle - 2) @(negedge clk);
+    apb(write, addr, wdata, 4'hF);
+    if (last_exec_cycle != exec_cycle) fail("apb_at: transfer missed its cycle");
+  endtask
+
+  task automatic drain_queue();
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i]) begin
+        @(negedge clk);
+        q_remove     = 1'b1;
+        q_remove_idx = 4'(i);
+        @(negedge clk);
+        q_remove = 1'b0;
+      end
+    end
+  endtask
+
+  // Returns at the falling edge before the rising edge that executes the
+  // transfer now in its setup phase
+  task automatic wait_exec_cycle();
+    do @(posedge clk); while (!(psel && !penable));
+    @(negedge clk);
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic bit [31:0] push_word(int part, int mode, int div);
+    return (32'(div) << 16) | (32'(mode) << 8) | 32'(part);
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_reset_values();
+    bit [31:0] d;
+    int        addrs[$];
+    foreach (model.acc[a]) addrs.push_back(a);
+    foreach (addrs[k]) begin
+      apb_read(addrs[k], d, 0);
+      if (model.acc[addrs[k]] != ACC_WO && model.acc[addrs[k]] != ACC_RO && d !== model.rstv[addrs[k]]) begin
+        fail($sformatf("reset value of %03h: %08h, expected %08h", addrs[k], d, model.rstv[addrs[k]]));
+      end
+    end
+    apb_read(ID, d, 0);
+    if (d !== 32'h4C48_5342) fail("ID");
+    apb_read(VERSION, d, 0);
+    if (d !== 32'h0001_0000) fail("VERSION");
+  endtask
+
+  task automatic test_access();
+    bit [31:0] d;
+    int        addrs[$];
+    foreach (model.acc[a]) addrs.push_back(a);
+    repeat (3) begin
+      foreach (addrs[k]) begin
+        int a = addrs[k];
+        case (model.acc[a])
+          ACC_RW: begin
+            bit [31:0] v = $urandom();
+            bit [3:0]  s = 4'($urandom());
+            if (a >= PERIOD && a < PERIOD + 4 * NUM_PART) begin
+              v[31] = 1'b1;
+              s[3]  = 1'b1;
+            end
+            if (a >= TEMPLATE_CMD && a < TEMPLATE_CMD + 4 * NUM_PART) begin
+              v[20:16] = 5'(4 + $urandom_range(0, 12));
+              s[2] = 1'b1;
+            end
+            apb_write(a, v, s, 0);
+            apb_read(a, d, 0);
+          end
+          ACC_RO: begin
+            apb_write(a, $urandom(), 4'hF, 1);
+          end
+          ACC_WO: begin
+            apb_read(a, d, 0);
+            if (d !== 0) fail("WO read");
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    for (int p = 0; p < NUM_PART; p++) apb_write(PERIOD + 4 * p, 0, 4'hF, 0);
+
+    // Unmapped addresses, with byte address bits 1:0 ignored
+    repeat (300) begin
+      int a = $urandom_range(0, 4095);
+      if (model.mapped(a & ~3)) begin
+        if (model.acc[a & ~3] == ACC_RO) apb_write(a, $urandom(), 4'hF, 1);
+        else apb_read(a, d, 0);
+        continue;
+      end
+      apb_write(a, $urandom(), 4'hF, 1);
+      apb_read(a, d, 1);
+      if (d !== 0) fail("unmapped read data");
+    end
+
+    // Template divider out of range
+    apb_write(TEMPLATE_CMD + 4 * 3, push_word(0, 1, 3), 4'hF, 1);
+    apb_write(TEMPLATE_CMD + 4 * 3, push_word(0, 1, 17), 4'hF, 1);
+    apb_write(TEMPLATE_CMD + 4 * 3, push_word(0, 2, 4), 4'hF, 0);
+  endtask
+
+  task automatic test_w1c();
+    bit [31:0] d;
+    apb_write(IRQ_ENABLE, 32'hFF);
+    apb_write(FAULT_ENABLE, 32'h0);
+    @(negedge clk);
+    events = '0;
+    events.session_done = 1'b1;
+    events.axi_error    = 1'b1;
+    @(negedge clk);
+    events = '0;
+    idle(3);
+    if (irq !== 1'b1) fail("irq after session_done");
+    if (fault !== 1'b0) fail("fault with enable off");
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[0] !== 1'b1) fail("session_done sticky");
+    apb_write(FAULT_ENABLE, 32'h1);
+    idle(2);
+    if (fault !== 1'b1) fail("fault after enable");
+
+    // Clear and set in the same cycle: the set wins
+    fork
+      apb_write(IRQ_STATUS, 32'h1, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        events.session_done = 1'b1;
+        @(negedge clk);
+        events = '0;
+      end
+    join
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[0] !== 1'b1) fail("same-cycle set lost against clear");
+
+    // A clear without a set
+    apb_write(IRQ_STATUS, 32'h1, 4'hE, 0);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[0] !== 1'b1) fail("clear with byte strobe off");
+    apb_write(IRQ_STATUS, 32'hFF, 4'h1, 0);
+    apb_write(FAULT_STATUS, 32'hF, 4'h1, 0);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 0) fail("IRQ_STATUS clear");
+    idle(3);
+    if (irq !== 1'b0 || fault !== 1'b0) fail("irq/fault after clear");
+
+    // Random event traffic against random clears
+    repeat (300) begin
+      fork
+        begin
+          if ($urandom_range(0, 1)) apb_write(IRQ_STATUS, $urandom(), 4'($urandom()), 0);
+          else apb_write(FAULT_STATUS, $urandom(), 4'($urandom()), 0);
+        end
+        begin
+          @(negedge clk);
+          events = lhs_events_t'(10'($urandom() & $urandom()));
+          @(negedge clk);
+          events = '0;
+        end
+      join
+      if ($urandom_range(0, 3) == 0) apb_write(IRQ_ENABLE, $urandom());
+      if ($urandom_range(0, 3) == 0) apb_write(FAULT_ENABLE, $urandom());
+    end
+  endtask
+
+  task automatic test_queue();
+    bit [31:0] d;
+    // Invalid pushes
+    apb_write(CMD_PUSH, push_word(24, 0, 8), 4'hF, 1);
+    apb_write(CMD_PUSH, push_word(31, 0, 8), 4'hF, 1);
+    apb_write(CMD_PUSH, push_word(3, 0, 3), 4'hF, 1);
+    apb_write(CMD_PUSH, push_word(3, 0, 17), 4'hF, 1);
+    apb_write(CMD_PUSH, push_word(3, 0, 8), 4'h3, 1);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[6] !== 1'b1) fail("PUSH_REFUSED not set");
+    apb_write(IRQ_STATUS, 32'h40);
+
+    // Fill the queue
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      apb_write(CMD_ADDR, 32'h1000_0000 + 32'(i) * 64 + 32'h3F);
+      apb_write(CMD_PUSH, push_word(i % NUM_PART, i % 4, 4 + i % 13), 4'hF, 0);
+    end
+    apb_read(QUEUE_STATUS, d, 0);
+    if (d[8] !== 1'b1 || d[4:0] !== 5'd16) fail("queue not full");
+    apb_write(CMD_PUSH, push_word(20, 0, 8), 4'hF, 1);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[6] !== 1'b1) fail("PUSH_REFUSED on full queue");
+
+    // Removal by index frees the slot; the next push takes the lowest free slot
+    @(negedge clk);
+    q_remove     = 1'b1;
+    q_remove_idx = 4'd5;
+    @(negedge clk);
+    q_remove     = 1'b0;
+    q_remove_idx = 4'd9;
+    q_remove     = 1'b1;
+    @(negedge clk);
+    q_remove     = 1'b0;
+    apb_write(CMD_PUSH, push_word(21, 3, 16), 4'hF, 0);
+    if (q_valid[5] !== 1'b1 || q_cmd[5].part !== 5'd21) fail("push did not take lowest free slot");
+
+    // Cancel: an in-flight entry blocks the cancel
+    @(negedge clk);
+    inflight_tb = '0;
+    inflight_tb[2] = 1'b1;
+    apb_write(CMD_CANCEL, 32'd2, 4'hF, 1);
+    if (q_valid[2] !== 1'b1) fail("in-flight entry cancelled");
+    apb_write(CMD_CANCEL, 32'd3, 4'hF, 0);
+    if (q_valid[3] !== 1'b0) fail("cancel did not remove");
+    apb_write(CMD_CANCEL, 32'd23, 4'hF, 0);
+    apb_write(CMD_CANCEL, 32'd24, 4'hF, 1);
+    @(negedge clk);
+    inflight_tb = '0;
+
+    // Removal of the cancelled partition's entry in the same cycle blocks the cancel
+    apb_write(CMD_PUSH, push_word(7, 0, 8), 4'hF, 0);
+    begin
+      int idx = -1;
+      for (int i = 0; i < QUEUE_DEPTH; i++) if (q_valid[i] && q_cmd[i].part == 5'd7) idx = i;
+      fork
+        apb_write(CMD_CANCEL, 32'd7, 4'hF, 1);
+        begin
+          wait_exec_cycle();
+          q_remove     = 1'b1;
+          q_remove_idx = 4'(idx);
+          @(negedge clk);
+          q_remove = 1'b0;
+        end
+      join
+    end
+
+    // Random push, cancel, removal and in-flight traffic
+    repeat (600) begin
+      int r = $urandom_range(0, 9);
+      fork
+        begin
+          if (r < 5) begin
+            apb_write(CMD_ADDR, $urandom());
+            apb_write(CMD_PUSH, push_word($urandom_range(0, 25), $urandom_range(0, 3),
+                                          $urandom_range(3, 17)), 4'hF);
+          end else if (r < 7) begin
+            apb_write(CMD_CANCEL, $urandom_range(0, 24));
+          end else if (r < 8) begin
+            apb_write(ABORT, $urandom_range(0, 25));
+          end else begin
+            apb_write(RELEASE, $urandom_range(0, 25));
+          end
+        end
+        begin
+          @(negedge clk);
+          inflight_tb = '0;
+          for (int i = 0; i < QUEUE_DEPTH; i++) begin
+            if (q_valid[i] && $urandom_range(0, 3) == 0) inflight_tb[i] = 1'b1;
+          end
+          if ($urandom_range(0, 2) == 0) begin
+            int k = $urandom_range(0, QUEUE_DEPTH - 1);
+            if (q_valid[k]) begin
+              q_remove     = 1'b1;
+              q_remove_idx = 4'(k);
+            end
+          end
+          @(negedge clk);
+          q_remove = 1'b0;
+        end
+      join
+    end
+    inflight_tb = '0;
+  endtask
+
+  // Expiry edges of a timer written at edge w and stopped at edge s
+  function automatic int expiries(longint w, longint s, int n);
+    int count = 0;
+    for (longint t = w + 1 + n; t < s; t += n) count++;
+    return count;
+  endfunction
+
+  task automatic test_periodic();
+    bit [31:0] d;
+    longint    w0;
+    longint    w1;
+    longint    s0;
+    longint    s1;
+    int        e0;
+    int        e1;
+    int        merged_expect;
+    inflight_tb = '0;
+    drain_queue();
+    triggers_on = 1;
+    foreach (trigger_inserts[p]) trigger_inserts[p] = 0;
+
+    // Templates
+    apb_write(TEMPLATE_CMD + 4 * 4, push_word(0, 2, 6), 4'hF, 0);
+    apb_write(TEMPLATE_ADR + 4 * 4, 32'h2000_0040, 4'hF, 0);
+    apb_write(TEMPLATE_CMD + 4 * 9, push_word(0, 1, 12), 4'hF, 0);
+    apb_write(TEMPLATE_ADR + 4 * 9, 32'h2000_1000, 4'hF, 0);
+
+    // Partition 4 stays queued: the first trigger inserts, later ones merge
+    apb_write(PERIOD + 4 * 4, 32'd40, 4'hF, 0);
+    w0 = last_exec_cycle;
+    apb_write(PERIOD + 4 * 9, 32'd25, 4'hF, 0);
+    w1 = last_exec_cycle;
+    idle(400);
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    s0 = last_exec_cycle;
+    apb_write(PERIOD + 4 * 9, 32'd0, 4'hF, 0);
+    s1 = last_exec_cycle;
+    idle(40);
+    e0 = expiries(w0, s0, 40);
+    e1 = expiries(w1, s1, 25);
+    if (trigger_inserts[4] != 1 || trigger_inserts[9] != 1) begin
+      fail($sformatf("trigger inserts %0d/%0d, expected 1/1", trigger_inserts[4], trigger_inserts[9]));
+    end
+    merged_expect = (e0 - 1) + (e1 - 1);
+    model.merged = 16'(merged_expect);
+    apb_read(TRIG_MERGED, d, 0);
+    if (d != merged_expect) fail($sformatf("TRIG_MERGED %0d, expected %0d", d, merged_expect));
+
+    // Removed at once: every trigger inserts
+    foreach (trigger_inserts[p]) trigger_inserts[p] = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i]) begin
+        @(negedge clk);
+        q_remove = 1'b1;
+        q_remove_idx = 4'(i);
+        @(negedge clk);
+        q_remove = 1'b0;
+      end
+    end
+    fork
+      begin
+        apb_write(PERIOD + 4 * 4, 32'd30, 4'hF, 0);
+        w0 = last_exec_cycle;
+        idle(300);
+        apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+        s0 = last_exec_cycle;
+        idle(20);
+      end
+      begin
+        repeat (360) begin
+          @(negedge clk);
+          q_remove = 1'b0;
+          for (int i = 0; i < QUEUE_DEPTH; i++) begin
+            if (q_valid[i] && !q_alloc[i]) begin
+              q_remove = 1'b1;
+              q_remove_idx = 4'(i);
+            end
+          end
+        end
+        @(negedge clk);
+        q_remove = 1'b0;
+      end
+    join
+    e0 = expiries(w0, s0, 30);
+    if (trigger_inserts[4] != e0) fail($sformatf("inserts %0d, expected %0d", trigger_inserts[4], e0));
+    apb_read(TRIG_MERGED, d, 0);
+
+    // Full queue: triggers are dropped and counted
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (!q_valid[i]) apb_write(CMD_PUSH, push_word(10 + i % 8, 0, 8), 4'hF, 0);
+    end
+    apb_write(IRQ_STATUS, 32'hFF);
+    apb_write(PERIOD + 4 * 4, 32'd20, 4'hF, 0);
+    w0 = last_exec_cycle;
+    idle(100);
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    s0 = last_exec_cycle;
+    idle(20);
+    e0 = expiries(w0, s0, 20);
+    model.dropped = 16'(e0);
+    apb_read(TRIG_DROPPED, d, 0);
+    if (d != e0) fail($sformatf("TRIG_DROPPED %0d, expected %0d", d, e0));
+    model.value[IRQ_STATUS][7] = 1'b1;
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[7] !== 1'b1) fail("TRIGGER_DROPPED status");
+
+    // One slot left: a push and a trigger in the same cycle, push wins
+    @(negedge clk);
+    q_remove = 1'b1;
+    q_remove_idx = 4'd6;
+    @(negedge clk);
+    q_remove = 1'b0;
+    apb_write(PERIOD + 4 * 9, 32'd50, 4'hF, 0);
+    w1 = last_exec_cycle;
+    // First expiry latched at w1 + 51; a lone trigger enters the queue two edges later
+    apb_at(w1 + 51 + 2, 1, CMD_PUSH, push_word(17, 0, 8));
+    if (last_err !== 1'b0) fail("push refused in the trigger cycle");
+    if (q_cmd[6].part !== 5'd17) fail("push did not take the last slot");
+    apb_write(PERIOD + 4 * 9, 32'd0, 4'hF, 0);
+    idle(10);
+    model.dropped = model.dropped + 1;
+    apb_read(TRIG_DROPPED, d, 0);
+
+    // Same partition in the same cycle: the trigger merges into the push
+    @(negedge clk);
+    q_remove = 1'b1;
+    q_remove_idx = 4'd6;
+    @(negedge clk);
+    q_remove = 1'b0;
+    apb_write(PERIOD + 4 * 9, 32'd50, 4'hF, 0);
+    w1 = last_exec_cycle;
+    apb_at(w1 + 51 + 2, 1, CMD_PUSH, push_word(9, 0, 8));
+    apb_write(PERIOD + 4 * 9, 32'd0, 4'hF, 0);
+    idle(10);
+    model.merged = model.merged + 1;
+    apb_read(TRIG_MERGED, d, 0);
+    apb_read(TRIG_DROPPED, d, 0);
+
+    // Two entries free: the push and the trigger both enter, the push older
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      q_remove = 1'b1;
+      q_remove_idx = 4'(3 + 6 * k);
+      @(negedge clk);
+      q_remove = 1'b0;
+    end
+    apb_write(PERIOD + 4 * 4, 32'd50, 4'hF, 0);
+    w1 = last_exec_cycle;
+    apb_at(w1 + 51 + 2, 1, CMD_PUSH, push_word(18, 0, 8));
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    idle(4);
+    if (q_valid[3] !== 1'b1 || q_cmd[3].part !== 5'd18 || q_valid[9] !== 1'b1 || q_cmd[9].part !== 5'd4
+        || q_older[3][9] !== 1'b1) begin
+      fail("push and trigger in the same cycle with two entries free");
+    end
+    apb_write(IRQ_STATUS, 32'hFF);
+    model.value[IRQ_STATUS] = '0;
+    idle(3);
+    triggers_on = 0;
+  endtask
+
+  task automatic test_commit();
+    bit [31:0] d;
+    apb_write(BASE_COST + 4 * 7, 32'd300, 4'hF, 0);
+    apb_write(LEVEL_BUDGET + 4 * 2, 32'd500, 4'hF, 0);
+    apb_write(MODE_FACTOR + 4 * 1, 32'd5, 4'hF, 0);
+    if (tables.base[7] !== 10'd64) fail("shadow write reached tables in force");
+    apb_read(BASE_COST + FORCE_VIEW + 4 * 7, d, 0);
+    if (d !== 32'd64) fail("in-force view");
+    apb_write(BASE_COST + FORCE_VIEW + 4 * 7, 32'd1, 4'hF, 1);
+    apb_write(COMMIT, 32'd0, 4'hF, 0);
+    if (commit_pending !== 1'b0) fail("COMMIT 0 raised pending");
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    apb_read(STATUS, d, 0);
+    if (d[0] !== 1'b1 || commit_pending !== 1'b1) fail("commit pending");
+    idle(5);
+    @(negedge clk);
+    commit_apply = 1'b1;
+    @(negedge clk);
+    commit_apply = 1'b0;
+    if (tables.base[7] !== 10'd300 || tables.level_budget[2] !== 10'd500 || tables.factor[1] !== 4'd5) begin
+      fail("commit did not apply");
+    end
+    if (commit_pending !== 1'b0) fail("pending after apply");
+
+    // Shadow write in the apply cycle goes with the next commit
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    fork
+      apb_write(BASE_COST + 4 * 7, 32'd400, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        commit_apply = 1'b1;
+        @(negedge clk);
+        commit_apply = 1'b0;
+      end
+    join
+    if (tables.base[7] !== 10'd300 || shadow.base[7] !== 10'd400) fail("same-cycle shadow write");
+
+    // COMMIT written in the apply cycle stays pending
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    fork
+      apb_write(COMMIT, 32'd1, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        commit_apply = 1'b1;
+        @(negedge clk);
+        commit_apply = 1'b0;
+      end
+    join
+    if (commit_pending !== 1'b1 || tables.base[7] !== 10'd400) fail("same-cycle COMMIT");
+    @(negedge clk);
+    commit_apply = 1'b1;
+    @(negedge clk);
+    commit_apply = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic tap_access(bit write, int addr, bit [31:0] wdata);
+    @(negedge clk);
+    tap_req   = 1'b1;
+    tap_write = write;
+    tap_addr  = APB_ADDR_W'(addr);
+    tap_wdata = wdata;
+    @(negedge clk);
+    tap_req   = 1'b0;
+    tap_wdata = $urandom();
+    tap_addr  = APB_ADDR_W'($urandom());
+    while (tap_done !== 1'b1) @(negedge clk);
+  endtask
+
+  task automatic test_lock();
+    bit [31:0] d;
+    apb_write(IRQ_ENABLE, 32'h0F, 4'hF, 0);
+    @(negedge clk);
+    tap_lock = 1'b1;
+    apb_write(IRQ_ENABLE, 32'hF0, 4'hF, 1);
+    apb_read(IRQ_ENABLE, d, 1);
+    if (d !== 0) fail("locked read data");
+    apb_write(CMD_PUSH, push_word(1, 0, 8), 4'hF, 1);
+    apb_read(IRQ_STATUS, d, 1);
+    tap_access(0, IRQ_ENABLE, 0);
+    if (tap_rdata !== 32'h0F) fail("TAP read under lock");
+    tap_access(1, IRQ_ENABLE, 32'h3C);
+    tap_access(0, IRQ_ENABLE, 0);
+    if (tap_rdata !== 32'h3C) fail("TAP write under lock");
+    tap_access(0, 12'hFFC, 0);
+    tap_access(1, ID, 32'h1);
+    @(negedge clk);
+    tap_lock = 1'b0;
+    apb_read(IRQ_ENABLE, d, 0);
+    if (d !== 32'h3C) fail("TAP write not seen over APB");
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[6] !== 1'b0) fail("locked push refused set a status bit");
+
+    // TAP requests racing APB transfers
+    repeat (200) begin
+      fork
+        apb($urandom_range(0, 1), $urandom_range(0, 15) * 4, $urandom(), 4'($urandom()));
+        begin
+          idle($urandom_range(0, 3));
+          tap_access($urandom_range(0, 1), $urandom_range(0, 15) * 4, $urandom());
+        end
+      join
+    end
+  endtask
+
+  task automatic random_traffic(int n);
+    int addrs[$];
+    foreach (model.acc[a]) addrs.push_back(a);
+    repeat (n) begin
+      int  a = addrs[$urandom_range(0, addrs.size() - 1)];
+      bit  w = $urandom_range(0, 1);
+      bit [31:0] v = $urandom();
+      if (a == ID || a == VERSION) a = $urandom_range(0, 4095);
+      if (a >= TEMPLATE_CMD && a < TEMPLATE_CMD + 4 * NUM_PART) v[20:16] = 5'($urandom_range(3, 17));
+      if (a == CMD_PUSH) v = push_word($urandom_range(0, 25), $urandom_range(0, 3), $urandom_range(3, 17));
+      if (a >= PERIOD && a < PERIOD + 4 * NUM_PART) v = 0;
+      apb(w, a, v, 4'($urandom()));
+    end
+  endtask
+
+  task automatic test_reset();
+    bit [31:0] d;
+    repeat (20) begin
+      fork
+        begin : traffic
+          forever random_traffic(1);
+        end
+        begin
+          idle($urandom_range(2, 60));
+          #($urandom_range(1, 30) * 0.1);
+          rst_n = 1'b0;
+        end
+      join_any
+      disable fork;
+      #0.5;
+      if (pready !== 1'b0) fail("pready in reset");
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      events  = '0;
+      q_remove = 1'b0;
+      idle($urandom_range(1, 4));
+
+      // Setup phase in the first cycle after release
+      @(negedge clk);
+      rst_n   = 1'b1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = APB_ADDR_W'(IRQ_ENABLE);
+      @(negedge clk);
+      penable = 1'b1;
+      do @(posedge clk); while (pready !== 1'b1);
+      if (prdata !== 0 || pslverr !== 0) fail("first access after reset");
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      apb_read(FAULT_ENABLE, d, 0);
+      if (d !== 32'hF) fail("FAULT_ENABLE after reset");
+      apb_read(QUEUE_STATUS, d, 0);
+      if (d[9] !== 1'b1) fail("queue not empty after reset");
+    end
+    test_reset_values();
+  endtask
+
+  task automatic test_random();
+    repeat (1500) begin
+      fork
+        random_traffic(1);
+        begin
+          @(negedge clk);
+          events = ($urandom_range(0, 3) == 0) ? lhs_events_t'(10'($urandom())) : '0;
+          part_status[$urandom_range(0, NUM_PART - 1)] = lhs_part_status_t'(19'($urandom()));
+          pwr_status = lhs_pwr_status_t'(44'({$urandom(), $urandom()}));
+          ring_head  = 16'($urandom());
+          inflight_tb = '0;
+          for (int i = 0; i < QUEUE_DEPTH; i++) begin
+            if (q_valid[i] && $urandom_range(0, 3) == 0) inflight_tb[i] = 1'b1;
+          end
+          q_remove = 1'b0;
+          if ($urandom_range(0, 3) == 0) begin
+            int k = $urandom_range(0, QUEUE_DEPTH - 1);
+            if (q_valid[k]) begin
+              q_remove     = 1'b1;
+              q_remove_idx = 4'(k);
+            end
+          end
+          commit_apply = commit_pending && ($urandom_range(0, 5) == 0);
+          if ($urandom_range(0, 11) == 0) tap_lock = !tap_lock;
+          @(negedge clk);
+          events       = '0;
+          q_remove     = 1'b0;
+          commit_apply = 1'b0;
+        end
+        begin
+          if ($urandom_range(0, 7) == 0) tap_access($urandom_range(0, 1), $urandom_range(0, 80) * 4,
+                                                    $urandom());
+        end
+      join
+    end
+    @(negedge clk);
+    tap_lock = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    $display("tb_lhs_regs: test %s", name);
+    do_reset();
+    idle(2);
+    if (name == "reset_values" || name == "all") test_reset_values();
+    if (name == "access" || name == "all") test_access();
+    if (name == "w1c" || name == "all") test_w1c();
+    if (name == "queue" || name == "all") test_queue();
+    if (name == "periodic" || name == "all") test_periodic();
+    if (name == "commit" || name == "all") test_commit();
+    if (name == "lock" || name == "all") test_lock();
+    if (name == "reset" || name == "all") test_reset();
+    if (name == "random" || name == "all") test_random();
+    idle(5);
+    if (checks < 20) fail($sformatf("only %0d cycles checked", checks));
+    if (errors == 0) begin
+      $display("%0d cycles checked", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $fatal(1, "FATAL timeout");
+  end
+
+endmodule

@@ -1,0 +1,672 @@
+// =============================================================================
+// tb_lhs_tap.sv
+// Unit testbench for the TAP with the register file
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lhs_tap;
+
+  import lhs_pkg::*;
+
+  // ===========================================================================
+  // Constants from the specification
+  // ===========================================================================
+
+  localparam logic [31:0] IDCODE_VALUE   = 32'h14C4_8001;
+  localparam logic [4:0]  IR_IDCODE      = 5'h01;
+  localparam logic [4:0]  IR_REG_ACCESS  = 5'h08;
+  localparam logic [4:0]  IR_SIB_SELECT  = 5'h09;
+  localparam logic [4:0]  IR_BYPASS      = 5'h1F;
+  localparam int          REG_DR_BITS    = 45;
+  localparam int          ADDR_ID        = 'h000;
+  localparam int          ADDR_CTRL      = 'h008;
+  localparam int          ADDR_IRQ_EN    = 'h014;
+  localparam int          ADDR_CGROUP    = 'h100;
+  localparam int          ADDR_RING_TAIL = 'h12C;
+  localparam real         TCK_HALF       = 10.0;
+
+  // ===========================================================================
+  // Clocks, resets and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic tck = 1'b0;
+  logic trst_n = 1'b1;
+  logic tms = 1'b1;
+  logic tdi = 1'b0;
+  logic tdo;
+  logic tdo_en;
+
+  always #1.667 clk = !clk;
+
+  logic [APB_ADDR_W-1:0]                   paddr = '0;
+  logic                                    psel = 1'b0;
+  logic                                    penable = 1'b0;
+  logic                                    pwrite = 1'b0;
+  logic [31:0]                             pwdata = '0;
+  logic                                    pready;
+  logic [31:0]                             prdata;
+  logic                                    pslverr;
+
+  logic                                    tap_req;
+  logic                                    tap_write;
+  logic [APB_ADDR_W-1:0]                   tap_addr;
+  logic [31:0]                             tap_wdata;
+  logic [31:0]                             tap_rdata;
+  logic                                    tap_done;
+  logic                                    tap_lock;
+  lhs_dbg_req_t [NUM_PART-1:0]             dbg_req;
+  logic [NUM_PART-1:0]                     dbg_tdo;
+
+  lhs_cfg_t                                cfg;
+  lhs_tables_t                             tables;
+  lhs_tables_t                             shadow;
+  logic                                    commit_pending;
+  logic [QUEUE_DEPTH-1:0]                  q_valid;
+  lhs_cmd_t [QUEUE_DEPTH-1:0]              q_cmd;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older;
+  logic [QUEUE_DEPTH-1:0]                  q_alloc;
+  logic                                    sw_abort;
+  logic [PART_W-1:0]                       sw_abort_part;
+  logic                                    sw_release;
+  logic [PART_W-1:0]                       sw_release_part;
+  logic                                    irq;
+  logic                                    fault;
+
+  lhs_tap u_tap (
+    .tck_i       (tck),
+    .trst_ni     (trst_n),
+    .tms_i       (tms),
+    .tdi_i       (tdi),
+    .tdo_o       (tdo),
+    .tdo_en_o    (tdo_en),
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .tap_req_o   (tap_req),
+    .tap_write_o (tap_write),
+    .tap_addr_o  (tap_addr),
+    .tap_wdata_o (tap_wdata),
+    .tap_rdata_i (tap_rdata),
+    .tap_done_i  (tap_done),
+    .tap_lock_o  (tap_lock),
+    .dbg_req_o   (dbg_req),
+    .dbg_tdo_i   (dbg_tdo)
+  );
+
+  lhs_regs u_regs (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .paddr_i           (paddr),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .pwrite_i          (pwrite),
+    .pprot_i           (3'd0),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pwrite ? 4'hF : 4'h0),
+    .pready_o          (pready),
+    .prdata_o          (prdata),
+    .pslverr_o         (pslverr),
+    .tap_req_i         (tap_req),
+    .tap_write_i       (tap_write),
+    .tap_addr_i        (tap_addr),
+    .tap_wdata_i       (tap_wdata),
+    .tap_rdata_o       (tap_rdata),
+    .tap_done_o        (tap_done),
+    .tap_lock_i        (tap_lock),
+    .cfg_o             (cfg),
+    .tables_o          (tables),
+    .shadow_o          (shadow),
+    .commit_pending_o  (commit_pending),
+    .commit_apply_i    (1'b0),
+    .q_valid_o         (q_valid),
+    .q_cmd_o           (q_cmd),
+    .q_older_o         (q_older),
+    .q_alloc_o         (q_alloc),
+    .q_remove_i        (1'b0),
+    .q_remove_idx_i    ('0),
+    .q_inflight_i      ('0),
+    .sw_abort_o        (sw_abort),
+    .sw_abort_part_o   (sw_abort_part),
+    .sw_release_o      (sw_release),
+    .sw_release_part_o (sw_release_part),
+    .part_status_i     ('0),
+    .pwr_status_i      ('0),
+    .ring_head_i       (16'h0),
+    .events_i          ('0),
+    .irq_o             (irq),
+    .fault_o           (fault)
+  );
+
+  // ===========================================================================
+  // Debug segments: segment p is 2 + p % 5 bits long
+  // ===========================================================================
+
+  localparam int SEG_MAX = 6;
+
+  function automatic int seg_len(int p);
+    return 2 + p % 5;
+  endfunction
+
+  function automatic logic [SEG_MAX-1:0] seg_capture(int p);
+    return SEG_MAX'(p * 37 + 5);
+  endfunction
+
+  logic [NUM_PART-1:0][SEG_MAX-1:0] seg_shift_q;
+  logic [NUM_PART-1:0][SEG_MAX-1:0] seg_update_q;
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_seg
+    localparam int L = 2 + p % 5;
+    always_ff @(posedge tck or negedge trst_n) begin
+      if (!trst_n) begin
+        seg_shift_q[p]  <= '0;
+        seg_update_q[p] <= '0;
+      end else begin
+        if (dbg_req[p].capture) seg_shift_q[p] <= seg_capture(p) & SEG_MAX'((1 << L) - 1);
+        if (dbg_req[p].shift) begin
+          seg_shift_q[p] <= SEG_MAX'({dbg_req[p].tdi, seg_shift_q[p][L-1:1]});
+        end
+        if (dbg_req[p].update) seg_update_q[p] <= seg_shift_q[p];
+      end
+    end
+    assign dbg_tdo[p] = seg_shift_q[p][0];
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("ERROR %s (time %0t)", msg, $time);
+  endtask
+
+  task automatic expect_eq(string what, logic [63:0] got, logic [63:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got %h, expected %h", what, got, want));
+  endtask
+
+  // TDO must only change on a falling edge of TCK
+  always @(tdo) begin
+    if (trst_n && tck !== 1'b0 && $time > 0) fail("TDO changed while TCK high");
+  end
+
+  // ===========================================================================
+  // TAP driver
+  // ===========================================================================
+
+  task automatic tck_cycle(input logic tms_v, input logic tdi_v, output logic tdo_v);
+    tms = tms_v;
+    tdi = tdi_v;
+    #(TCK_HALF);
+    tdo_v = tdo;
+    tck = 1'b1;
+    #(TCK_HALF);
+    tck = 1'b0;
+  endtask
+
+  task automatic tck_idle(int n);
+    logic unused;
+    repeat (n) tck_cycle(1'b0, 1'b0, unused);
+  endtask
+
+  task automatic tms_reset();
+    logic unused;
+    repeat (5) tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+  endtask
+
+  // From Run-Test/Idle to Run-Test/Idle
+  task automatic shift_ir(input logic [4:0] value, output logic [4:0] captured);
+    logic unused;
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    for (int i = 0; i < 5; i++) begin
+      tck_cycle(i == 4, value[i], captured[i]);
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+  endtask
+
+  task automatic set_ir(logic [4:0] value);
+    logic [4:0] captured;
+    shift_ir(value, captured);
+    expect_eq("Capture-IR value", 64'(captured), 64'h1);
+  endtask
+
+  task automatic shift_dr(input int n, input logic [127:0] din, output logic [127:0] dout,
+                          input bit stop_in_update = 0);
+    logic unused;
+    dout = '0;
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    for (int i = 0; i < n; i++) begin
+      tck_cycle(i == n - 1, din[i], dout[i]);
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+    if (!stop_in_update) tck_cycle(1'b0, 1'b0, unused);
+  endtask
+
+  function automatic logic [127:0] reg_dr(bit write, int addr, logic [31:0] data);
+    return 128'({write, 12'(addr), data});
+  endfunction
+
+  task automatic reg_write(int addr, logic [31:0] data);
+    logic [127:0] dout;
+    shift_dr(REG_DR_BITS, reg_dr(1, addr, data), dout);
+    tck_idle(8);
+  endtask
+
+  task automatic reg_read(int addr, output logic [31:0] data);
+    logic [127:0] dout;
+    shift_dr(REG_DR_BITS, reg_dr(0, addr, 0), dout);
+    tck_idle(8);
+    shift_dr(REG_DR_BITS, reg_dr(0, addr, 0), dout);
+    tck_idle(8);
+    expect_eq("REG_ACCESS valid", 64'(dout[32]), 64'h1);
+    expect_eq("REG_ACCESS busy", 64'(dout[33]), 64'h0);
+    data = dout[31:0];
+  endtask
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+
+  logic [31:0] last_rdata;
+  logic        last_err;
+
+  task automatic apb(input bit write, input int addr, input logic [31:0] wdata);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(posedge clk); while (pready !== 1'b1);
+    last_rdata = prdata;
+    last_err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_idcode();
+    logic [127:0] dout;
+    shift_dr(32, '0, dout);
+    expect_eq("IDCODE after TRST", 64'(dout[31:0]), 64'(IDCODE_VALUE));
+    set_ir(IR_BYPASS);
+    tms_reset();
+    shift_dr(32, 128'hFFFF_FFFF, dout);
+    expect_eq("IDCODE after TMS reset", 64'(dout[31:0]), 64'(IDCODE_VALUE));
+    shift_dr(64, {64'h0, 32'h0, 32'h1234_5678}, dout);
+    expect_eq("IDCODE shift-through", 64'(dout[63:0]), {32'h1234_5678, IDCODE_VALUE});
+  endtask
+
+  // Instruction and data scans that stop in Pause-IR and Pause-DR halfway
+  task automatic test_pause();
+    logic         unused;
+    logic [4:0]   ir_out;
+    logic [31:0]  dr_out;
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    for (int i = 0; i < 5; i++) begin
+      tck_cycle(i == 1 || i == 4, IR_IDCODE[i], ir_out[i]);
+      if (i == 1) begin
+        tck_cycle(1'b0, 1'b0, unused);
+        tck_cycle(1'b0, 1'b0, unused);
+        tck_cycle(1'b1, 1'b0, unused);
+        tck_cycle(1'b0, 1'b0, unused);
+      end
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    expect_eq("Capture-IR value through Pause-IR", 64'(ir_out), 64'h1);
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    for (int i = 0; i < 32; i++) begin
+      tck_cycle(i == 15 || i == 31, 1'b0, dr_out[i]);
+      if (i == 15) begin
+        tck_cycle(1'b0, 1'b0, unused);
+        tck_cycle(1'b1, 1'b0, unused);
+        tck_cycle(1'b0, 1'b0, unused);
+      end
+    end
+    tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    expect_eq("IDCODE through Pause-DR", 64'(dr_out), 64'(IDCODE_VALUE));
+  endtask
+
+  task automatic test_bypass();
+    logic [127:0] din;
+    logic [127:0] dout;
+    logic [4:0]   codes [3] = '{IR_BYPASS, 5'h05, 5'h00};
+    foreach (codes[k]) begin
+      set_ir(codes[k]);
+      din = {$urandom(), $urandom()};
+      shift_dr(64, din, dout);
+      expect_eq($sformatf("BYPASS with IR %02h", codes[k]), dout[63:0], {din[62:0], 1'b0});
+    end
+  endtask
+
+  task automatic test_reg_access();
+    logic [31:0] d;
+    set_ir(IR_REG_ACCESS);
+    reg_read(ADDR_ID, d);
+    expect_eq("TAP read of ID", 64'(d), 64'h4C48_5342);
+    for (int i = 0; i < 10; i++) begin
+      logic [31:0] v = $urandom();
+      int a = (i % 2 == 0) ? ADDR_CGROUP + 4 * (i % 8) : ADDR_RING_TAIL;
+      reg_write(a, v);
+      reg_read(a, d);
+      expect_eq("TAP write then read", 64'(d), 64'(a == ADDR_RING_TAIL ? {16'h0, v[15:0]} : {8'h0, v[23:0]}));
+    end
+    reg_write(ADDR_IRQ_EN, 32'h5A);
+
+    // Lock: APB is refused while REG_ACCESS is the instruction
+    apb(0, ADDR_IRQ_EN, 0);
+    expect_eq("APB under lock PSLVERR", 64'(last_err), 64'h1);
+    apb(1, ADDR_IRQ_EN, 32'hFF);
+    expect_eq("APB write under lock PSLVERR", 64'(last_err), 64'h1);
+    set_ir(IR_IDCODE);
+    #(20);
+    apb(0, ADDR_IRQ_EN, 0);
+    expect_eq("APB after unlock PSLVERR", 64'(last_err), 64'h0);
+    expect_eq("TAP write seen over APB", 64'(last_rdata), 64'h5A);
+    apb(1, ADDR_CTRL, 32'h1);
+    set_ir(IR_REG_ACCESS);
+    reg_read(ADDR_CTRL, d);
+    expect_eq("APB write seen over TAP", 64'(d), 64'h1);
+    set_ir(IR_BYPASS);
+  endtask
+
+  task automatic test_tap_reset();
+    logic [127:0] dout;
+    logic [31:0]  d;
+    logic [31:0]  apb_value;
+    // The reset falls between 0 and 20 ns after the rising edge that leaves
+    // Update-DR and starts the access
+    for (int k = 0; k < 21; k++) begin
+      logic [31:0] v = 32'($urandom()) & 32'h00FF_FFFF;
+      set_ir(IR_REG_ACCESS);
+      shift_dr(REG_DR_BITS, reg_dr(1, ADDR_CGROUP, v), dout, 1);
+      tms = 1'b0;
+      #(TCK_HALF);
+      tck = 1'b1;
+      fork
+        begin
+          #(TCK_HALF);
+          tck = 1'b0;
+        end
+        begin
+          #(k * 1.0);
+          trst_n = 1'b0;
+        end
+      join
+      tck_idle(2);
+      trst_n = 1'b1;
+      tck_idle(1);
+      apb(0, ADDR_CGROUP, 0);
+      expect_eq("APB after TAP reset PSLVERR", 64'(last_err), 64'h0);
+      apb_value = last_rdata;
+      checks++;
+      if (k >= 12 && apb_value !== v) fail("access in flight did not complete centrally");
+      set_ir(IR_REG_ACCESS);
+      shift_dr(REG_DR_BITS, '0, dout);
+      expect_eq("no result after TAP reset", 64'(dout[32]), 64'h0);
+      tck_idle(8);
+      reg_read(ADDR_CGROUP, d);
+      expect_eq("first access after TAP reset", 64'(d), 64'(apb_value));
+      set_ir(IR_IDCODE);
+    end
+
+    // Test-Logic-Reset through TMS right after an access starts: the result
+    // is discarded. A central reset holds the access until the TAP has left
+    // Test-Logic-Reset, so the result arrives in Run-Test/Idle.
+    set_ir(IR_REG_ACCESS);
+    reg_read(ADDR_ID, d);
+    @(negedge clk);
+    rst_n = 1'b0;
+    shift_dr(REG_DR_BITS, reg_dr(0, ADDR_ID, 0), dout, 1);
+    tms_reset();
+    tck_idle(2);
+    rst_n = 1'b1;
+    tck_idle(12);
+    set_ir(IR_REG_ACCESS);
+    shift_dr(REG_DR_BITS, '0, dout);
+    expect_eq("result discarded after TMS reset", 64'(dout[32]), 64'h0);
+    expect_eq("busy after TMS reset", 64'(dout[33]), 64'h0);
+    tck_idle(8);
+    reg_read(ADDR_ID, d);
+    expect_eq("access after TMS reset", 64'(d), 64'h4C48_5342);
+    set_ir(IR_IDCODE);
+
+    // TMS reset while REG_ACCESS is selected releases the lock
+    set_ir(IR_REG_ACCESS);
+    #(20);
+    apb(0, ADDR_ID, 0);
+    expect_eq("locked before TMS reset", 64'(last_err), 64'h1);
+    tms_reset();
+    #(20);
+    apb(0, ADDR_ID, 0);
+    expect_eq("unlocked after TMS reset", 64'(last_err), 64'h0);
+  endtask
+
+  task automatic test_central_reset();
+    logic [127:0] dout;
+    logic [31:0]  d;
+    set_ir(IR_REG_ACCESS);
+    shift_dr(REG_DR_BITS, reg_dr(1, ADDR_RING_TAIL, 32'h1234), dout);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    tck_idle(10);
+    shift_dr(REG_DR_BITS, '0, dout);
+    expect_eq("access across central reset valid", 64'(dout[32]), 64'h1);
+    expect_eq("access across central reset busy", 64'(dout[33]), 64'h0);
+    reg_read(ADDR_RING_TAIL, d);
+    checks++;
+    if (d !== 32'h1234 && d !== 32'h0) fail("RING_TAIL after central reset");
+    set_ir(IR_IDCODE);
+  endtask
+
+  task automatic test_sib();
+    logic [127:0] dout;
+    logic [127:0] din;
+    bit           open [NUM_PART];
+    int           len;
+    set_ir(IR_SIB_SELECT);
+    shift_dr(NUM_PART, '0, dout);
+    expect_eq("closed SIB chain", 64'(dout[NUM_PART-1:0]), 64'h0);
+
+    // Open SIBs 3 and 10
+    din = '0;
+    din[3]  = 1'b1;
+    din[10] = 1'b1;
+    shift_dr(NUM_PART, din, dout);
+    foreach (open[p]) open[p] = (p == 3 || p == 10);
+
+    // Chain order from TDO: segment p (if open) then SIB p, for p = 0 .. 23
+    len = NUM_PART + seg_len(3) + seg_len(10);
+    din = {$urandom(), $urandom(), $urandom(), $urandom()};
+    begin
+      logic [127:0] expect_out;
+      int           pos;
+      int           seg_in_pos [NUM_PART];
+      pos = 0;
+      expect_out = '0;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (open[p]) begin
+          for (int b = 0; b < seg_len(p); b++) expect_out[pos + b] = seg_capture(p)[b];
+          seg_in_pos[p] = pos;
+          pos += seg_len(p);
+        end
+        expect_out[pos] = open[p];
+        pos++;
+      end
+      shift_dr(len, din, dout);
+      checks++;
+      if (dout[63:0] !== expect_out[63:0]) begin
+        fail($sformatf("SIB chain out %h, expected %h", dout[63:0], expect_out[63:0]));
+      end
+      // Each segment's update register holds the bits that ended in it
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (open[p]) begin
+          logic [SEG_MAX-1:0] want = '0;
+          for (int b = 0; b < seg_len(p); b++) want[b] = din[seg_in_pos[p] + b];
+          expect_eq($sformatf("segment %0d update", p), 64'(seg_update_q[p]), 64'(want));
+        end
+      end
+    end
+    set_ir(IR_IDCODE);
+    tms_reset();
+    set_ir(IR_SIB_SELECT);
+    shift_dr(NUM_PART, '0, dout);
+    expect_eq("SIBs closed after reset", 64'(dout[NUM_PART-1:0]), 64'h0);
+    set_ir(IR_IDCODE);
+  endtask
+
+  // ===========================================================================
+  // OpenOCD over remote bitbang
+  // ===========================================================================
+
+  import "DPI-C" function int rbb_open();
+  import "DPI-C" function int rbb_accept(int timeout_ms);
+  import "DPI-C" function int rbb_next(int timeout_ms);
+  import "DPI-C" function void rbb_send(int value);
+  import "DPI-C" function void rbb_close();
+
+  localparam logic [31:0] OCD_CGROUP0 = 32'h00A5_5A3C;
+
+  // The debugger checks the IDCODE at init, writes CGROUP[0], reads ID and
+  // writes the value it read into CGROUP[1]. The registers are checked over APB
+  // afterwards, so each step must have worked through the TAP.
+  task automatic write_openocd_script(int port);
+    int fd;
+    fd = $fopen("openocd_rbb.cfg", "w");
+    $fdisplay(fd, "adapter driver remote_bitbang");
+    $fdisplay(fd, "remote_bitbang host 127.0.0.1");
+    $fdisplay(fd, "remote_bitbang port %0d", port);
+    $fdisplay(fd, "transport select jtag");
+    $fdisplay(fd, "adapter speed 1000");
+    $fdisplay(fd, "jtag newtap lhs tap -irlen 5 -ircapture 0x01 -irmask 0x03 -expected-id 0x%08h", IDCODE_VALUE);
+    $fdisplay(fd, "init");
+    $fdisplay(fd, "irscan lhs.tap 0x%02h", IR_REG_ACCESS);
+    $fdisplay(fd, "drscan lhs.tap 45 0x%012h", reg_dr(1, ADDR_CGROUP, OCD_CGROUP0)[44:0]);
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "drscan lhs.tap 45 0x%012h", reg_dr(0, ADDR_ID, 0)[44:0]);
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "set captured [drscan lhs.tap 45 0x%012h]", reg_dr(0, ADDR_ID, 0)[44:0]);
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "echo \"captured $captured\"");
+    $fdisplay(fd, "set data [expr \"0x$captured & 0xFFFFFFFF\"]");
+    $fdisplay(fd, "set word [format %%012x [expr {(1 << 44) | (0x%03h << 32) | $data}]]", ADDR_CGROUP + 4);
+    $fdisplay(fd, "drscan lhs.tap 45 0x$word");
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "irscan lhs.tap 0x%02h", IR_IDCODE);
+    $fdisplay(fd, "shutdown");
+    $fclose(fd);
+  endtask
+
+  task automatic test_openocd();
+    int          port;
+    int          cmd;
+    int          commands;
+    logic [31:0] d;
+    port = rbb_open();
+    if (port < 0) begin
+      fail("cannot open a loopback port for the remote bitbang server");
+      return;
+    end
+    write_openocd_script(port);
+    void'($system("openocd -f openocd_rbb.cfg > openocd_rbb.log 2>&1 &"));
+    if (rbb_accept(20000) != 0) begin
+      fail("OpenOCD did not connect");
+      rbb_close();
+      return;
+    end
+    commands = 0;
+    forever begin
+      cmd = rbb_next(20000);
+      if (cmd < 0 || cmd == "Q") break;
+      commands++;
+      if (cmd >= "0" && cmd <= "7") begin
+        tms = cmd[1];
+        tdi = cmd[0];
+        tck = cmd[2];
+        #(TCK_HALF);
+      end else if (cmd == "R") begin
+        rbb_send(int'(tdo));
+      end else if (cmd >= "r" && cmd <= "u") begin
+        trst_n = !(cmd == "t" || cmd == "u");
+        #(TCK_HALF);
+      end
+    end
+    rbb_close();
+    tck = 1'b0;
+    trst_n = 1'b1;
+    checks++;
+    if (commands < 100) fail($sformatf("OpenOCD sent only %0d commands", commands));
+    #(100);
+    apb(0, ADDR_CGROUP, 0);
+    expect_eq("CGROUP[0] written by OpenOCD", 64'(last_rdata), 64'(OCD_CGROUP0 & 32'h00FF_FFFF));
+    apb(0, ADDR_CGROUP + 4, 0);
+    expect_eq("ID read by OpenOCD, written to CGROUP[1]", 64'(last_rdata), 64'h0048_5342);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    $display("tb_lhs_tap: test %s", name);
+    #(1);
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+    tck_idle(2);
+    rst_n  = 1'b1;
+    trst_n = 1'b1;
+    tms_reset();
+    if (name == "idcode" || name == "all") test_idcode();
+    if (name == "bypass" || name == "all") test_bypass();
+    if (name == "pause" || name == "all") test_pause();
+    if (name == "reg_access" || name == "all") test_reg_access();
+    if (name == "tap_reset" || name == "all") test_tap_reset();
+    if (name == "central_reset" || name == "all") test_central_reset();
+    if (name == "sib" || name == "all") test_sib();
+    if (name == "openocd") test_openocd();
+    tck_idle(4);
+    if (checks < 2) fail($sformatf("only %0d checks ran", checks));
+    if (errors == 0) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #10ms;
+    $fatal(1, "FATAL timeout");
+  end
+
+endmodule
