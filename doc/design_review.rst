@@ -15,8 +15,8 @@ requirements and the plan. Each finding below was shown with a failing case.
 The table gives the case, its severity, the fix now in the specification and
 the test or run that covers it. A test name refers to a line of a
 ``tests.list`` file under ``dv/``, and a model to a file under ``dv/murphi/``.
-Where a cell says "not yet covered", the fix is in the specification but no
-test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
+Where a cell names a measurement as not yet run, the case is listed in
+``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +36,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - A command is eligible only when its partition's row is idle, which
        needs the previous record accepted by the log and every read returned.
        A row that is not idle never reserves.
-     - not yet covered
+     - ``sess_record_hold``, ``log_full``, ``top_ring_full``
    * - 2
      - Two members of a conflict group are offered in consecutive cycles from
        a stale active mask and both are admitted. Two pushed commands for one
@@ -45,14 +45,14 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - The scheduler keeps an in-flight mask from offer to answer.
        Eligibility tests active or in flight, and at most one admission is
        made per cycle.
-     - not yet covered
+     - ``sched_groups``, ``sched_groups_slow`` (conflict-group invariant as an assertion and in the testbench model)
    * - 3
      - Memory mask mode with short chains. START overtakes the mask beats and
        the first patterns are masked with the previous session's entries.
      - high
      - START is sent only after the configuration words and every mask beat
        have entered the link.
-     - not yet covered
+     - ``sess_basic``, ``sess_ctrl_prio``, ``dma_basic``
    * - 4
      - Budget 800 with 780 held. A commit of a budget of 500 leaves the held
        total above the budget in force with no handshake. After a commit
@@ -63,7 +63,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
        repriced total does not fit, the commit runs as a cut and the old
        tables stay in force until it fits. A raise costs
        max(0, cost - held).
-     - not yet covered
+     - ``pwr_random`` (random commits that lower the budget and raise base costs, token invariant checked every cycle)
    * - 5
      - An aged command whose start cost exceeds the budget or the ramp step
        reserves forever, so nothing else is granted again. A paused session
@@ -73,7 +73,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
        ramp step can reserve. Within each grant class a request that fits goes
        ahead of an older one that does not. An unfundable command sets a
        sticky status bit and interrupt.
-     - not yet covered
+     - ``sched_unfundable``, ``pwr_reserve``
    * - 6
      - A cut pauses a session whose descriptor is still being fetched. A
        pause that overtakes START either hangs the cut or lets START run an
@@ -83,14 +83,14 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
        the partition is isolated. A session paused before its start grant is
        released at once in the session table, and no rate change is sent
        before the start grant.
-     - not yet covered
+     - ``sess_pause_start``, ``pwr_random``
    * - 7
      - Prices saturate at 1,023. A session with base 400 is raised from
        divider 6 to 4 for free and runs at 1,600 tokens under a budget of
        1,023.
      - high
      - Prices are computed at full width and never saturated.
-     - not yet covered
+     - ``pwr_price`` (largest base, factor and rate), ``pwr_dr7``
    * - 8
      - Software aborts partition 9 as its engine sends DONE, and the engine
        then clamps a partition already returned to service. A central reset
@@ -99,15 +99,16 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - Engines act on ABORT, SET_RATE and link loss only for a live session
        and otherwise confirm with no effect. The central controller updates
        the held state from every ABORTED and ISO_STATUS message.
-     - model ``lhs_rate.m`` (abort racing DONE); top-level test not yet
-       written
+     - ``sess_abort_race`` (abort against DONE at offsets of -8 to +8
+       cycles), ``sess_link_down`` (central reset with idle partitions), model
+       ``lhs_rate.m``
    * - 9
      - An engine reset in mid-session returns the partition outputs to their
        reset values, so the partition leaves isolation full of scan data.
      - high
      - The partition sequencer is reset only by the partition power-on reset.
        An engine reset aborts a live session into the held state.
-     - not yet covered
+     - ``eng_iso``, ``eng_engine_reset``
    * - 10
      - Budget 1,023 with three sessions of 280. The oldest eligible command
        costs 200 and does not fit, younger 40-token commands are never tried,
@@ -116,7 +117,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - The oldest eligible command that fits is admitted. An aged reservation
        throttles running sessions, newest first, until its cost fits, and
        never pauses them.
-     - not yet covered
+     - ``sched_order``. The 85 % utilization measurement is not yet run
    * - 11
      - A cut decoded at the start of a long capture window takes effect after
        72 partition cycles. The latency budget also left out the wait for a
@@ -125,7 +126,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - Dead cycles are 0 to 7. A pause may be taken in a dead cycle but never
        inside a capture pair. The solve takes at most 6 central cycles, and
        the budget includes the FIFO wait.
-     - not yet covered
+     - ``eng_pause_capture`` (pause never inside a pair). The 64-cycle cut latency is not yet measured
    * - 12
      - A 16-beat read burst into a 4-entry link FIFO stalls the R channel.
        Engines that stall for seeds return to full rate in one cycle, a
@@ -134,7 +135,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - A central read buffer of 4 x 16 beats is reserved when each read is
        issued. A stall longer than one shift period pauses the engine, which
        resumes at divider 16 through a resume grant charged to the ramp.
-     - not yet covered
+     - ``dma_rate``, the RREADY assertion in ``lhs_dma_buf``, ``eng_stall``, ``eng_stall_window``
    * - 13
      - Random conflict-group masks block almost every queue entry under
        random scan patterns, so 90 % stuck-at coverage of the scheduler
@@ -142,7 +143,7 @@ test exercises it yet, and the case is listed in ``doc/known_issues.rst``.
      - medium
      - The scheduler registers its per-entry eligible bits before selection.
        It is graded as soon as it exists and adjusted before it is frozen.
-     - not yet covered
+     - ``make grade`` (stuck-at grading of ``lhs_sched``, see the grading report)
 
 2 Findings of the second review
 ===============================
@@ -182,7 +183,7 @@ them in the same form.
        Signals from the engine into the partition sequencer are one-hot
        levels whose reset value is safe, and pass a synchronizer on the
        power-on reset.
-     - model ``lhs_link_reset.m``
+     - model ``lhs_link_reset.m``, ``link_fifo``, ``eng_engine_reset``
    * - 16
      - A low-toggle session is priced at its low-toggle factor, but its flush
        toggles half of all chain inputs, so twelve such flushes together draw
@@ -191,7 +192,7 @@ them in the same form.
      - A session is priced with the larger of its own factor and the plain
        factor until the engine reports that the flush and the first load are
        complete.
-     - not yet covered
+     - ``pwr_random`` (pricing until UP_LOADED checked against the testbench model)
    * - 17
      - An engine restarts at divider 16 after a long stall while a raise to
        divider 4 is in flight. If the central side lowers the holding on the
@@ -203,7 +204,7 @@ them in the same form.
        the new epoch, which is charged to the ramp. The central side releases
        the holding when the stall is reported.
      - model ``lhs_rate.m`` (stalled engine resumes, engine draws no more
-       than it holds)
+       than it holds), ``eng_stall``, ``pwr_random``
    * - 18
      - A paused session never resumes while smaller commands keep arriving,
        because it is never aged and a request that does not fit blocks
@@ -212,7 +213,7 @@ them in the same form.
      - A paused session that has waited for the programmed bound reserves as
        an aged command does, if its divider-16 cost fits the budget and the
        ramp step.
-     - not yet covered
+     - ``pwr_random`` (paused sessions reserve after the wait bound)
    * - 19
      - Group 0 is {A, B} and group 1 is {A, C}. Sessions on B and C alternate
        so that one of them is always active, and the command for A ages past
@@ -222,7 +223,7 @@ them in the same form.
        conflict group with it are ineligible until it is admitted. Aged
        commands whose partition is held or whose cost can never fit are
        exempt.
-     - not yet covered
+     - ``sched_groups`` (aged commands block younger group members)
 
 3 Findings of the protocol models
 =================================

@@ -285,3 +285,36 @@ RST-5
 .. include:: interface/partition.rst
 
 .. include:: interface/datapath.rst
+
+11 Concurrent requests
+======================
+
+Where two requests can meet on one address or resource, the outcome is fixed
+by a rule of the section named below. The following table collects them.
+
+================================================  ==========================================================  ========
+Requests that meet                                Outcome                                                     Rule
+================================================  ==========================================================  ========
+APB push and periodic trigger in one cycle        Both enter if two entries are free, the push being the      REG-17
+                                                  older. With one entry free the push enters and the
+                                                  trigger is dropped. A trigger for the pushed partition
+                                                  merges into the push
+Periodic trigger for a queued partition           Merged into the queued command and counted                  REG-15
+W1C clear and hardware set in one cycle           The bit stays set                                           REG-7
+Cancel of a command already offered               The admission wins and the cancel completes with PSLVERR    REG-4
+Write of 1 to COMMIT at the edge that applies     The first commit is applied and the second stays pending    REG-18
+a commit
+Commit while grants are pending                   Grants stop while the commit is pending and for 5 cycles    TOK-18
+                                                  after it is applied
+Commit whose repriced total does not fit          Runs as a cut under the new tables while the old tables     TOK-29
+                                                  stay in force
+Cut during a commit                               The commit waits while the cut is pending                   TOK-29
+Budget request during a grant                     No grant is made from the second edge of the request to     TOK-18
+                                                  its decision
+Abort and DONE of one session                     Exactly one record and one end, by the order in which the   SES-15
+                                                  two reach the session table
+SET_RATE for a session that is ending             Dropped without a confirmation                              SES-7
+TAP register access and APB transfer              The APB transfer executes first. The TAP access executes    REG-19
+                                                  at the first edge with no APB transfer
+APB access while the TAP holds the lock           PSLVERR and no effect                                       REG-4
+================================================  ==========================================================  ========
