@@ -7,9 +7,7 @@
 
 module lhs_link_fifo_wr
   import lhs_pkg::*;
-#(
-  parameter int unsigned SETTLE_CYCLES = 16
-) (
+(
   input  logic      clk_i,
   input  logic      rst_ni,
 
@@ -22,23 +20,77 @@ module lhs_link_fifo_wr
   input  link_bwd_t bwd_i
 );
 
-  typedef enum logic [1:0] {
-    LINK_DOWN = 2'd0,
-    LINK_WAIT = 2'd1,
-    LINK_UP   = 2'd2
-  } link_state_e;
+  typedef enum logic [2:0] {
+    PHASE_SETTLE   = 3'd0,
+    PHASE_ASK_STOP = 3'd1,
+    PHASE_ASK_GO   = 3'd2,
+    PHASE_HOLD     = 3'd3,
+    PHASE_UP       = 3'd4
+  } link_phase_e;
 
-  localparam int unsigned SETTLE_W    = $clog2(2 * SETTLE_CYCLES);
-  localparam int unsigned INDEX_W     = LINK_PTR_W - 1;
-  localparam logic [SETTLE_W-1:0] CLEAR_FROM  = SETTLE_W'(SETTLE_CYCLES);
-  localparam logic [SETTLE_W-1:0] SETTLE_LAST = SETTLE_W'(2 * SETTLE_CYCLES - 1);
+  localparam int unsigned        REQ_W        = 2;
+  localparam int unsigned        COUNT_W      = 2;
+  localparam int unsigned        INDEX_W      = LINK_PTR_W - 1;
+  localparam logic [COUNT_W-1:0] SETTLE_TICKS = 2'd2;
+  localparam logic [COUNT_W-1:0] HOLD_TICKS   = 2'd2;
+
+  // ===========================================================================
+  // Gray code functions
+  // ===========================================================================
+
+  function automatic logic [REQ_W-1:0] req_next(input logic [REQ_W-1:0] gray);
+    return {gray[0], ~gray[1]};
+  endfunction
+
+  function automatic logic [LINK_PTR_W-1:0] gray_to_bin(input logic [LINK_PTR_W-1:0] gray);
+    logic [LINK_PTR_W-1:0] bin;
+    bin[LINK_PTR_W-1] = gray[LINK_PTR_W-1];
+    for (int i = LINK_PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [LINK_PTR_W-1:0] ptr_next(input logic [LINK_PTR_W-1:0] gray);
+    logic [LINK_PTR_W-1:0] bin;
+    bin = gray_to_bin(gray) + 1'b1;
+    return bin ^ (bin >> 1);
+  endfunction
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  // The request counters, their echoes and the write pointer are reset only
+  // while both domains are in reset. A reset of one domain alone must never
+  // change, between clock edges, a flop that the peer samples, and a reset
+  // seen only while both are in reset cannot, because the peer's
+  // synchronizers are then held in reset as well. These flops hold their
+  // value while rst_ni is low, so the peer may end the joint reset at any
+  // time without a recovery check against this clock.
+  logic both_rst_n;
+
+  assign both_rst_n = rst_ni | bwd_i.ctrl.rst_n;
 
   // ===========================================================================
   // Reader state seen in this domain
   // ===========================================================================
 
+  logic [REQ_W-1:0]      peer_stop;
+  logic [REQ_W-1:0]      peer_go;
+  logic [REQ_W-1:0]      peer_echo_stop;
+  logic [REQ_W-1:0]      peer_echo_go;
   logic [LINK_PTR_W-1:0] rptr_gray_sync;
-  logic                  peer_alive;
+
+  lhs_sync #(
+    .WIDTH       (4 * REQ_W),
+    .RESET_VALUE ('0)
+  ) u_ctrl_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .d_i    ({bwd_i.ctrl.stop, bwd_i.ctrl.go, bwd_i.ctrl.echo_stop, bwd_i.ctrl.echo_go}),
+    .q_o    ({peer_stop, peer_go, peer_echo_stop, peer_echo_go})
+  );
 
   lhs_sync #(
     .WIDTH       (LINK_PTR_W),
@@ -50,144 +102,227 @@ module lhs_link_fifo_wr
     .q_o    (rptr_gray_sync)
   );
 
-  lhs_sync #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
-  ) u_alive_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (bwd_i.alive),
-    .q_o    (peer_alive)
-  );
-
   // ===========================================================================
-  // Link state
+  // Resynchronization
   // ===========================================================================
 
-  // DOWN lasts 2 x SETTLE_CYCLES. The pointer is frozen in the first half so
-  // that a reader still in UP sees no movement before it has seen alive fall,
-  // and it is cleared in the second half so that the cleared value has
-  // reached the reader before alive rises. Both halves assume that the
-  // reader's clock is no more than four times slower than this one.
-  link_state_e           state_q;
-  link_state_e           state_d;
-  logic [SETTLE_W-1:0]   settle_q;
-  logic [SETTLE_W-1:0]   settle_d;
-  logic                  alive_q;
-  logic                  ptr_clear;
+  link_phase_e        phase_q;
+  link_phase_e        phase_d;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_d;
+  logic               stopped_q;
+  logic               stopped_d;
+  logic [REQ_W-1:0]   stop_q;
+  logic [REQ_W-1:0]   stop_d;
+  logic [REQ_W-1:0]   go_q;
+  logic [REQ_W-1:0]   go_d;
+  logic [REQ_W-1:0]   echo_stop_q;
+  logic [REQ_W-1:0]   echo_stop_d;
+  logic [REQ_W-1:0]   echo_go_q;
+  logic [REQ_W-1:0]   echo_go_d;
+  logic               serve_stop;
+  logic               serve_go;
+  logic               ptr_clear;
+
+  // The synchronizers refill during SETTLE, so no request is served there
+  assign serve_stop = (phase_q != PHASE_SETTLE) && (peer_stop != echo_stop_q);
+  assign serve_go   = (phase_q != PHASE_SETTLE) && !serve_stop && (peer_go != echo_go_q);
 
   always_comb begin
-    state_d  = state_q;
-    settle_d = settle_q;
-    unique case (state_q)
-      LINK_DOWN: begin
-        settle_d = settle_q + 1'b1;
-        if (settle_q == SETTLE_LAST) begin
-          settle_d = settle_q;
-          state_d  = LINK_WAIT;
+    phase_d     = phase_q;
+    count_d     = count_q;
+    stopped_d   = stopped_q;
+    stop_d      = stop_q;
+    go_d        = go_q;
+    echo_stop_d = echo_stop_q;
+    echo_go_d   = echo_go_q;
+    ptr_clear   = 1'b0;
+
+    // Peer requests
+    if (serve_stop) begin
+      echo_stop_d = peer_stop;
+      stopped_d   = 1'b1;
+      ptr_clear   = 1'b1;
+      count_d     = '0;
+      if (phase_q == PHASE_UP) begin
+        phase_d = PHASE_HOLD;
+      end
+    end else if (serve_go) begin
+      echo_go_d = peer_go;
+      stopped_d = 1'b0;
+      count_d   = '0;
+    end
+
+    // Own requests, from the phase after serving (UP may now be HOLD)
+    case (phase_d)
+      PHASE_SETTLE: begin
+        if (count_d == SETTLE_TICKS) begin
+          stop_d  = req_next(stop_q);
+          phase_d = PHASE_ASK_STOP;
+        end else begin
+          count_d = count_d + 1'b1;
         end
       end
-      // A low alive seen in WAIT belongs to a peer that is still settling
-      // and comes up on its own, so it does not restart this half.
-      LINK_WAIT: begin
-        if (peer_alive) begin
-          state_d = LINK_UP;
+      PHASE_ASK_STOP: begin
+        if (peer_echo_stop == stop_q) begin
+          go_d      = req_next(go_q);
+          ptr_clear = 1'b1;
+          phase_d   = PHASE_ASK_GO;
         end
       end
-      LINK_UP: begin
-        if (!peer_alive) begin
-          state_d  = LINK_DOWN;
-          settle_d = '0;
+      PHASE_ASK_GO: begin
+        if (peer_echo_go == go_q) begin
+          count_d = '0;
+          phase_d = PHASE_HOLD;
         end
+      end
+      PHASE_HOLD: begin
+        if (count_d < HOLD_TICKS) begin
+          count_d = count_d + 1'b1;
+        end else if (!stopped_d) begin
+          phase_d = PHASE_UP;
+        end
+      end
+      PHASE_UP: begin
       end
       default: begin
-        state_d  = LINK_DOWN;
-        settle_d = '0;
+        count_d = '0;
+        phase_d = PHASE_SETTLE;
       end
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= LINK_DOWN;
-      settle_q <= '0;
-      alive_q  <= 1'b0;
+      phase_q   <= PHASE_SETTLE;
+      count_q   <= '0;
+      stopped_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      settle_q <= settle_d;
-      alive_q  <= (state_d != LINK_DOWN);
+      phase_q   <= phase_d;
+      count_q   <= count_d;
+      stopped_q <= stopped_d;
     end
   end
 
-  assign ptr_clear = (state_q == LINK_DOWN) && (settle_q >= CLEAR_FROM);
-  assign link_up_o = (state_q == LINK_UP);
+  always_ff @(posedge clk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      stop_q      <= '0;
+      go_q        <= '0;
+      echo_stop_q <= '0;
+      echo_go_q   <= '0;
+    end else begin
+      stop_q      <= stop_d;
+      go_q        <= go_d;
+      echo_stop_q <= echo_stop_d;
+      echo_go_q   <= echo_go_d;
+    end
+  end
+
+  assign link_up_o = (phase_q == PHASE_UP);
 
   // ===========================================================================
   // Write pointer and storage
   // ===========================================================================
 
-  // Neither has an asynchronous reset: a reset here must never move a value
-  // that the reader samples between its clock edges.
-  logic [LINK_PTR_W-1:0]     wptr_q;
   logic [LINK_PTR_W-1:0]     wptr_gray_q;
-  logic [LINK_PTR_W-1:0]     wptr_next;
+  logic [LINK_PTR_W-1:0]     wptr_gray_d;
+  logic [LINK_PTR_W-1:0]     wptr_bin;
+  logic [LINK_PTR_W-1:0]     fill;
   lhs_msg_t [LINK_DEPTH-1:0] mem_q;
-  logic                      full;
   logic                      push;
 
-  assign full       = (wptr_gray_q == {~rptr_gray_sync[LINK_PTR_W-1 -: 2],
-                                       rptr_gray_sync[LINK_PTR_W-3:0]});
-  assign wr_ready_o = (state_q == LINK_UP) && !full;
+  assign wptr_bin   = gray_to_bin(wptr_gray_q);
+  assign fill       = wptr_bin - gray_to_bin(rptr_gray_sync);
+  assign wr_ready_o = link_up_o && (fill < LINK_PTR_W'(LINK_DEPTH));
   assign push       = wr_valid_i && wr_ready_o;
-  assign wptr_next  = wptr_q + 1'b1;
 
-  always_ff @(posedge clk_i) begin
+  // A clear wins over a write in the same cycle, and that message is lost
+  // together with the rest of the FIFO.
+  always_comb begin
+    wptr_gray_d = wptr_gray_q;
+    if (push) begin
+      wptr_gray_d = ptr_next(wptr_gray_q);
+    end
     if (ptr_clear) begin
-      wptr_q      <= '0;
+      wptr_gray_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
       wptr_gray_q <= '0;
-    end else if (push) begin
-      wptr_q      <= wptr_next;
-      wptr_gray_q <= wptr_next ^ (wptr_next >> 1);
+    end else begin
+      wptr_gray_q <= wptr_gray_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      mem_q[wptr_q[INDEX_W-1:0]] <= wr_data_i;
+      mem_q[wptr_bin[INDEX_W-1:0]] <= wr_data_i;
     end
   end
 
-  assign fwd_o.mem       = mem_q;
-  assign fwd_o.wptr_gray = wptr_gray_q;
-  assign fwd_o.alive     = alive_q;
+  // ===========================================================================
+  // Crossing outputs
+  // ===========================================================================
+
+  assign fwd_o.mem            = mem_q;
+  assign fwd_o.wptr_gray      = wptr_gray_q;
+  assign fwd_o.ctrl.stop      = stop_q;
+  assign fwd_o.ctrl.go        = go_q;
+  assign fwd_o.ctrl.echo_stop = echo_stop_q;
+  assign fwd_o.ctrl.echo_go   = echo_go_q;
+  assign fwd_o.ctrl.rst_n     = rst_ni;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Cleared by every reset, also by one that begins and ends between two
+  // edges, so that no $past check looks back across a reset.
 `ifndef SYNTHESIS
-  logic [LINK_PTR_W-1:0] rptr_sync_bin;
-  logic [LINK_PTR_W-1:0] fill;
+  logic past_valid_q;
 
-  always_comb begin
-    rptr_sync_bin = '0;
-    for (int i = LINK_PTR_W - 1; i >= 0; i--) begin
-      rptr_sync_bin[i] = rptr_gray_sync[i] ^ ((i == LINK_PTR_W - 1) ? 1'b0 : rptr_sync_bin[i+1]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
     end
   end
-
-  assign fill = wptr_q - rptr_sync_bin;
 `endif
 
-  `LHS_ASSERT(ready_only_when_up, wr_ready_o |-> link_up_o, clk_i, rst_ni)
-  `LHS_ASSERT(alive_matches_state, alive_q == (state_q != LINK_DOWN), clk_i, rst_ni)
+  // Access
+  `LHS_ASSERT(write_only_when_up, push |-> link_up_o, clk_i, rst_ni)
+  `LHS_ASSERT(up_only_when_released, link_up_o |-> !stopped_q, clk_i, rst_ni)
   `LHS_ASSERT(fill_in_range, link_up_o |-> fill <= LINK_PTR_W'(LINK_DEPTH), clk_i, rst_ni)
-  `LHS_ASSERT(gray_one_step, link_up_o && $past(link_up_o) |->
-              $countones(wptr_gray_q ^ $past(wptr_gray_q)) <= 1, clk_i, rst_ni)
-  `LHS_ASSERT(frozen_while_settling, (state_q == LINK_DOWN) && !ptr_clear |=>
-              wptr_gray_q === $past(wptr_gray_q), clk_i, rst_ni)
-  `LHS_ASSERT(cleared_before_alive, $rose(alive_q) |-> wptr_gray_q == '0, clk_i, rst_ni)
   `LHS_ASSERT_KNOWN_IF(data_known, wr_data_i, push, clk_i, rst_ni)
-  `LHS_COVER(full_seen, link_up_o && full, clk_i, rst_ni)
+
+  // Pointer
+  `LHS_ASSERT(ptr_gray_step_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
+              $countones(wptr_gray_q ^ $past(wptr_gray_q)) == int'($past(push)), clk_i, rst_ni)
+  `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
+              wptr_bin == $past(wptr_bin) + LINK_PTR_W'($past(push)), clk_i, rst_ni)
+  `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |->
+              wptr_gray_q == $past(wptr_gray_q) || wptr_gray_q == '0, clk_i, rst_ni)
+
+  // Requests and echoes
+  `LHS_ASSERT(stop_gray_step, !past_valid_q ||
+              $countones(stop_q ^ $past(stop_q)) <= 1, clk_i, rst_ni)
+  `LHS_ASSERT(go_gray_step, !past_valid_q ||
+              $countones(go_q ^ $past(go_q)) <= 1, clk_i, rst_ni)
+  `LHS_ASSERT(stop_raised_after_settle, past_valid_q && stop_q != $past(stop_q) |->
+              $past(phase_q) == PHASE_SETTLE, clk_i, rst_ni)
+  `LHS_ASSERT(go_raised_after_stop, past_valid_q && go_q != $past(go_q) |->
+              $past(phase_q) == PHASE_ASK_STOP, clk_i, rst_ni)
+  `LHS_ASSERT(echo_stop_follows_peer, past_valid_q && echo_stop_q != $past(echo_stop_q) |->
+              echo_stop_q == $past(peer_stop), clk_i, rst_ni)
+  `LHS_ASSERT(echo_go_follows_peer, past_valid_q && echo_go_q != $past(echo_go_q) |->
+              echo_go_q == $past(peer_go), clk_i, rst_ni)
+
+  `LHS_COVER(full_seen, link_up_o && !wr_ready_o, clk_i, rst_ni)
+  `LHS_COVER(stop_served_in_up, link_up_o && serve_stop, clk_i, rst_ni)
+  `LHS_COVER(stop_served_while_asking, serve_stop &&
+             (phase_q == PHASE_ASK_STOP || phase_q == PHASE_ASK_GO), clk_i, rst_ni)
 
 endmodule

@@ -341,15 +341,26 @@ package lhs_pkg;
   // Link crossing bundles
   // ===========================================================================
 
+  // Resynchronization requests and echoes, Gray coded. rst_n is the sending
+  // domain's raw reset and is used only as an asynchronous reset term by the
+  // receiving half, so it is the one field that passes no synchronizer.
+  typedef struct packed {
+    logic [1:0] stop;
+    logic [1:0] go;
+    logic [1:0] echo_stop;
+    logic [1:0] echo_go;
+    logic       rst_n;
+  } link_ctrl_t;
+
   typedef struct packed {
     lhs_msg_t [LINK_DEPTH-1:0] mem;
     logic [LINK_PTR_W-1:0]     wptr_gray;
-    logic                      alive;
+    link_ctrl_t                ctrl;
   } link_fwd_t;
 
   typedef struct packed {
     logic [LINK_PTR_W-1:0] rptr_gray;
-    logic                  alive;
+    link_ctrl_t            ctrl;
   } link_bwd_t;
 
   // ===========================================================================

@@ -12,15 +12,35 @@ module tb_lhs_link_fifo;
   // Clocks, resets and the pair under test
   // ===========================================================================
 
+  // Each clock can be held low for a while to model a stopped domain
   logic    wr_clk;
   logic    rd_clk;
   logic    wr_rst_n;
   logic    rd_rst_n;
-  realtime wr_half = 1.0;
-  realtime rd_half = 1.0;
+  realtime wr_half   = 1.0;
+  realtime rd_half   = 1.0;
+  bit      wr_clk_on = 1'b1;
+  bit      rd_clk_on = 1'b1;
 
-  `LHS_TB_CLOCK(wr_clk, wr_half)
-  `LHS_TB_CLOCK(rd_clk, rd_half)
+  initial begin
+    wr_clk = 1'b0;
+    forever begin
+      #(wr_half);
+      if (wr_clk_on || wr_clk) begin
+        wr_clk = ~wr_clk;
+      end
+    end
+  end
+
+  initial begin
+    rd_clk = 1'b0;
+    forever begin
+      #(rd_half);
+      if (rd_clk_on || rd_clk) begin
+        rd_clk = ~rd_clk;
+      end
+    end
+  end
 
   logic      wr_valid;
   lhs_msg_t  wr_data;
@@ -31,7 +51,9 @@ module tb_lhs_link_fifo;
   logic      rd_ready;
   logic      rd_link_up;
   link_fwd_t fwd;
+  link_fwd_t fwd_late;
   link_bwd_t bwd;
+  link_bwd_t bwd_late;
 
   lhs_link_fifo_wr u_wr (
     .clk_i      (wr_clk),
@@ -41,7 +63,7 @@ module tb_lhs_link_fifo;
     .wr_ready_o (wr_ready),
     .link_up_o  (wr_link_up),
     .fwd_o      (fwd),
-    .bwd_i      (bwd)
+    .bwd_i      (bwd_late)
   );
 
   lhs_link_fifo_rd u_rd (
@@ -51,32 +73,125 @@ module tb_lhs_link_fifo;
     .rd_data_o  (rd_data),
     .rd_ready_i (rd_ready),
     .link_up_o  (rd_link_up),
-    .fwd_i      (fwd),
+    .fwd_i      (fwd_late),
     .bwd_o      (bwd)
   );
+
+  // ===========================================================================
+  // Crossing skew
+  // ===========================================================================
+
+  // A synchronizer flop that goes metastable can resolve to the old value,
+  // so a bit that changes just before a receiving edge may be seen one edge
+  // later than the others. Half of the pointer and request bit changes that
+  // fall within 0.3 source periods before the next receiving edge are held
+  // until just after that edge. The window is shorter than a source period,
+  // so a held change is never overtaken by the next one. The storage and
+  // the raw reset pass unchanged.
+  localparam int SKEW_W = LINK_PTR_W + 4 * $bits(fwd.ctrl.stop);
+
+  logic [SKEW_W-1:0] fwd_skew_in;
+  logic [SKEW_W-1:0] fwd_skew_out;
+  logic [SKEW_W-1:0] bwd_skew_in;
+  logic [SKEW_W-1:0] bwd_skew_out;
+  realtime           wr_edge_time = 0.0;
+  realtime           rd_edge_time = 0.0;
+  int                late_bits    = 0;
+
+  always @(posedge wr_clk) begin
+    wr_edge_time = $realtime;
+  end
+
+  always @(posedge rd_clk) begin
+    rd_edge_time = $realtime;
+  end
+
+  assign fwd_skew_in = {fwd.wptr_gray, fwd.ctrl.stop, fwd.ctrl.go, fwd.ctrl.echo_stop,
+                        fwd.ctrl.echo_go};
+  assign bwd_skew_in = {bwd.rptr_gray, bwd.ctrl.stop, bwd.ctrl.go, bwd.ctrl.echo_stop,
+                        bwd.ctrl.echo_go};
+
+  always_comb begin
+    fwd_late = fwd;
+    bwd_late = bwd;
+    {fwd_late.wptr_gray, fwd_late.ctrl.stop, fwd_late.ctrl.go, fwd_late.ctrl.echo_stop,
+     fwd_late.ctrl.echo_go} = fwd_skew_out;
+    {bwd_late.rptr_gray, bwd_late.ctrl.stop, bwd_late.ctrl.go, bwd_late.ctrl.echo_stop,
+     bwd_late.ctrl.echo_go} = bwd_skew_out;
+  end
+
+  // Time from now to the next edge of a running clock, or -1
+  function automatic realtime to_next_edge(realtime last_edge, realtime half, bit running);
+    realtime gap;
+    gap = last_edge + 2.0 * half - $realtime;
+    return (running && gap > 0.0) ? gap : -1.0;
+  endfunction
+
+  for (genvar i = 0; i < SKEW_W; i++) begin : g_skew
+    logic    fwd_bit;
+    logic    bwd_bit;
+    realtime fwd_gap;
+    realtime bwd_gap;
+
+    assign fwd_skew_out[i] = fwd_bit;
+    assign bwd_skew_out[i] = bwd_bit;
+
+    initial begin
+      fwd_bit = fwd_skew_in[i];
+      forever begin
+        @(fwd_skew_in[i]);
+        fwd_gap = to_next_edge(rd_edge_time, rd_half, rd_clk_on);
+        if (fwd_gap > 0.0 && fwd_gap < 0.6 * wr_half && $urandom_range(1) == 0) begin
+          #(fwd_gap + 0.01);
+          late_bits++;
+        end
+        fwd_bit = fwd_skew_in[i];
+      end
+    end
+
+    initial begin
+      bwd_bit = bwd_skew_in[i];
+      forever begin
+        @(bwd_skew_in[i]);
+        bwd_gap = to_next_edge(wr_edge_time, wr_half, wr_clk_on);
+        if (bwd_gap > 0.0 && bwd_gap < 0.6 * rd_half && $urandom_range(1) == 0) begin
+          #(bwd_gap + 0.01);
+          late_bits++;
+        end
+        bwd_bit = bwd_skew_in[i];
+      end
+    end
+  end
 
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
 
   // Every accepted message carries its index in payload[31:0]. A disruption
-  // is a reset of either side or a fall of the writer's link_up; a message
-  // may be lost only if a disruption followed its acceptance, and it must not
-  // be delivered once the reader's link has come up again after one.
+  // is a reset of either side or a fall of the writer's link_up. A message
+  // may be lost only if a disruption followed its acceptance. It is stale,
+  // and must never be delivered, once both halves have come up again after
+  // the first disruption that followed its acceptance.
   lhs_msg_t accepted_msg[$];
   int       accepted_disruptions[$];
   realtime  disruption_time[$];
-  realtime  rd_rise_time = 0.0;
+  realtime  wr_rise_time    = 0.0;
+  realtime  rd_rise_time    = 0.0;
   int       last_id         = -1;
   int       delivered       = 0;
   int       excused         = 0;
   int       errors          = 0;
   int       wr_resets       = 0;
   int       rd_resets       = 0;
+  int       pulse_resets    = 0;
+  int       joint_resets    = 0;
+  int       second_resets   = 0;
+  int       stopped_resets  = 0;
   int       first_checks    = 0;
-  int       recovery_resets = 0;
   int       full_cycles     = 0;
   int       stall_cycles    = 0;
+  real      wr_max_ratio    = 1.0;
+  real      rd_max_ratio    = 1.0;
 
   function automatic void fail(string text);
     errors++;
@@ -84,7 +199,8 @@ module tb_lhs_link_fifo;
   endfunction
 
   function automatic void check_delivery(lhs_msg_t msg);
-    int id;
+    int      id;
+    realtime first_disruption;
     id = int'(msg.payload[31:0]);
     if (id <= last_id || id >= accepted_msg.size()) begin
       fail($sformatf("message %0d out of order or never sent (last %0d, sent %0d)",
@@ -94,9 +210,11 @@ module tb_lhs_link_fifo;
     if (msg !== accepted_msg[id]) begin
       fail($sformatf("message %0d corrupted: %h, expected %h", id, msg, accepted_msg[id]));
     end
-    if (accepted_disruptions[id] < disruption_time.size() &&
-        rd_rise_time > disruption_time[accepted_disruptions[id]]) begin
-      fail($sformatf("message %0d from before a reset delivered after the link came back", id));
+    if (accepted_disruptions[id] < disruption_time.size()) begin
+      first_disruption = disruption_time[accepted_disruptions[id]];
+      if (wr_rise_time > first_disruption && rd_rise_time > first_disruption) begin
+        fail($sformatf("message %0d from before a reset delivered after the link came back", id));
+      end
     end
     for (int j = last_id + 1; j < id; j++) begin
       if (accepted_disruptions[j] == disruption_time.size()) begin
@@ -111,6 +229,10 @@ module tb_lhs_link_fifo;
 
   always @(negedge wr_link_up) begin
     disruption_time.push_back($realtime);
+  end
+
+  always @(posedge wr_link_up) begin
+    wr_rise_time = $realtime;
   end
 
   always @(posedge rd_link_up) begin
@@ -133,10 +255,11 @@ module tb_lhs_link_fifo;
     return msg;
   endfunction
 
+  // Sampled before the edge, so a reset asserted at an edge is no race
+  writer_idle_in_reset: assert property (@(posedge wr_clk) !wr_rst_n |-> !wr_ready)
+    else fail("writer ready while in reset");
+
   always @(posedge wr_clk) begin
-    if (!wr_rst_n && wr_ready) begin
-      fail("writer ready while in reset");
-    end
     if (wr_valid && wr_ready) begin
       accepted_msg.push_back(wr_data);
       accepted_disruptions.push_back(disruption_time.size());
@@ -162,10 +285,10 @@ module tb_lhs_link_fifo;
   int unsigned rd_percent = 50;
   bit          rd_force   = 1'b0;
 
+  reader_idle_in_reset: assert property (@(posedge rd_clk) !rd_rst_n |-> !rd_valid)
+    else fail("reader offering a message while in reset");
+
   always @(posedge rd_clk) begin
-    if (!rd_rst_n && rd_valid) begin
-      fail("reader offering a message while in reset");
-    end
     if (rd_valid && rd_ready) begin
       check_delivery(rd_data);
     end
@@ -176,6 +299,107 @@ module tb_lhs_link_fifo;
   end
 
   // ===========================================================================
+  // Slot ghost state
+  // ===========================================================================
+
+  // As in the protocol model, a slot is stale from a clear of the write
+  // pointer, or from a reset of both sides, until it is written again, and
+  // a stale slot must never be read. The writer's clear is taken from inside
+  // the half because a clear of a pointer that is already zero shows at no
+  // port. Writer updates land 1 ps after the edge, so a read at the same
+  // edge sees the slot as it was before it.
+  bit slot_stale[LINK_DEPTH] = '{default: 1'b1};
+
+  function automatic logic [LINK_PTR_W-1:0] gray_to_bin(logic [LINK_PTR_W-1:0] gray);
+    logic [LINK_PTR_W-1:0] bin;
+    for (int i = LINK_PTR_W - 1; i >= 0; i--) begin
+      bin[i] = gray[i] ^ ((i == LINK_PTR_W - 1) ? 1'b0 : bin[i+1]);
+    end
+    return bin;
+  endfunction
+
+  always @(posedge wr_clk) begin
+    bit                    write;
+    bit                    clear;
+    logic [LINK_PTR_W-1:0] slot;
+    write = wr_valid && wr_ready;
+    clear = u_wr.ptr_clear;
+    slot  = gray_to_bin(fwd.wptr_gray);
+    #(0.001);
+    if (write) begin
+      slot_stale[slot[LINK_PTR_W-2:0]] = 1'b0;
+    end
+    if (clear) begin
+      slot_stale = '{default: 1'b1};
+    end
+  end
+
+  always @(wr_rst_n or rd_rst_n) begin
+    if (wr_rst_n === 1'b0 && rd_rst_n === 1'b0) begin
+      slot_stale = '{default: 1'b1};
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    logic [LINK_PTR_W-1:0] slot;
+    slot = gray_to_bin(bwd.rptr_gray);
+    if (rd_valid && rd_ready && slot_stale[slot[LINK_PTR_W-2:0]]) begin
+      fail($sformatf("slot %0d read although not written since the last clear",
+                     slot[LINK_PTR_W-2:0]));
+    end
+  end
+
+  // ===========================================================================
+  // Resynchronization phases, for the reset scenarios only
+  // ===========================================================================
+
+  // The phase names are read from the halves to aim a second reset at a
+  // given point of the resynchronization and to count what was hit. No
+  // check of the traffic depends on them.
+  int phase_hits[string];
+  int own_phase_hits[string];
+
+  function automatic string wr_phase();
+    return u_wr.phase_q.name();
+  endfunction
+
+  function automatic string rd_phase();
+    return u_rd.phase_q.name();
+  endfunction
+
+  function automatic void count_phase(bit writer);
+    string key;
+    if (wr_link_up === 1'b1 && rd_link_up === 1'b1) begin
+      return;
+    end
+    key = writer ? {"writer reset in ", wr_phase(), ", reader in ", rd_phase()}
+                 : {"reader reset in ", rd_phase(), ", writer in ", wr_phase()};
+    phase_hits[key]++;
+    own_phase_hits[writer ? {"writer reset in ", wr_phase()} : {"reader reset in ", rd_phase()}]++;
+    own_phase_hits[writer ? {"writer reset, reader in ", rd_phase()}
+                          : {"reader reset, writer in ", wr_phase()}]++;
+  endfunction
+
+  // Each side must have been reset in every phase after SETTLE, and while
+  // the peer held after serving its stop.
+  function automatic int missing_phase_hits();
+    string needed[8] = '{"writer reset in PHASE_ASK_STOP", "writer reset in PHASE_ASK_GO",
+                         "writer reset in PHASE_HOLD", "reader reset in PHASE_ASK_STOP",
+                         "reader reset in PHASE_ASK_GO", "reader reset in PHASE_HOLD",
+                         "writer reset, reader in PHASE_HOLD",
+                         "reader reset, writer in PHASE_HOLD"};
+    int missing;
+    missing = 0;
+    foreach (needed[i]) begin
+      if (!own_phase_hits.exists(needed[i])) begin
+        $display("no reset seen: %s", needed[i]);
+        missing++;
+      end
+    end
+    return missing;
+  endfunction
+
+  // ===========================================================================
   // Resets
   // ===========================================================================
 
@@ -183,16 +407,31 @@ module tb_lhs_link_fifo;
     return half * 2.0 * real'($urandom_range(50, 950)) / 1000.0;
   endfunction
 
-  // Asserted and released between clock edges. The first cycle after the
-  // release must see a transfer attempt refused, because the link is down.
-  task automatic reset_writer(int cycles);
+  // A length of zero is a pulse that covers exactly one rising edge and is
+  // released just after it, as a reset synchronizer would. With now set, the
+  // reset is asserted at once instead of at a random point of the cycle.
+  // The first cycle after the release must see a transfer attempt refused,
+  // because the link is down.
+  task automatic reset_writer(int cycles, bit now = 1'b0);
     wr_force = 1'b1;
-    #(fraction_of(wr_half));
+    if (!now && cycles == 0) begin
+      @(posedge wr_clk);
+      #(wr_half * 0.5);
+    end else if (!now) begin
+      #(fraction_of(wr_half));
+    end
+    count_phase(1'b1);
     wr_rst_n = 1'b0;
     disruption_time.push_back($realtime);
     wr_resets++;
-    repeat (cycles) @(posedge wr_clk);
-    #(fraction_of(wr_half));
+    if (cycles == 0) begin
+      pulse_resets++;
+      @(posedge wr_clk);
+      #(wr_half * 0.1);
+    end else begin
+      repeat (cycles) @(posedge wr_clk);
+      #(fraction_of(wr_half));
+    end
     wr_rst_n = 1'b1;
     @(posedge wr_clk);
     if (wr_valid !== 1'b1 || wr_ready !== 1'b0 || wr_link_up !== 1'b0) begin
@@ -202,14 +441,26 @@ module tb_lhs_link_fifo;
     wr_force = 1'b0;
   endtask
 
-  task automatic reset_reader(int cycles);
+  task automatic reset_reader(int cycles, bit now = 1'b0);
     rd_force = 1'b1;
-    #(fraction_of(rd_half));
+    if (!now && cycles == 0) begin
+      @(posedge rd_clk);
+      #(rd_half * 0.5);
+    end else if (!now) begin
+      #(fraction_of(rd_half));
+    end
+    count_phase(1'b0);
     rd_rst_n = 1'b0;
     disruption_time.push_back($realtime);
     rd_resets++;
-    repeat (cycles) @(posedge rd_clk);
-    #(fraction_of(rd_half));
+    if (cycles == 0) begin
+      pulse_resets++;
+      @(posedge rd_clk);
+      #(rd_half * 0.1);
+    end else begin
+      repeat (cycles) @(posedge rd_clk);
+      #(fraction_of(rd_half));
+    end
     rd_rst_n = 1'b1;
     @(posedge rd_clk);
     if (rd_ready !== 1'b1 || rd_valid !== 1'b0 || rd_link_up !== 1'b0) begin
@@ -219,16 +470,91 @@ module tb_lhs_link_fifo;
     rd_force = 1'b0;
   endtask
 
+  // One in four resets is a sub-cycle pulse
+  function automatic int reset_length();
+    return ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 12);
+  endfunction
+
+  task automatic reset_side(bit writer, bit now = 1'b0);
+    if (writer) begin
+      reset_writer(reset_length(), now);
+    end else begin
+      reset_reader(reset_length(), now);
+    end
+  endtask
+
+  // Both resets asserted and released at the same instant
+  task automatic reset_both_at_once();
+    realtime length;
+    length   = real'($urandom_range(1, 12)) * 2.0 * ((wr_half > rd_half) ? wr_half : rd_half);
+    wr_force = 1'b1;
+    rd_force = 1'b1;
+    #(fraction_of(wr_half));
+    count_phase(1'b1);
+    wr_rst_n = 1'b0;
+    rd_rst_n = 1'b0;
+    disruption_time.push_back($realtime);
+    wr_resets++;
+    rd_resets++;
+    joint_resets++;
+    #(length);
+    wr_rst_n = 1'b1;
+    rd_rst_n = 1'b1;
+    fork
+      begin
+        @(posedge wr_clk);
+        if (wr_valid !== 1'b1 || wr_ready !== 1'b0 || wr_link_up !== 1'b0) begin
+          fail("writer accepted a message in the first cycle after a joint reset");
+        end
+        first_checks++;
+      end
+      begin
+        @(posedge rd_clk);
+        if (rd_ready !== 1'b1 || rd_valid !== 1'b0 || rd_link_up !== 1'b0) begin
+          fail("reader offered a message in the first cycle after a joint reset");
+        end
+        first_checks++;
+      end
+    join
+    wr_force = 1'b0;
+    rd_force = 1'b0;
+  endtask
+
+  function automatic realtime slow_period();
+    return 2.0 * ((wr_half > rd_half) ? wr_half : rd_half);
+  endfunction
+
   // Both halves must be up within a bound of the slower clock
+  realtime max_recovery = 0.0;
+
   task automatic wait_link_up();
+    realtime start;
     realtime limit;
-    limit = $realtime + 400.0 * 2.0 * ((wr_half > rd_half) ? wr_half : rd_half);
+    start = $realtime;
+    limit = start + 200.0 * slow_period();
     while (!(wr_link_up === 1'b1 && rd_link_up === 1'b1)) begin
       if ($realtime > limit) begin
         fail("link did not come back up");
         return;
       end
-      @(posedge wr_clk);
+      #(wr_half);
+    end
+    if (($realtime - start) / slow_period() > max_recovery) begin
+      max_recovery = ($realtime - start) / slow_period();
+    end
+  endtask
+
+  // Waits until the named half reaches the named phase, or gives up
+  task automatic wait_phase(bit writer, string phase, output bit reached);
+    realtime limit;
+    limit   = $realtime + 100.0 * slow_period();
+    reached = 1'b0;
+    while ($realtime < limit) begin
+      if ((writer ? wr_phase() : rd_phase()) == phase) begin
+        reached = 1'b1;
+        return;
+      end
+      #(0.05);
     end
   endtask
 
@@ -236,24 +562,97 @@ module tb_lhs_link_fifo;
   // Clock ratios
   // ===========================================================================
 
-  // Ratios from 1:1 to 1:3 in either direction, a quarter of them exact
+  // Ratios from 1:1 to 1:8 in either direction, a quarter of them exact
   // integers so that the two clocks stay in phase.
   task automatic pick_clocks();
     realtime base;
     real     ratio;
     base = real'($urandom_range(500, 1500)) / 1000.0;
     if ($urandom_range(3) == 0) begin
-      ratio = real'($urandom_range(1, 3));
+      ratio = real'($urandom_range(1, 8));
     end else begin
-      ratio = real'($urandom_range(100, 300)) / 100.0;
+      ratio = real'($urandom_range(100, 800)) / 100.0;
     end
     if ($urandom_range(1) == 0) begin
       wr_half = base;
       rd_half = base * ratio;
+      rd_max_ratio = (ratio > rd_max_ratio) ? ratio : rd_max_ratio;
     end else begin
       rd_half = base;
       wr_half = base * ratio;
+      wr_max_ratio = (ratio > wr_max_ratio) ? ratio : wr_max_ratio;
     end
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  localparam int NUM_PHASES = 5;
+  string resync_phase[NUM_PHASES] = '{"PHASE_SETTLE", "PHASE_ASK_STOP", "PHASE_ASK_GO",
+                                      "PHASE_HOLD", "PHASE_UP"};
+
+  // A reset of one side or of both, then a second reset of either side
+  // before the link is back up. Successive calls step through the aims: a
+  // phase of the side that was reset (UP while the peer is not yet up), or
+  // the peer's HOLD, the only phase that a side passes through when only its
+  // peer was reset. Every other round resets the other side second, and
+  // every fourth call starts with a reset of both.
+  int second_round = 0;
+
+  task automatic second_reset();
+    bit    first_writer;
+    bit    aim_writer;
+    bit    second_writer;
+    bit    reached;
+    int    aim;
+    string phase;
+    first_writer = 1'(second_round % 2);
+    aim          = (second_round / 2) % (NUM_PHASES + 1);
+    if (aim == NUM_PHASES) begin
+      aim_writer = !first_writer;
+      phase      = "PHASE_HOLD";
+    end else begin
+      aim_writer = first_writer;
+      phase      = resync_phase[aim];
+    end
+    second_writer = ((second_round / (2 * (NUM_PHASES + 1))) % 2 == 0) ? first_writer
+                                                                       : !first_writer;
+    if (second_round % 4 == 3 && aim != NUM_PHASES) begin
+      reset_both_at_once();
+    end else begin
+      reset_side(first_writer);
+    end
+    second_round++;
+    wait_phase(aim_writer, phase, reached);
+    if (reached && !(wr_link_up === 1'b1 && rd_link_up === 1'b1)) begin
+      second_resets++;
+      reset_side(second_writer, 1'b1);
+    end
+  endtask
+
+  // The peer's clock stops, one side is reset and must stay down while the
+  // peer cannot answer, then the clock runs again.
+  task automatic reset_while_peer_stopped();
+    bit writer;
+    writer = 1'($urandom_range(1));
+    if (writer) begin
+      rd_clk_on = 1'b0;
+    end else begin
+      wr_clk_on = 1'b0;
+    end
+    #(real'($urandom_range(0, 20)) * slow_period());
+    reset_side(writer);
+    stopped_resets++;
+    repeat ($urandom_range(50, 200)) begin
+      #(writer ? 2.0 * wr_half : 2.0 * rd_half);
+      if ((writer ? wr_link_up : rd_link_up) !== 1'b0) begin
+        fail("a half came up while its peer's clock was stopped");
+        break;
+      end
+    end
+    wr_clk_on = 1'b1;
+    rd_clk_on = 1'b1;
   endtask
 
   // ===========================================================================
@@ -267,7 +666,7 @@ module tb_lhs_link_fifo;
   initial begin
     `LHS_TB_SEED(seed)
     if (!$value$plusargs("episodes=%d", episodes)) begin
-      episodes = 60;
+      episodes = 160;
     end
     // Resets start high and fall, so every simulator sees the edge
     wr_rst_n = 1'b1;
@@ -292,28 +691,24 @@ module tb_lhs_link_fifo;
     join
     wait_link_up();
 
-    // One episode in five resets a side again while the link is still
-    // coming back up from the previous reset.
     for (int episode = 0; episode < episodes; episode++) begin
       pick_clocks();
       wr_percent = $urandom_range(20, 100);
       rd_percent = $urandom_range(10, 100);
-      if ($urandom_range(4) == 0) begin
-        repeat ($urandom_range(1, 40)) @(posedge wr_clk);
-        recovery_resets++;
-      end else begin
-        wait_link_up();
-        repeat ($urandom_range(100, 600)) @(posedge wr_clk);
-      end
-      case ($urandom_range(4))
-        0, 1:    reset_writer($urandom_range(1, 12));
-        2, 3:    reset_reader($urandom_range(1, 12));
-        default: begin
+      wait_link_up();
+      repeat ($urandom_range(100, 600)) @(posedge wr_clk);
+      case ($urandom_range(9))
+        0, 1: reset_side(1'b1);
+        2, 3: reset_side(1'b0);
+        4: begin
           fork
             reset_writer($urandom_range(1, 12));
             reset_reader($urandom_range(1, 12));
           join
         end
+        5:       reset_both_at_once();
+        6, 7, 8: second_reset();
+        default: reset_while_peer_stopped();
       endcase
     end
     wait_link_up();
@@ -324,7 +719,7 @@ module tb_lhs_link_fifo;
     rd_percent = 100;
     begin
       realtime limit;
-      limit = $realtime + 2000.0 * 2.0 * ((wr_half > rd_half) ? wr_half : rd_half);
+      limit = $realtime + 2000.0 * slow_period();
       while (wr_valid === 1'b1 || last_id != accepted_msg.size() - 1) begin
         if ($realtime > limit) begin
           fail($sformatf("drain stalled at message %0d of %0d", last_id, accepted_msg.size()));
@@ -341,11 +736,20 @@ module tb_lhs_link_fifo;
 
     $display("sent %0d, delivered %0d, lost to resets %0d, writer resets %0d, reader resets %0d",
              accepted_msg.size(), delivered, excused, wr_resets, rd_resets);
-    $display("resets during link recovery %0d", recovery_resets);
-    $display("simulated %0t, first-cycle checks %0d, writer full cycles %0d, reader stall cycles %0d",
+    $display("pulses %0d, joint %0d, second during recovery %0d, with a stopped peer %0d",
+             pulse_resets, joint_resets, second_resets, stopped_resets);
+    $display("slowest writer 1:%0.2f, slowest reader 1:%0.2f, longest recovery %0.1f slow cycles",
+             wr_max_ratio, rd_max_ratio, max_recovery);
+    $display("simulated %0t, first-cycle checks %0d, writer full cycles %0d, reader stalls %0d",
              $realtime, first_checks, full_cycles, stall_cycles);
-    if (delivered < 1000 || wr_resets == 0 || rd_resets == 0 || full_cycles == 0 ||
-        stall_cycles == 0 || recovery_resets == 0) begin
+    $display("crossing bit changes seen one edge late %0d", late_bits);
+    foreach (phase_hits[key]) begin
+      $display("  %s: %0d", key, phase_hits[key]);
+    end
+    if (delivered < 5000 || wr_resets < 20 || rd_resets < 20 || pulse_resets == 0 ||
+        joint_resets == 0 || second_resets < 4 || stopped_resets == 0 || full_cycles == 0 ||
+        stall_cycles == 0 || late_bits < 1000 || wr_max_ratio < 7.0 || rd_max_ratio < 7.0 ||
+        missing_phase_hits() != 0) begin
       fail("too little traffic or too few resets to judge the test");
     end
     if (errors == 0) begin
@@ -356,13 +760,13 @@ module tb_lhs_link_fifo;
     $finish;
   end
 
-  // Cycle watchdog
+  // Watchdog on the edges of either clock, one of which always runs
   initial begin
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) begin
-      cycle_limit = 2_000_000;
+      cycle_limit = 4_000_000;
     end
-    repeat (cycle_limit) @(posedge wr_clk);
-    $fatal(1, "watchdog: no end after %0d writer cycles", cycle_limit);
+    repeat (cycle_limit) @(posedge wr_clk or posedge rd_clk);
+    $fatal(1, "watchdog: no end after %0d clock edges", cycle_limit);
   end
 
 endmodule
