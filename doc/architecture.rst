@@ -56,12 +56,32 @@ and write pointer, ``lhs_link_fifo_rd`` in the reader's domain). The halves of
 one FIFO meet only through ``link_fwd_t`` and ``link_bwd_t``.
 
 A reset of one domain must never change, between clock edges, a flop that the
-other domain samples. The link pointers and the resynchronization counters are
-therefore reset only while both domains are in reset. After a reset of one side
-the two halves resynchronize with a stop request and a go request, each a
-Gray-coded counter and an echo. A side that was reset clears its pointer only
-after the peer has stopped, and a side that stopped stays down until the
-matching go. The protocol was checked with the model ``lhs_link_reset.m``.
+other domain samples. Besides its pointer, each half of a link FIFO sends its
+peer a control bundle (``link_ctrl_t``) with two 2-bit Gray request counters
+(stop and go), 2-bit echoes of the peer's stop and go, and the half's raw
+reset. Every field except the raw reset passes a two-flop synchronizer. The
+counters, the echoes and the pointer are reset only while both domains are in
+reset, so a reset of one domain alone never changes a flop that the other
+samples. The storage has no reset. The phase, the cycle count, the stopped
+flag and the synchronizers are reset by the half's own reset.
+
+After its reset a half stays in SETTLE for three of its own cycles while its
+synchronizers refill, and serves nothing. It then increments stop and waits in
+ASK_STOP until the peer's echo of stop matches, clears its own pointer,
+increments go and waits in ASK_GO for that echo. It holds for two cycles in
+HOLD and enters UP, unless it is stopped. Outside SETTLE a half serves its peer
+every cycle, stop before go. A new peer stop is echoed, clears the half's own
+pointer, sets the stopped flag and sends UP or HOLD back to HOLD. A new peer go
+is echoed and clears the stopped flag. The writer accepts writes and the reader
+presents data only in UP. A message in the FIFO when either side is reset is
+lost. It can still be delivered until the reader serves the stop that follows
+the reset, and never after that. The protocol was checked with the model
+``lhs_link_reset.m`` before this RTL was written.
+
+Note that the raw reset in the bundle crosses without a synchronizer. It only
+gates the asynchronous reset of the counters, echoes and pointers, which act
+when both domains are in reset, and the constraints treat it as an
+asynchronous reset path.
 
 The partition sequencer ``lhs_iso`` is reset only by the partition power-on
 reset. Its inputs from the rest of the engine are one-hot levels whose reset
