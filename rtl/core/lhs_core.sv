@@ -183,10 +183,7 @@ module lhs_core
   logic [NUM_PART-1:0]                   active;
   lhs_events_t                           sess_events;
 
-  // Holdings per session are read by no unit here and are kept for debug.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PART-1:0][COST_W-1:0]       held_tokens;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Session table and memory traffic
   logic                                  desc_req;

@@ -169,12 +169,9 @@ module lhs_sess_check
 
   logic [NUM_SLOTS-1:0] beat_hit;
   logic [SLOT_W-1:0]    beat_slot;
-  // Only some fields of each decoded word are checked here.
-  /* verilator lint_off UNUSEDSIGNAL */
   desc_w0_t             sel_w0;
   desc_w0_t             beat_w0;
   desc_w1_t             beat_w1;
-  /* verilator lint_on UNUSEDSIGNAL */
   desc_w3_t             beat_w3;
   desc_w5_t             beat_w5;
   desc_w6_t             beat_w6;

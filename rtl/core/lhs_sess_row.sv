@@ -204,10 +204,7 @@ module lhs_sess_row
   logic      up_aborted_any;
   logic      up_aborted;
   logic      up_loaded;
-  // Only the state and held fields of ISO_STATUS are used centrally.
-  /* verilator lint_off UNUSEDSIGNAL */
   iso_msg_t  iso_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   rate_msg_t up_rate;
   status_e   engine_status;
   logic      aborted_no_effect;

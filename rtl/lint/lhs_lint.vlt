@@ -14,3 +14,15 @@ lint_off -rule UNUSEDPARAM -file "*lhs_tables_pkg.sv"
 // reset at the clock edge, which is reported as a synchronous use of the
 // reset net. Only the assertions do this.
 lint_off -rule SYNCASYNCNET
+
+// The session table uses only the state and held fields of ISO_STATUS.
+lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_row.sv" -match "*'iso_msg'*"
+
+// The descriptor check reads only the fields that a word is checked on.
+lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'sel_w0'*"
+lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'beat_w0'*"
+lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'beat_w1'*"
+
+// The per-session holdings of the token manager have no reader in the
+// central controller. They are kept as a visible net for debug.
+lint_off -rule UNUSEDSIGNAL -file "*lhs_core.sv" -match "*'held_tokens'*"
