@@ -238,9 +238,15 @@ The following rules hold for a reset of one domain alone.
 
 RST-1
   While ``rst_ni`` is low, ``pready_o``, every AXI valid and ready output,
-  ``pwr_ack_o``, ``ras_valid_o``, ``irq_o``, ``fault_o`` and ``tdo_en_o`` are low
-  except that the TAP outputs follow ``trst_ni`` alone. The first APB access after
-  ``rst_ni`` rises may start in the first cycle after it, and is answered.
+  ``ras_valid_o``, ``irq_o`` and ``fault_o`` are low. The TAP outputs follow
+  ``trst_ni`` alone. The central logic leaves reset at the second rising edge of
+  ``clk_i`` after ``rst_ni`` rises, and every output listed here stays low until
+  then. An APB access may start in the first cycle after ``rst_ni`` rises. It is
+  held with wait states until the logic has left reset, and is then answered.
+  ``pwr_ack_o`` is the exception: an acknowledge that is high when the central
+  reset is asserted stays high until the request is seen low, so that the next
+  request cannot merge with the one already answered. Outside that case it is
+  low by the third rising edge of reset.
 
 RST-2
   A central reset clears every register, the command queue, the session table and

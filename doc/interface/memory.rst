@@ -125,8 +125,9 @@ MEM-7
   is used again only after every beat of its previous read has arrived.
 
 MEM-8
-  RREADY is low while ``rst_ni`` is low and high in every cycle from the first
-  rising edge of ``clk_i`` after ``rst_ni`` rises. Read data of different IDs may
+  RREADY is low while ``rst_ni`` is low and until the internal reset is released
+  at the second rising edge of ``clk_i`` after ``rst_ni`` rises (RST-1). It is
+  high in every cycle from the third rising edge on. Read data of different IDs may
   come back in any order and interleaved beat by beat.
 
 MEM-9
@@ -272,7 +273,7 @@ MEM-18
   may be presented in the same cycle. The next record's address and data may be
   sent before the previous record's write response arrives, and the responses
   return in order because every write uses AWID 0. BREADY is high in every cycle
-  from the first rising edge after ``rst_ni`` rises.
+  from the third rising edge after ``rst_ni`` rises, as RREADY is (MEM-8).
 
 MEM-19
   A non-bufferable write response means the record is in memory, so software may

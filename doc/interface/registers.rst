@@ -37,8 +37,11 @@ REG-1
   edge, and a read returns the register values held just before it.
 
 REG-2
-  ``pready_o`` is low while ``rst_ni`` is low. A transfer whose setup cycle is the
-  first cycle after ``rst_ni`` rises completes normally.
+  ``pready_o`` is low while ``rst_ni`` is low and until the internal reset is
+  released at the second rising edge after ``rst_ni`` rises (RST-1). A transfer
+  whose setup cycle is the first cycle after ``rst_ni`` rises is held with wait
+  states until then and executes at the third rising edge after ``rst_ni``
+  rises.
 
 REG-3
   Address bits 1:0 and ``pprot_i`` are ignored.

@@ -1,0 +1,463 @@
+.. ============================================================================
+.. mutants.rst
+.. RTL mutant campaign and its results
+.. ============================================================================
+
+###############################################
+Lahnstein-LBIST mutant campaign
+###############################################
+
+1 Campaign
+==========
+
+The mutant campaign measures whether the unit tests notice a wrong line of RTL.
+Each mutant is a deliberate test bug: one line of the shipped RTL is changed in a
+copy of ``rtl/``, ``dv/`` and ``tools/`` under the build folder, and the named
+unit test runs on that copy. The product sources are never changed, and no
+mutant is reachable through a parameter, define or plusarg.
+
+The table ``dv/mutants/mutants.csv`` holds one row per mutant: id, unit, file,
+line, class, operator, old text, new text, the test that must catch it and its
+seed. The table is committed before any of its rows is run. A row leaves it only
+when its copy does not build or its line is gone, and such rows move to
+``dv/mutants/left.csv`` with the reason. Later draws only add rows.
+
+2 Draw
+======
+
+``dv/mutants/draw.py`` reads every ``.sv`` file in ``rtl/common``, ``rtl/core``
+and ``rtl/eng`` except ``lhs_pkg.sv`` and ``lhs_tables_pkg.sv``. A candidate is a
+logic line: part of a continuous or procedural assignment, a ``return``, or an
+``if`` or ``case`` condition. Comments, declarations, port lists, instance
+connections, loop headers, assertion macros, blank lines, lines of ``begin`` and
+``end`` alone, the asynchronous reset test of a register block and assignments
+to ``unused_*`` lint sinks are not candidates. A line to which no operator of
+section 3 applies is dropped as well.
+
+A line is control when it belongs to an ``if`` or ``case`` condition, or when the
+name of the signal it assigns contains one of the following words between its
+underscores (or, for words of four letters or more, at the start of such a
+part): state, valid, ready, req, ack, en, enable, count, cnt, ptr, full, empty,
+busy, done, start, stop, go, grant, pending, wait, timeout, pause, abort, push,
+pop, alloc, remove, live, idle, last, hold, up, phase, settle. Every other
+candidate is datapath. At the first draw the RTL gave 1,282 control and 1,481
+datapath candidates.
+
+The candidates of each class are sorted by file and line and ordered by
+``shuf --random-source=dv/mutants/random_source.txt``. The random source is a
+committed file of SHA-256 digests chained from a fixed phrase, so the draw
+repeats exactly on the same RTL. Control lines are taken first and then datapath
+lines, in shuf order, skipping any line whose file already has 4 rows, until
+each class has 15. ``draw.py --write`` writes the table once and refuses to
+overwrite it. ``draw.py --add N CLASS`` is a later draw: it walks the same order
+on the RTL of that day, skips every line that is in the table or in
+``left.csv``, and appends N rows.
+
+Each row names one test and one seed from a ``tests.list``. It is the unit's
+random test where the unit has one (``regs_random``, ``pwr_random``,
+``sess_random``), and otherwise the unit test whose file list holds the drawn
+file and drives it most widely (``eng_basic``, ``eng_iso``, ``dma_basic``,
+``log_basic``, ``stim``, ``resp``, ``link_fifo`` and the other wrapper tests).
+The mapping from file to unit and test is the ``UNITS`` list of ``draw.py``.
+
+3 Operators
+===========
+
+Each line gets the first operator of the following list that applies to it and
+changes it. Operators act left to right on the right side of an assignment or
+on the condition, and never inside square brackets.
+
+=====  ==============  =================================================
+Order  Operator        Change
+=====  ==============  =================================================
+1      eq_flip         ``==`` becomes ``!=`` and ``!=`` becomes ``==``
+2      rel_edge        ``<`` and ``<=`` swapped, ``>`` and ``>=`` swapped
+3      logic_swap      ``&&`` and ``||`` swapped
+4      bit_swap        ``&`` and ``|`` swapped
+5      xor_drop        the operand after a binary ``^`` dropped
+6      arith_swap      binary ``+`` and ``-`` swapped
+7      cond_invert     an ``if`` condition ``c`` becomes ``!(c)``
+8      ternary_swap    the two results of ``?:`` swapped
+9      const_bit       ``1'b1`` and ``1'b0`` swapped
+10     const_step      a decimal constant plus one (minus one at its
+                       largest sized value)
+11     stuck_zero      the right side of the assignment becomes ``'0``
+=====  ==============  =================================================
+
+4 Running
+=========
+
+``dv/mutants/run.py`` applies each row to its own copy under the output folder,
+checks that the old text is still on its line, writes the new text and runs the
+row's test and seed through ``dv/run_tests.py`` in the copy. ``--units`` and
+``--ids`` select rows and ``-j`` sets how many mutants run at a time. The
+outcomes are classed as follows.
+
+==========  ===================================================  =============
+Outcome     Meaning                                              Counted as
+==========  ===================================================  =============
+killed      the test failed on a check, an assertion or the      passed
+            cycle watchdog
+survived    the test passed                                      failed
+time-out    the wall-clock limit of the runner ended the test    failed
+no build    the copy did not compile                             listed apart
+line gone   the old text is no longer on its line                listed apart
+==========  ===================================================  =============
+
+The script prints one line per mutant, the rows listed apart with their reason,
+the survivors and the line ``N passed, N failed``. ``make mutants`` runs the rows
+of the units in ``MUTANT_UNITS``, which lists the units whose own unit tests all
+pass: dma, eng, log, pwr, regs, resp, sched, sess, stim and tap. The common unit
+is not in the list because ``link_fifo`` fails on seeds 1 to 4.
+
+5 Results
+=========
+
+The campaign ran every row of the first draw with ``python3 dv/mutants/run.py
+-j 2``. The following table gives the outcome of each row against its own test
+and seed. Rows m08 to m10 left the table because their copies did not build
+(section 7). Rows m31 to m33 come from the later draw that replaced them
+(``draw.py --add 3 control``) and have not been run, because they run only
+once the table that holds them is committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 7 9 30 30 14 9
+
+   * - Id
+     - Unit
+     - Class
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - m01
+     - eng
+     - control
+     - ``timeout_q   <= timeout_d;``
+     - ``timeout_q   <= '0;``
+     - eng_iso.s1
+     - killed
+   * - m02
+     - common
+     - control
+     - ``stopped_d = 1'b0;``
+     - ``stopped_d = 1'b1;``
+     - link_fifo.s5
+     - killed
+   * - m03
+     - sess
+     - control
+     - ``assign start_done    = start_sent_q || start_wr;``
+     - ``assign start_done    = start_sent_q && start_wr;``
+     - sess_random.s1
+     - killed
+   * - m04
+     - eng
+     - control
+     - ``if (iso_held_i || !run_req_q) begin``
+     - ``if (iso_held_i && !run_req_q) begin``
+     - eng_basic.s1
+     - survived
+   * - m05
+     - eng
+     - control
+     - ``if (!ack) begin``
+     - ``if (!(!ack)) begin``
+     - eng_iso.s1
+     - killed
+   * - m06
+     - log
+     - control
+     - ``session_done_o <= wr_resp_valid_i;``
+     - ``session_done_o <= '0;``
+     - log_basic.s1
+     - killed
+   * - m07
+     - sess
+     - control
+     - ``mask_cnt_d     = mask_cnt_q + 9'((data_wr && link_room && data_msg_i.kind == DN_MASK) ? 1 : 0);``
+     - ``mask_cnt_d     = mask_cnt_q + 9'((data_wr && link_room && data_msg_i.kind != DN_MASK) ? 1 : 0);``
+     - sess_random.s1
+     - killed
+   * - m08
+     - common
+     - control
+     - ``phase_d     = phase_q;``
+     - ``phase_d     = '0;``
+     - link_fifo.s5
+     - no build
+   * - m09
+     - eng
+     - control
+     - ``state_d = ISO_HELD;``
+     - ``state_d = '0;``
+     - eng_iso.s1
+     - no build
+   * - m10
+     - common
+     - control
+     - ``phase_d = PHASE_SETTLE;``
+     - ``phase_d = '0;``
+     - link_fifo.s5
+     - no build
+   * - m11
+     - pwr
+     - control
+     - ``if (grant_admit && offer_part_hot[s]) begin``
+     - ``if (grant_admit || offer_part_hot[s]) begin``
+     - pwr_random.s1
+     - killed
+   * - m12
+     - common
+     - control
+     - ``end else if (capture) begin``
+     - ``end else if (!(capture)) begin``
+     - hs_sync.s1
+     - killed
+   * - m13
+     - sess
+     - control
+     - ``slot_state_q      <= '{default: SLOT_FREE};``
+     - ``slot_state_q      <= '0;``
+     - sess_random.s1
+     - survived
+   * - m14
+     - pwr
+     - control
+     - ``if (shadow_i != shadow_last_q) begin``
+     - ``if (shadow_i == shadow_last_q) begin``
+     - pwr_random.s1
+     - killed
+   * - m15
+     - common
+     - control
+     - ``end else if (!stopped_d) begin``
+     - ``end else if (!(!stopped_d)) begin``
+     - link_fifo.s5
+     - killed
+   * - m16
+     - regs
+     - datapath
+     - ``ADDR_CTRL:         rd_value = {31'd0, cfg_q.enable};``
+     - ``ADDR_CTRL:         rd_value = {31'd1, cfg_q.enable};``
+     - regs_random.s1
+     - killed
+   * - m17
+     - sess
+     - datapath
+     - ``wr_msg         = data_msg_i;``
+     - ``wr_msg         = '0;``
+     - sess_random.s1
+     - survived
+   * - m18
+     - pwr
+     - datapath
+     - ``raise_amount[s] = (price_next[s] > held_q[s]) ? price_next[s] - held_q[s] : '0;``
+     - ``raise_amount[s] = (price_next[s] >= held_q[s]) ? price_next[s] - held_q[s] : '0;``
+     - pwr_random.s1
+     - survived
+   * - m19
+     - pwr
+     - datapath
+     - ``now1_q    <= now_i;``
+     - ``now1_q    <= '0;``
+     - pwr_random.s1
+     - killed
+   * - m20
+     - regs
+     - datapath
+     - ``rd_writable = 1'b0;``
+     - ``rd_writable = 1'b1;``
+     - regs_random.s1
+     - killed
+   * - m21
+     - pwr
+     - datapath
+     - ``assign room       = room_base_q - ROOM_W'(signed'({1'b0, grant1_q}));``
+     - ``assign room       = room_base_q + ROOM_W'(signed'({1'b0, grant1_q}));``
+     - pwr_random.s1
+     - killed
+   * - m22
+     - eng
+     - datapath
+     - ``window_close_q <= 1'b0;``
+     - ``window_close_q <= 1'b1;``
+     - eng_basic.s1
+     - survived
+   * - m23
+     - stim
+     - datapath
+     - ``weight_q <= weight_next;``
+     - ``weight_q <= '0;``
+     - stim.s1
+     - killed
+   * - m24
+     - regs
+     - datapath
+     - ``assign acc_addr  = {apb_exec ? paddr_i[APB_ADDR_W-1:2] : tap_addr_q[APB_ADDR_W-1:2], 2'b00};``
+     - ``assign acc_addr  = '0;``
+     - regs_random.s1
+     - killed
+   * - m25
+     - eng
+     - datapath
+     - ``flush_bit_q <= 1'b0;``
+     - ``flush_bit_q <= 1'b1;``
+     - eng_basic.s1
+     - survived
+   * - m26
+     - sess
+     - datapath
+     - ``end_now    = 1'b1;``
+     - ``end_now    = 1'b0;``
+     - sess_random.s1
+     - killed
+   * - m27
+     - sess
+     - datapath
+     - ``assign rate_forward = rate_req_i && active && !end_now && !go_ending && (state_q != ROW_ENDING)``
+     - ``assign rate_forward = rate_req_i && active && !end_now && !go_ending && (state_q == ROW_ENDING)``
+     - sess_random.s1
+     - killed
+   * - m28
+     - regs
+     - datapath
+     - ``prdata_q  <= (tap_lock_i || acc_err || pwrite_i) ? '0 : rd_value;``
+     - ``prdata_q  <= (tap_lock_i && acc_err || pwrite_i) ? '0 : rd_value;``
+     - regs_random.s1
+     - survived
+   * - m29
+     - sess
+     - datapath
+     - ``assign rec_free = !rec_valid_o || rec_ready_i;``
+     - ``assign rec_free = !rec_valid_o && rec_ready_i;``
+     - sess_random.s1
+     - killed
+   * - m30
+     - pwr
+     - datapath
+     - ``save_upto3_q <= save_upto;``
+     - ``save_upto3_q <= '0;``
+     - pwr_random.s1
+     - survived
+   * - m31
+     - eng
+     - control
+     - ``state_d = ISO_IDLE;``
+     - ``state_d = '0;``
+     - eng_iso.s1
+     - not run
+   * - m32
+     - sess
+     - control
+     - ``&& reads_idle_i[slot_part_q[s]]) begin``
+     - ``|| reads_idle_i[slot_part_q[s]]) begin``
+     - sess_random.s1
+     - not run
+   * - m33
+     - common
+     - control
+     - ``if (!both_rst_n) begin``
+     - ``if (!(!both_rst_n)) begin``
+     - link_fifo.s5
+     - not run
+
+The run ended with ``19 passed, 8 failed``: of the 27 mutants that built, 19
+were killed and 8 survived, a kill rate of 70%. Two survivors are equivalent
+(section 6), so 19 of the 25 faults that change the behaviour were killed
+(76%). Of these rows, the 24 outside the common unit are in ``make mutants``,
+and 16 of them were killed while the same 8 survived.
+
+6 Survivors
+===========
+
+Every survivor but m13 was also run against the other tests of its unit, on
+their listed seeds, in the same copy. The following table gives the outcome and what
+is done with each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 73
+
+   * - Id
+     - File and line
+     - Reason and disposition
+   * - m04
+     - ``rtl/eng/lhs_eng_ctrl.sv`` 294
+     - With ``&&`` an abort leaves C_ABORT only once the sequencer is held and
+       the run request has dropped. ``eng_basic`` never aborts, so it never
+       reaches C_ABORT. ``eng_abort``, ``eng_timeout``, ``eng_central_reset``
+       and ``eng_por_reset`` kill it. Case for the engine: ``eng_basic`` (or a
+       random engine test) should abort sessions at random points and check
+       that UP_ABORTED follows.
+   * - m13
+     - ``rtl/core/lhs_sess_check.sv`` 360
+     - Equivalent. SLOT_FREE is ``2'd0``, so ``'0`` gives the same reset value.
+       eqy (read_slang, ``async2sync``, sat strategy, depth 5) proved the
+       mutated ``lhs_sess_check`` equal to the original, partition by
+       partition.
+   * - m17
+     - ``rtl/core/lhs_sess_link.sv`` 99
+     - Every MASK, SEED and EXPECTED message goes down the link as an all-zero
+       message. ``sess_random`` does not compare the data messages that reach
+       its engine models with what the DMA side handed over. ``sess_basic``,
+       ``sess_ctrl_prio``, ``sess_tags``, ``sess_link_down`` and
+       ``sess_pause_start`` kill it. Case for the session unit:
+       ``sess_random`` should check kind, tag, payload and order of every data
+       message at the engine end.
+   * - m18
+     - ``rtl/core/lhs_pwr.sv`` 494
+     - Equivalent. When ``price_next`` equals ``held_q`` both branches give 0.
+       The changed expression alone, at its width of 13 bits, was proved
+       equal to the original by a SAT miter in Yosys, and the same miter fails
+       when a real difference is planted in it. Because the expression gives
+       the same value for every input, the mutated design is equivalent. eqy
+       on the whole ``lhs_pwr`` did not finish in 25 minutes (5,646 of about
+       50,000 partitions proved, none failed).
+   * - m22
+     - ``rtl/eng/lhs_eng_ctrl.sv`` 458
+     - Waived. The reset value of ``window_close_q`` is overwritten on the
+       first clock after reset, and it is read only in C_ARM, which cannot be
+       reached in that cycle. No engine test kills it. eqy was not run,
+       because it compares matched registers and the reset value is a real
+       difference at the register, so only a sequential proof of the engine
+       could show equivalence.
+   * - m25
+     - ``rtl/eng/lhs_eng_flush.sv`` 53
+     - Waived. ``flush_bit_q`` reaches the chain inputs only while
+       ``blk_flush_q`` is high, and ``blk_flush_q`` rises on the same edge
+       (``start_flush``) that clears ``flush_bit_q``, so its reset value is
+       never seen at the engine ports. No engine test kills it. eqy was not
+       run, for the reason given for m22.
+   * - m28
+     - ``rtl/core/lhs_regs.sv`` 665
+     - A read while the TAP holds the lock returns the register value instead
+       of zero (REG-4). Error reads are not affected because every read error
+       is an unmapped address, which reads zero anyway. ``regs_random`` seed 1
+       passes, so it made no read of a non-zero register while locked.
+       ``regs_lock`` and ``regs_all`` kill it. Case for the register unit:
+       ``regs_random`` should read registers that hold non-zero values while
+       the lock is held.
+   * - m30
+     - ``rtl/core/lhs_pwr_solve.sv`` 192
+     - The throttle decision drops the holdings of older sessions, so a cut
+       throttles fewer sessions than it should. ``pwr_random`` seed 1 passes.
+       ``pwr_cut`` and ``pwr_reserve`` kill it. Case for the token manager:
+       ``pwr_random`` should make cuts below the drawing total with several
+       sessions live and check which sessions are throttled.
+
+7 Rows that left the table
+==========================
+
+The following rows did not build and moved to ``dv/mutants/left.csv``. In each
+the stuck_zero operator assigned ``'0`` to a variable of an enum type, which
+the simulator refuses without a cast.
+
+=====  ========================================  ==============================
+Id     File and line                             Old text
+=====  ========================================  ==============================
+m08    ``rtl/common/lhs_link_fifo_wr.sv`` 132    ``phase_d = phase_q;``
+m09    ``rtl/eng/lhs_iso.sv`` 163                ``state_d = ISO_HELD;``
+m10    ``rtl/common/lhs_link_fifo_rd.sv`` 190    ``phase_d = PHASE_SETTLE;``
+=====  ========================================  ==============================

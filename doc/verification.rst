@@ -1,0 +1,305 @@
+.. ============================================================================
+.. verification.rst
+.. Top-level test plan
+.. ============================================================================
+
+###############################################
+Lahnstein-LBIST top-level verification
+###############################################
+
+1 Testbench
+===========
+
+The top-level testbench (``dv/top``) drives ``lhs_top`` only through its ports
+and checks it against one transaction-level reference model written from the
+interface specification. It is built from plain SystemVerilog classes and runs
+in the simulator and in Verilator from one file list, ``dv/top/files.f``. A test
+is chosen with the plusarg ``+TEST=name`` and the model's tables with
+``+MODEL_SEED=n``.
+
+The following table lists the parts of the testbench.
+
+========================  ======================================================
+Part                      Function
+========================  ======================================================
+``lhs_apb_driver``        APB4 transfers, with the wait-state count of each
+                          transfer checked
+``lhs_axi_mem``           Sparse memory behind the AXI4 port. Random latency,
+                          random ready on every channel, out-of-order read
+                          return across IDs and error responses by address
+                          range
+``lhs_pwr_model``         Power controller, four-phase budget request and
+                          acknowledge with raises and cuts
+``lhs_ras_sink``          RAS report sink with random back-pressure
+``lhs_tap_driver``        Bit-level TMS and TDI, TDO sampled on the rising edge
+``lhs_part_model``        One per partition. 256 chains of the programmed length
+                          that shift on their group's enable while scan enable
+                          is high and capture on either capture enable. Answers
+                          quiesce requests after a random delay, never, or after
+                          the timeout
+``lhs_part_func``         Capture function and X sources of each partition,
+                          shared by the partition models and the reference model
+``lhs_ref_model``         Session model: stimulus, chain loads, capture,
+                          masking, compaction, MISR, windows, flush and prices
+``lhs_scoreboard``        Checks every record in the ring and every chain load
+                          against the model
+``lhs_env``               Resets, software (register programming, queue pushes,
+                          ring service) and the port monitors
+========================  ======================================================
+
+2 Checks
+========
+
+2.1 Reference model
+-------------------
+
+The model runs each session on its own copy of the chains, following the
+equations of the datapath section (DP-1 to DP-18). It shifts the stimulus of
+every pattern in, applies the capture pairs in the programmed order through the
+partition's capture function, and unloads the responses through the mask and
+the compactor into the MISR. It gives the chain contents at every capture, the
+signature of every window, the final signature and the flush result. The
+expected signatures that the design compares are written into memory from the
+model, so a passing record is itself a check. Token prices follow TOK-1 to
+TOK-3.
+
+Each partition's capture function is an XOR of a cell, its neighbour in the same
+chain, the same cell of the previous chain and a constant, with one AND term.
+Chains of odd-numbered groups belong to the half-rate domain and the others to
+the full-rate domain. Three cells of each partition are X sources. An X spreads
+only along its own chain, and sessions with X sources use memory masks that
+cover the X chains. The model reports a test set-up error if an X would reach
+the compactor. A partition model can also hold one chain output at 0, which
+fails the flush (PAR-17) and changes the signature as the model predicts.
+
+Two parts of the model are checked against other formulations in
+``top_model_selftest``. The register structure of DP-1 is checked through the
+sequence of one stage of each register: Berlekamp-Massey must find the
+``*_POLY`` constant of the table (or its reciprocal) with degree N. The
+block-level session run, which writes each load and reads each unload as whole
+vectors, is checked against a run that shifts the same stimulus cell by cell
+through a partition model's chains.
+
+2.2 Monitors
+------------
+
+The following table lists the checks made at the ports in every test, with the
+rules each one checks.
+
+================================  ===================================================================
+Rules                             Check
+================================  ===================================================================
+RST-1, REG-2, MEM-24              No PREADY, AXI valid or ready, RAS valid, interrupt or fault while
+                                  ``rst_ni`` is low
+REG-1                             Exactly one wait state in every APB transfer
+MEM-3, MEM-7, MEM-8, MEM-18,      AXI valid held and payload stable until ready, INCR bursts of
+section 6.7                       8-byte beats, no 4 KB crossing, at most four reads outstanding,
+                                  read IDs unique while outstanding, fixed attributes, RREADY and
+                                  BREADY high, R never stalled
+MEM-17                            RAS report held stable until accepted
+PAR-3, PAR-8, PAR-9               Shift or capture only while the quiesce request and acknowledge are
+                                  high, the clamp is on and the partition reset is low. Enables low
+                                  in engine and power-on reset, sequencer outputs low in power-on
+                                  reset
+PAR-3, PAR-5, PAR-6               Clamp after the acknowledge, release in reverse order
+PAR-9 to PAR-13, section 9.2      Every group shifts once per period at ``floor(g x d / 16)``, chain
+                                  inputs stable within a period, divider 4 to 16, no scan enable
+                                  with a capture enable
+TOK-22                            Between back-to-back shift periods the divider stays, falls by one
+                                  step or returns to 16, and it is never below the command's target
+TOK-9                             Members of a conflict group never run together (quiesce request to
+                                  reset pulse)
+TOK-5, TOK-7, cut-latency target  Cost drawn at the partition ports, priced at a divider never below
+                                  the true one, at or below the acknowledged budget, and at or below
+                                  a cut's budget 80 partition cycles after the cut request (64
+                                  cycles and 16 for the measurement)
+TOK-5                             HELD_TOTAL at or below BUDGET.ACKED, and ACKED equal to the level's
+                                  budget
+TOK-20 (top_ramp)                 Cost at the ports at most four ramp steps above its lowest value in
+                                  the current and two previous 256-cycle windows
+TOK-6, TOK-8 (two tests)          Acknowledge of a rise 5 edges after the request is first sampled,
+                                  fall 4 edges after the request falls
+\-                                A watchdog of central cycles (``+WATCHDOG``)
+================================  ===================================================================
+
+2.3 Record checks
+-----------------
+
+Software in the testbench reads every record from the ring between RING_TAIL and
+RING_HEAD and advances RING_TAIL (MEM-10 to MEM-12). The scoreboard matches each
+record to the oldest outstanding session of its partition. The following table
+lists what it compares for a session that runs to its end.
+
+================================  ===================================================================
+Rules                             Check
+================================  ===================================================================
+Section 6.4, section 9.7, SES-2   Status, pass bit, patterns, flush fields, windows, first failing
+                                  window, signature, tag
+Section 9.7                       Cycles within the bounds of the shift periods at dividers 4 and 16,
+                                  no throttles without a cut or stall
+PAR-11, DP-5 to DP-8              Chain contents at the first capture pulse of every window against
+                                  the model's loads
+PAR-12, PAR-16, PAR-18            Shift periods per session, none cut short
+PAR-14, PAR-15                    Capture pulses and dead cycles of every window
+PAR-3, PAR-5                      Clamp 3 edges after the acknowledge is first sampled, scan at least
+                                  4 edges later, reset pulse of 16 cycles, clamp and request 4 cycles
+                                  apart on release
+MEM-2, MEM-3                      Every word of the program read exactly once
+Section 6.6, MEM-16, MEM-22       One RAS_SESSION report with the severity of its status for every
+                                  record that did not pass, one RAS_RECORD_LOST report for every lost
+                                  record
+SES-18                            Zero engine fields in a record whose status is neither PASS, FAIL
+                                  nor INVALID_STATE
+================================  ===================================================================
+
+3 Tests
+=======
+
+Every test is a line of ``dv/top/tests.list`` and runs on the seeds listed
+there. A test prints TEST PASSED only when it made at least one check and found
+no error.
+
+The following table lists the tests.
+
+======================  ===================================================================  ==========================
+Test                    Stimulus and checks                                                  Rules
+======================  ===================================================================  ==========================
+top_model_selftest      The model's block-level session run against a cell-by-cell shift     DP-1, DP-2, DP-5 to
+                        through a partition model's chains (loads, windows, signature),      DP-8, DP-12 to DP-18,
+                        register sequences against their polynomials, prices against the     TOK-1
+                        formula in real arithmetic
+top_regs                Reset values at power-up, refused accesses (unmapped, RO writes,     REG-4 to REG-7, REG-9 to
+                        bad pushes, ABORT and RELEASE of partition 24 or more), byte         REG-11, REG-18, REG-21
+                        strobes, sixteen pushes and a refused seventeenth, cancels, a
+                        shadow write and its commit
+top_tap_idcode          IDCODE after Test-Logic-Reset by TMS and by ``trst_ni``, IR          TAP-1 to TAP-10, TAP-12,
+                        capture, BYPASS, an unlisted code, a register read through           TAP-14
+                        REG_ACCESS with APB locked, lock release, SIB chain length
+top_plain_smoke         One plain session end to end: push, admission, fetch, quiesce,       REG-7, REG-8, REG-10,
+                        patterns, record, interrupt and its clear, HELD_TOTAL against the    SES-2, TOK-4, TAP-12,
+                        price at the divider that PART_STATUS shows, then the engine's       TAP-13, section 9.9
+                        debug segment through its SIB (MISR equal to the signature)
+top_plain_cases_short   Chain lengths 1 and 2 (``+CASES=0``), 1 to 64 patterns, dividers 4   Records, signatures,
+                        to 16, every capture order, one session at a time                    PAR-14, TOK-22
+top_plain_cases_long    Chain lengths 17 (1 to 20 patterns) and 256 (1 or 2 patterns) with   Records, signatures,
+                        ``+CASES=1``, dividers 4 to 16, every capture order                  PAR-14, TOK-22
+top_plain_long          Chain length 1,024                                                   Records, signatures
+top_multi_random        Twelve random sessions on distinct partitions under random AXI,      Records, tokens
+                        RAS and queue traffic
+top_reset_central       Central reset with sessions live, ID read in the first cycle after   RST-1, RST-2, REG-2,
+                        it, every register at its reset value, held and idle partitions,     REG-21, SES-17, SES-21,
+                        RELEASE, then a new session on the partition                         PAR-6
+top_reset_engine        Engine reset in mid-shift, sequencer outputs unchanged, record       RST-3, PAR-8, SES-16,
+                        with ENGINE_RESET and its RAS report, held, RELEASE, new session     SES-17
+top_reset_por           Partition power-on reset with the engine reset in mid-shift,         RST-4, PAR-9
+                        sequencer idle at once, record ENGINE_RESET, new session
+top_reset_tap           TAP reset in mid-traffic, IDCODE at once, sessions unaffected        RST-5, TAP-1
+top_budget_cuts         Eight sessions under random raises and cuts, level 0 below every     TOK-5 to TOK-8, TOK-25,
+                        session's price at divider 16; acknowledge timing                    cut-latency target
+top_pwr_handshake       Sixteen random levels with no session: acknowledge timing of rises   TOK-5, TOK-6, TOK-8
+                        and cuts, BUDGET readback
+top_utilization         At least six eligible commands kept waiting on fourteen partitions,  Utilization target
+                        HELD_TOTAL averaged against the acknowledged budget over
+                        ``+WINDOW`` central cycles (200,000 by default, 40,000 in the list)
+top_xmask               Memory masks with X sources, short chains and slow reads             X-masking
+top_reseed              Per-pattern reseeding with and without PRPG masks, slow reads        Reseeding
+top_low_toggle          Each low-toggle weight, toggle rate measured at the chain inputs     Low-toggle target
+top_flush               Passing flush, then a flush with a broken chain                      Flush
+top_fail_window         A corrupted expected signature gives FAIL and its window             Windows
+top_axi_error           SLVERR on one session's seeds, the other session unaffected          AXI errors
+top_quiesce_timeout     No quiesce acknowledge                                               Quiesce timeout
+top_quiesce_late        Acknowledge after the timeout                                        Quiesce timeout
+top_ring_full           Four sessions on one partition into a two-record ring, drained       Record ring
+                        late
+top_sw_abort            Software abort in mid-session, then RELEASE                          Abort, release
+top_cgroup              Ten sessions with two conflict groups                                TOK-9
+top_bad_desc            Fifteen descriptors that each fail one check of section 7.3, and a   SES-8, SES-18, MEM-21
+                        DECERR on a descriptor beat: records BAD_DESCRIPTOR and AXI_ERROR
+                        with zero engine fields, no partition quiesced
+top_abort_race          Software aborts timed around the last unload of six sessions: one    SES-12, SES-13, SES-15,
+                        record each, PASS with the partition free or SOFTWARE_ABORT with     SES-17
+                        it held, then RELEASE
+top_commit              Three commits in mid-traffic that double or halve every base cost    TOK-28 to TOK-30,
+                        and change the level budget, HELD_TOTAL against BUDGET.ACKED         REG-18
+top_all_engines         Every engine at once, chains of 1 to 4 cells, per-pattern            DP-9, DP-10, PAR-22,
+                        reseeding with and without PRPG masks, slow reads                    MEM-5, MEM-8
+top_record_lost         SLVERR on the writes to one ring slot: the record in the failed      MEM-11, MEM-22
+                        write is checked, RECORD_LOST and its RAS report, later records
+                        unaffected
+top_reset_phases        Engine resets at random points of a session: ENGINE_RESET with       RST-3, PAR-8, SES-16,
+                        the partition held once its sequencer left IDLE, or the normal       SES-17
+                        record; then RELEASE and a new session
+top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never more than    TOK-20, TOK-21
+                        four steps above its lowest value in the current and two previous
+                        256-cycle windows
+top_periodic            A periodic timer with a period shorter than its session, stopped     REG-13 to REG-15
+                        mid-period: records plus merged triggers equal the expiries, every
+                        record against the model
+top_unfundable          A command whose start cost exceeds the ramp step, aged, with six     TOK-14, TOK-15, REG-11
+                        others that complete, then cancelled
+======================  ===================================================================  ==========================
+
+4 Cover points
+==============
+
+The scoreboard samples one covergroup (``cg_record``) for every record it
+checks. The following table lists its points. The simulator collects them, and
+Verilator writes them with ``--coverage-user``.
+
+==================  ===========================================================  ==========================
+Point               Bins                                                         Rules
+==================  ===========================================================  ==========================
+cp_status           PASS, FAIL, BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT,      Section 7.5
+                    SOFTWARE_ABORT, ENGINE_RESET
+cp_len              1, 2, 3 to 16, 17 to 255, 256 to 1,023, 1,024                PAR-11, PAR-12
+cp_order            Every capture order                                          PAR-14
+cp_mode             Every toggle mode                                            DP-7, TOK-2
+cp_mask             No mask, memory masks, mask PRPG                             DP-12, DP-13
+cp_reseed           Reseeding off and on                                         DP-4, DP-9, DP-10
+cp_flush            Flush off and on                                             PAR-16, PAR-17
+cp_div              Target dividers 4 to 16                                      TOK-22
+cp_stalls           Records with and without stalls                              PAR-22
+cp_throttles        Records with and without throttles                           TOK-25, TOK-26
+x_order_mode        Capture order crossed with toggle mode                       PAR-14, DP-7
+x_mask_reseed       Mask mode crossed with reseeding                             DP-12
+==================  ===========================================================  ==========================
+
+5 Status
+========
+
+Every test of section 3 was run in the simulator on the seeds of
+``dv/top/tests.list``. Three tests fail and are marked known there. The
+following table lists them with the rule that fails.
+
+==================  ==========  ==================================================================
+Test                Rule        Failure
+==================  ==========  ==================================================================
+top_reset_central   REG-1,      The first APB transfer after a central reset takes two wait
+                    REG-2,      states. RREADY and BREADY are low in the first two cycles
+                    MEM-8       after the first edge past the reset
+top_budget_cuts     TOK-6,      A rise is acknowledged one edge early (first sampled high four
+                    TOK-8       edges after the request is first sampled) and the acknowledge
+                                falls one edge early
+top_pwr_handshake   TOK-6,      As top_budget_cuts, with no session running
+                    TOK-8
+==================  ==========  ==================================================================
+
+The utilization target was measured once over the full 200,000 central cycles
+(``+WINDOW=200000``, seed 1, with all 24 partitions): granted tokens averaged
+0.997 of the budget. With the machine loaded by parallel runs, top_utilization
+takes about two minutes and top_plain_long, top_commit and top_periodic up to
+a minute. The others take less.
+
+The testbench also builds and runs in Verilator from ``dv/top/files.f``.
+There, every test that starts a session stops at the design assertion
+``a_div_range`` of ``lhs_occ`` about 40 partition cycles after the first
+session command, which the four-state simulator does not report. The tests
+that start no session (top_model_selftest, top_tap_idcode, top_regs,
+top_bad_desc) pass in Verilator. No line or branch coverage has been
+collected yet.
+
+The equations of PAR-30 and DP-5 disagree on the PRPG state of shift period
+``k`` (``k + 1`` against ``k`` steps after the load's start). The model follows
+DP-5, which the design matches. The check of PAR-24 (first shift period at
+divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
+before the first shift.
