@@ -291,12 +291,12 @@ takes about two minutes and top_plain_long, top_commit and top_periodic up to
 a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
-There, every test that starts a session stops at the design assertion
-``a_div_range`` of ``lhs_occ`` about 40 partition cycles after the first
-session command, which the four-state simulator does not report. The tests
-that start no session (top_model_selftest, top_tap_idcode, top_regs,
-top_bad_desc) pass in Verilator. No line or branch coverage has been
-collected yet.
+There, the design assertion ``a_div_range`` of ``lhs_occ`` fails in an engine
+once its partition clock runs for a while after reset, before any session is
+pushed when every clock runs (``+ALL_CLOCKS``), and the four-state simulator
+does not report it. So every test that starts a session stops in Verilator,
+and the tests that start none (top_model_selftest, top_tap_idcode, top_regs,
+top_bad_desc) pass. No line or branch coverage has been collected yet.
 
 The equations of PAR-30 and DP-5 disagree on the PRPG state of shift period
 ``k`` (``k + 1`` against ``k`` steps after the load's start). The model follows

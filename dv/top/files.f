@@ -1,0 +1,7 @@
+-F ../../rtl/lhs_top.f
+-F ../../rtl/macros/files.f
++incdir+.
+lhs_tb_log_pkg.sv
+lhs_tb_if.sv
+lhs_tb_pkg.sv
+tb.sv

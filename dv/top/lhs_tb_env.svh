@@ -1,0 +1,573 @@
+// =============================================================================
+// lhs_tb_env.svh
+// Agents, model, scoreboard and software of the testbench
+// =============================================================================
+
+class lhs_env;
+
+  // ===========================================================================
+  // Agents
+  // ===========================================================================
+
+  virtual lhs_sys_if    sys;
+  lhs_apb_driver        apb;
+  lhs_axi_mem           axi;
+  lhs_pwr_model         pwr;
+  lhs_ras_sink          ras;
+  lhs_tap_driver        tap;
+  lhs_part_model        parts[NUM_PART];
+  lhs_part_func         funcs[NUM_PART];
+  lhs_scoreboard        sb;
+
+  // ===========================================================================
+  // Software's copy of the programmed state
+  // ===========================================================================
+
+  int unsigned          base[NUM_PART];
+  int unsigned          factor[NUM_MODES];
+  int unsigned          level_budget[NUM_LEVELS];
+  int unsigned          cap;
+  int unsigned          ramp_step;
+  logic [NUM_PART-1:0]  cgroup[NUM_CGROUPS];
+  int unsigned          wait_bound;
+  logic [31:0]          ring_base;
+  int unsigned          ring_size;
+  int unsigned          ring_tail;
+  logic [31:0]          alloc_ptr;
+
+  // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  longint unsigned      cycle;
+  longint unsigned      watchdog_cycles;
+  logic [63:0]          seed;
+  int unsigned          next_id;
+  bit                   sw_hold;
+  int unsigned          sw_poll_gap;
+  int unsigned          token_checks;
+  int unsigned          token_max_seen;
+  bit                   token_check_enable;
+  bit                   reg_poll_enable;
+  bit                   tables_changing;
+  bit                   ramp_check;
+  longint unsigned      ramp_block;
+  int unsigned          ramp_min[3];
+  int unsigned          pwr_acks;
+  bit                   ack_timing_check;
+  int unsigned          reg_token_checks;
+
+  function new(virtual lhs_sys_if sys, virtual lhs_apb_if apb_vif, virtual lhs_axi_if axi_vif,
+               virtual lhs_pwr_if pwr_vif, virtual lhs_ras_if ras_vif, virtual lhs_tap_if tap_vif,
+               virtual lhs_part_if part_vifs[NUM_PART]);
+    int unsigned s;
+    this.sys = sys;
+    if (!$value$plusargs("MODEL_SEED=%d", s)) begin
+      s = $urandom;
+    end
+    seed = tb_mix64(64'(s));
+    apb  = new(apb_vif);
+    axi  = new(axi_vif);
+    pwr  = new(pwr_vif);
+    ras  = new(ras_vif);
+    tap  = new(tap_vif);
+    sb   = new();
+    for (int p = 0; p < NUM_PART; p++) begin
+      funcs[p] = new(p, seed);
+      parts[p] = new(part_vifs[p], p, funcs[p]);
+      parts[p].keep_loads = 1'b1;
+      sb.parts[p] = parts[p];
+      sb.axi      = axi;
+    end
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) begin
+      watchdog_cycles = 600000;
+    end
+    sw_poll_gap        = 200;
+    token_check_enable = 1'b1;
+    alloc_ptr          = 32'h1000_0000;
+    default_tables();
+  endfunction
+
+  // ===========================================================================
+  // Defaults
+  // ===========================================================================
+
+  function void default_tables();
+    for (int p = 0; p < NUM_PART; p++) begin
+      base[p] = 20 + (p * 7) % 40;
+    end
+    factor[TOGGLE_PLAIN] = 8;
+    factor[TOGGLE_HALF]  = 5;
+    factor[TOGGLE_QUART] = 3;
+    factor[TOGGLE_EIGHT] = 2;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      level_budget[l] = 128 * (l + 1) - 1;
+    end
+    cap             = 1023;
+    ramp_step       = 1023;
+    wait_bound      = 200000;
+    foreach (cgroup[g]) begin
+      cgroup[g] = '0;
+    end
+    ring_base = 32'h0800_0000;
+    ring_size = 64;
+    ring_tail = 0;
+  endfunction
+
+  // 64-byte aligned blocks. Streams may cross 4 KB pages.
+  function logic [31:0] alloc(int unsigned bytes);
+    logic [31:0] a = alloc_ptr;
+    alloc_ptr = (alloc_ptr + bytes + 32'h3f) & ~32'h3f;
+    return a;
+  endfunction
+
+  // ===========================================================================
+  // Start and end
+  // ===========================================================================
+
+  task start();
+    apb.idle();
+    pwr.idle();
+    tap.idle();
+    sys.test_en     = 1'b0;
+    sys.part_clk_en = '1;
+    fork
+      axi.run();
+      ras.run();
+      watchdog();
+      count_cycles();
+      token_monitor();
+      cgroup_monitor();
+      reg_token_poll();
+      pwr_timing();
+    join_none
+    for (int p = 0; p < NUM_PART; p++) begin
+      automatic int q = p;
+      if ($test$plusargs("NO_PART_MODELS")) begin
+        break;
+      end
+      fork
+        parts[q].run();
+      join_none
+    end
+    power_on_reset();
+  endtask
+
+  task count_cycles();
+    forever begin
+      @(posedge sys.clk_i);
+      cycle++;
+    end
+  endtask
+
+  task watchdog();
+    forever begin
+      @(posedge sys.clk_i);
+      if (cycle > watchdog_cycles) begin
+        $fatal(1, "watchdog: test still running after %0d central cycles", watchdog_cycles);
+      end
+    end
+  endtask
+
+  task finish(string name);
+    repeat (200) @(posedge sys.clk_i);
+    sb.final_check();
+    sb.check_ras(ras);
+    tb_info($sformatf("%s: %0d checks, %0d records, %0d loads, %0d port and %0d register token samples, %0d errors",
+                      name, tb_checks, sb.records_checked, sb.loads_checked, token_checks,
+                      reg_token_checks, tb_errors));
+    if (tb_errors == 0 && tb_checks > 0) begin
+      $display("TEST PASSED");
+    end else if (tb_checks == 0) begin
+      $error("no check ran");
+    end
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  // Every reset input falls from 1, so an asynchronous reset also acts on a
+  // design that starts from a random two-state value.
+  task power_on_reset();
+    sys.rst_n      = 1'b1;
+    sys.part_rst_n = '1;
+    sys.part_por_n = '1;
+    tap.vif.trst_n = 1'b1;
+    #(5);
+    sys.rst_n      = 1'b0;
+    sys.trst_n     = 1'b0;
+    tap.vif.trst_n = 1'b0;
+    sys.part_rst_n = '0;
+    sys.part_por_n = '0;
+    repeat (10) @(posedge sys.clk_i);
+    #(211);
+    tap.vif.trst_n <= 1'b1;
+    sys.part_por_n = '1;
+    sys.part_rst_n = '1;
+    @(posedge sys.clk_i);
+    #(97);
+    sys.rst_n = 1'b1;
+    repeat (4) @(posedge sys.clk_i);
+  endtask
+
+  // Central reset for a number of cycles. The caller's next APB access
+  // starts in the first cycle after the reset ends.
+  task central_reset(int unsigned cycles);
+    @(posedge sys.clk_i);
+    #(100);
+    sys.rst_n = 1'b0;
+    repeat (cycles) @(posedge sys.clk_i);
+    sys.rst_n <= 1'b1;
+  endtask
+
+  task engine_reset(int unsigned p, int unsigned cycles);
+    @(posedge sys.part_clk_i[p]);
+    #(50);
+    sys.part_rst_n[p] = 1'b0;
+    repeat (cycles) @(posedge sys.part_clk_i[p]);
+    sys.part_rst_n[p] <= 1'b1;
+  endtask
+
+  task por_reset(int unsigned p, int unsigned cycles);
+    @(posedge sys.part_clk_i[p]);
+    #(50);
+    sys.part_por_n[p] = 1'b0;
+    sys.part_rst_n[p] = 1'b0;
+    repeat (cycles) @(posedge sys.part_clk_i[p]);
+    sys.part_por_n[p] <= 1'b1;
+    sys.part_rst_n[p] <= 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Budget
+  // ===========================================================================
+
+  function int unsigned budget_of(int unsigned level);
+    return (level_budget[level] < cap) ? level_budget[level] : cap;
+  endfunction
+
+  function int unsigned session_cost(lhs_session s, int unsigned div);
+    return lhs_ref_model::cost(base[s.part], factor[s.mode], div);
+  endfunction
+
+  // Cost drawn at the partition ports: every partition that shifted within
+  // its last shift period is priced at its measured divider.
+  // With hold set, a partition keeps its cost through capture windows and
+  // short stalls (40 cycles), where it holds its tokens without shifting.
+  function int unsigned port_cost(bit hold = 1'b0);
+    int unsigned total = 0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      lhs_part_model pm = parts[p];
+      if (pm.cur_sess != null && (pm.shifting_run || hold) && pm.shift_period >= DIV_MIN
+          && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period) + (hold ? 40 : 0)) begin
+        int unsigned d = (pm.shift_period > DIV_MAX) ? DIV_MAX : pm.shift_period;
+        total += session_cost(pm.cur_sess, d);
+      end
+    end
+    return total;
+  endfunction
+
+  // The allowed cost is the acknowledged budget, or the budget of a pending
+  // cut once 64 partition cycles have passed since the request. The monitor
+  // learns a new divider only when group 15 shifts, so 16 more cycles are
+  // allowed: 80 cycles of at most 1,700 ps.
+  task token_monitor();
+    forever begin
+      int unsigned allowed;
+      int unsigned now;
+      @(posedge sys.clk_i);
+      if (!token_check_enable || !pwr.started) begin
+        continue;
+      end
+      allowed = budget_of(pwr.level_acked);
+      if (tables_changing) begin
+        allowed = 1023;
+      end
+      if (pwr.in_request && budget_of(pwr.level_req) < allowed && pwr.history.size() > 0
+          && $time - pwr.history[$].t_req > 80 * 1700) begin
+        allowed = budget_of(pwr.level_req);
+      end
+      now = port_cost();
+      token_checks++;
+      ramp_step_check(port_cost(1'b1));
+      if (now > token_max_seen) begin
+        token_max_seen = now;
+      end
+      tb_check(now <= allowed,
+               $sformatf("TOK: cost drawn at the partition ports %0d above the budget %0d", now, allowed));
+    end
+  endtask
+
+  // Register view of the tokens: the held total never exceeds the
+  // acknowledged budget, and the acknowledged budget is the table's value for
+  // the level the power controller last saw acknowledged.
+  task reg_token_poll();
+    forever begin
+      logic [31:0] held;
+      logic [31:0] budget;
+      bit          e1;
+      bit          e2;
+      int unsigned requests;
+      bit          quiet;
+      repeat (tb_range(50, 400)) @(posedge sys.clk_i);
+      if (!reg_poll_enable || sys.rst_n !== 1'b1) begin
+        continue;
+      end
+      requests = pwr.history.size();
+      quiet    = pwr.started && !pwr.in_request;
+      apb.read(R_BUDGET, budget, e1);
+      apb.read(R_HELD_TOTAL, held, e2);
+      if (e1 || e2 || sys.rst_n !== 1'b1) begin
+        continue;
+      end
+      reg_token_checks++;
+      tb_check(held[17:0] <= budget[25:16],
+               $sformatf("TOK: HELD_TOTAL %0d above the acknowledged budget %0d", held[17:0], budget[25:16]));
+      if (quiet && !pwr.in_request && requests == pwr.history.size() && !tables_changing) begin
+        tb_check(budget[25:16] == 10'(budget_of(pwr.level_acked)),
+                 $sformatf("TOK: BUDGET.ACKED %0d, level %0d gives %0d", budget[25:16], pwr.level_acked,
+                           budget_of(pwr.level_acked)));
+      end
+    end
+  endtask
+
+  // TOK-20 at the ports: the drawing total rises by at most RAMP_STEP per
+  // 256-cycle window, and the ports show a grant up to one window late, so
+  // the cost seen now may exceed the lowest cost of the current and the two
+  // previous windows by at most four steps.
+  function void ramp_step_check(int unsigned now);
+    int unsigned floor_cost;
+    if (cycle / 256 != ramp_block) begin
+      ramp_block  = cycle / 256;
+      ramp_min[2] = ramp_min[1];
+      ramp_min[1] = ramp_min[0];
+      ramp_min[0] = now;
+    end else if (now < ramp_min[0]) begin
+      ramp_min[0] = now;
+    end
+    if (!ramp_check) begin
+      return;
+    end
+    floor_cost = ramp_min[0];
+    if (ramp_min[1] < floor_cost) floor_cost = ramp_min[1];
+    if (ramp_min[2] < floor_cost) floor_cost = ramp_min[2];
+    tb_check(now <= floor_cost + 4 * ramp_step,
+             $sformatf("TOK-20: cost at the ports rose from %0d to %0d within three windows, ramp step %0d",
+                       floor_cost, now, ramp_step));
+  endfunction
+
+  // TOK-6, TOK-8: acknowledge timing in central edges. A rise is
+  // acknowledged at the fourth edge after the first edge that samples the
+  // request, so the acknowledge is first sampled high five edges after it.
+  task pwr_timing();
+    longint unsigned e_req;
+    longint unsigned e_low;
+    bit              req_seen;
+    bit              ack_seen;
+    bit              low_seen;
+    bit              is_rise;
+    longint unsigned edge_n;
+    forever begin
+      @(posedge sys.clk_i);
+      edge_n++;
+      if (sys.rst_n !== 1'b1) begin
+        req_seen = 1'b0;
+        ack_seen = 1'b0;
+        low_seen = 1'b0;
+        continue;
+      end
+      if (pwr.vif.req === 1'b1 && !req_seen) begin
+        req_seen = 1'b1;
+        e_req    = edge_n;
+        is_rise  = budget_of(pwr.vif.level) >= budget_of(pwr.level_acked);
+      end
+      if (pwr.vif.ack === 1'b1 && req_seen && !ack_seen) begin
+        ack_seen = 1'b1;
+        pwr_acks++;
+        if (is_rise && ack_timing_check) begin
+          tb_check(edge_n - e_req == 5,
+                   $sformatf("TOK-6: rise acknowledged %0d edges after the request was sampled, expected 5",
+                             edge_n - e_req));
+        end
+      end
+      if (pwr.vif.ack === 1'b1 && !req_seen) begin
+        tb_error("TOK: pwr_ack_o high without a request");
+      end
+      if (pwr.vif.req === 1'b0 && ack_seen && !low_seen) begin
+        low_seen = 1'b1;
+        e_low    = edge_n;
+      end
+      if (pwr.vif.ack === 1'b0 && low_seen) begin
+        tb_check(!ack_timing_check || edge_n - e_low == 4,
+                 $sformatf("TOK-8: acknowledge fell %0d edges after the request fell, expected 4",
+                           edge_n - e_low));
+        req_seen = 1'b0;
+        ack_seen = 1'b0;
+        low_seen = 1'b0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Conflict groups
+  // ===========================================================================
+
+  // A partition runs from its quiesce request until its reset pulse, which
+  // lies inside the time it is active.
+  task cgroup_monitor();
+    forever begin
+      logic [NUM_PART-1:0] running;
+      @(posedge sys.clk_i);
+      for (int p = 0; p < NUM_PART; p++) begin
+        running[p] = parts[p].running;
+      end
+      for (int g = 0; g < NUM_CGROUPS; g++) begin
+        if ($countones(running & cgroup[g]) > 1) begin
+          tb_error($sformatf("conflict group %0d: partitions %h run together", g, running & cgroup[g]));
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Sessions
+  // ===========================================================================
+
+  // Writes the session's memory image and its expected results
+  function void prepare(lhs_session s);
+    lhs_desc_t d;
+    s.id         = next_id++;
+    s.desc_addr  = alloc(DESC_BYTES);
+    s.seed_addr  = alloc((s.seeds.size() + 1) * 8);
+    s.mask_addr  = alloc((s.masks.size() + 1) * 32);
+    s.cover_x(funcs[s.part].x_chains());
+    lhs_ref_model::predict(s, funcs[s.part]);
+    s.expect_addr = alloc((s.exp_windows.size() + 1) * 8);
+    s.expected    = new[s.exp_windows.size()];
+    foreach (s.expected[i]) begin
+      s.expected[i] = s.exp_windows[i];
+    end
+    if (s.corrupt_window >= 0 && s.corrupt_window < s.expected.size()) begin
+      s.expected[s.corrupt_window] ^= 64'h1 << ($urandom % 64);
+      s.exp_status = STATUS_FAIL;
+    end else begin
+      s.corrupt_window = -1;
+      s.exp_status     = s.exp_flush_pass ? STATUS_PASS : STATUS_FAIL;
+    end
+    if (s.want_status >= 0) begin
+      s.exp_status = status_e'(s.want_status);
+    end
+    s.exp_record = 1'b1;
+    if (s.exp_x_leak) begin
+      tb_error($sformatf("session %0d: an X source reaches the compactor unmasked, test setup", s.id));
+    end
+    d = s.descriptor();
+    for (int w = 0; w < DESC_WORDS; w++) begin
+      axi.write64(s.desc_addr + 32'(w * 8), d[w*64+:64]);
+    end
+    foreach (s.seeds[i]) begin
+      axi.write64(s.seed_addr + 32'(i * 8), s.seeds[i]);
+    end
+    foreach (s.masks[i]) begin
+      for (int b = 0; b < MASK_BEATS; b++) begin
+        axi.write64(s.mask_addr + 32'(i * 32 + b * 8), s.masks[i][b*64+:64]);
+      end
+    end
+    foreach (s.expected[i]) begin
+      axi.write64(s.expect_addr + 32'(i * 8), s.expected[i]);
+    end
+  endfunction
+
+  // Partition model set-up and scoreboard entry, then the queue push
+  task launch(lhs_session s);
+    prepare(s);
+    launch_prepared(s);
+  endtask
+
+  // Queue push of a prepared session that is never admitted
+  task push_only(lhs_session s);
+    bit err;
+    push_cmd(s, err);
+    tb_check(!err, $sformatf("queue push of session %0d refused", s.id));
+  endtask
+
+  // Clocks of partitions without a session may be stopped. A clock runs
+  // again from the push of a session for its partition on.
+  task keep_clocks(logic [NUM_PART-1:0] mask);
+    repeat (200) @(posedge sys.clk_i);
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (parts[p].vif.quiesce_req !== 1'b0 || parts[p].vif.quiesce_ack !== 1'b0
+          || sb.pending[p].size() != 0) begin
+        mask[p] = 1'b1;
+      end
+    end
+    sys.part_clk_en = mask;
+  endtask
+
+  task launch_prepared(lhs_session s);
+    bit err;
+    sys.part_clk_en[s.part] = 1'b1;
+    parts[s.part].sess_q.push_back(s);
+    sb.expect_session(s);
+    s.t_push = $time;
+    tb_info($sformatf("push session %0d: %s", s.id, s.describe()));
+    push_cmd(s, err);
+    tb_check(!err, $sformatf("queue push of session %0d refused", s.id));
+  endtask
+
+  // ===========================================================================
+  // Software: record ring service
+  // ===========================================================================
+
+  task drain_ring();
+    logic [31:0] head;
+    bit          moved;
+    read_ring_head(head);
+    moved = 1'b0;
+    while (ring_tail != int'(head) % ring_size && sys.rst_n) begin
+      lhs_record_t rec;
+      logic [31:0] a = ring_base + 32'(ring_tail * RECORD_BYTES);
+      for (int b = 0; b < RECORD_BEATS; b++) begin
+        rec[b*64+:64] = axi.read64(a + 32'(b * 8));
+      end
+
+      // MEM-22: a slot whose write failed holds stale data, so the record
+      // is taken from the failed write itself
+      if (axi.last_write.exists(a) && axi.last_write[a].resp != AXI_RESP_OKAY) begin
+        for (int b = 0; b < RECORD_BEATS; b++) begin
+          rec[b*64+:64] = axi.last_write[a].data[b];
+        end
+        sb.lost.push_back(rec);
+        sb.lost_slot.push_back(ring_tail);
+        axi.last_write.delete(a);
+      end
+      sb.rate_changes = pwr.history.size() > 1;
+      sb.check_record(rec, a, ring_tail);
+      ring_tail = (ring_tail + 1) % ring_size;
+      moved     = 1'b1;
+    end
+    if (moved) begin
+      write_ring_tail(ring_tail);
+    end
+  endtask
+
+  // Waits until every expected record has arrived
+  task wait_records(longint unsigned max_cycles);
+    longint unsigned start = cycle;
+    while (sb.outstanding() != 0) begin
+      repeat (sw_poll_gap) @(posedge sys.clk_i);
+      if (!sw_hold) begin
+        drain_ring();
+      end
+      if (cycle - start > max_cycles) begin
+        tb_error($sformatf("%0d records still missing after %0d cycles", sb.outstanding(), max_cycles));
+        break;
+      end
+    end
+  endtask
+
+  `include "lhs_tb_regs.svh"
+
+endclass

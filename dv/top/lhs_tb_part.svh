@@ -1,0 +1,502 @@
+// =============================================================================
+// lhs_tb_part.svh
+// Partition model with 256 scan chains
+// =============================================================================
+
+// ===========================================================================
+// Quiesce behaviour
+// ===========================================================================
+
+typedef enum int {
+  QACK_NORMAL = 0,
+  QACK_NEVER  = 1,
+  QACK_LATE   = 2
+} lhs_qack_e;
+
+// ===========================================================================
+// Sequencer edges of one request, in partition cycles as sampled
+// ===========================================================================
+
+class lhs_seq_times;
+  longint unsigned req_rise;
+  longint unsigned ack_seen;
+  longint unsigned clamp_rise;
+  longint unsigned first_scan;
+  longint unsigned reset_rise;
+  longint unsigned reset_fall;
+  longint unsigned clamp_fall;
+  longint unsigned req_fall;
+endclass
+
+// ===========================================================================
+// Partition model
+// ===========================================================================
+
+class lhs_part_model;
+
+  virtual lhs_part_if  vif;
+  int unsigned         part;
+  lhs_part_func        func;
+
+  // Chains: one ring of 16-bit words per group, cell 0 at the scan input
+  logic [15:0]         ring  [NUM_GROUPS][MAX_CHAIN_LEN];
+  logic [15:0]         xring [NUM_GROUPS][MAX_CHAIN_LEN];
+  int unsigned         head  [NUM_GROUPS];
+  int unsigned         len;
+  bit                  x_enable;
+  bit                  broken;
+  int unsigned         broken_chain;
+  bit                  out_dirty;
+
+  // Quiesce answer
+  lhs_qack_e           qack_mode;
+  int unsigned         qack_min;
+  int unsigned         qack_max;
+  int unsigned         qack_late;
+  int unsigned         qack_countdown;
+  int unsigned         qdrop_countdown;
+
+  // Observation
+  longint unsigned     cycle;
+  int unsigned         shifts[NUM_GROUPS];
+  int unsigned         captures_full;
+  int unsigned         captures_half;
+  int unsigned         violations;
+  bit                  loading;
+  logic [255:0]        load_q[$][];
+  bit                  keep_loads;
+  bit                  running;
+  int unsigned         sessions_seen;
+
+  // Shift periods: group offsets from group 0, measured divider
+  longint unsigned     period_start;
+  int                  period_off[NUM_GROUPS];
+  logic [255:0]        period_in;
+  bit                  in_period;
+  int unsigned         shift_period;
+  longint unsigned     last_shift_cycle;
+  bit                  shifting_run;
+  int unsigned         periods;
+  int unsigned         target_div;
+  bit                  first_period;
+  int unsigned         prev_div;
+  longint unsigned     prev_end;
+  int unsigned         incomplete_periods;
+
+  // Capture windows
+  bit                  prev_scan_en;
+  bit                  in_window;
+  longint unsigned     last_pulse;
+  string               pulse_seq;
+  string               pulse_log[$];
+  int unsigned         tail_log[$];
+
+  // Chain-input toggles between consecutive shifts of each group
+  logic [15:0]         last_in[NUM_GROUPS];
+  longint unsigned     toggle_bits;
+  longint unsigned     toggle_total;
+
+  // Sessions pushed for this partition, applied when their request rises
+  lhs_session          sess_q[$];
+  lhs_session          cur_sess;
+  lhs_session          template;
+  lhs_session          template_runs[$];
+
+  // Sequencer edges of the current request
+  lhs_seq_times        cur;
+  lhs_seq_times        seq_log[$];
+  bit                  prev_req;
+  bit                  prev_clamp;
+  bit                  prev_reset;
+
+  function new(virtual lhs_part_if vif, int unsigned part, lhs_part_func func);
+    this.vif       = vif;
+    this.part      = part;
+    this.func      = func;
+    this.len       = 16;
+    this.qack_mode = QACK_NORMAL;
+    this.qack_min  = 1;
+    this.qack_max  = 40;
+    this.qack_late = 70000;
+    foreach (head[g]) begin
+      head[g] = 0;
+    end
+    randomize_cells();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Chain access
+  // ---------------------------------------------------------------------------
+
+  function void set_length(int unsigned l);
+    len       = l;
+    out_dirty = 1'b1;
+    foreach (head[g]) begin
+      head[g] = 0;
+    end
+    randomize_cells();
+  endfunction
+
+  function void randomize_cells();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int i = 0; i < MAX_CHAIN_LEN; i++) begin
+        ring[g][i]  = 16'($urandom);
+        xring[g][i] = '0;
+      end
+    end
+  endfunction
+
+  function int unsigned phys(int unsigned g, int unsigned i);
+    return (head[g] + i) % len;
+  endfunction
+
+  function void get_cells(output logic [255:0] cells[], output logic [255:0] xs[]);
+    cells = new[len];
+    xs    = new[len];
+    for (int i = 0; i < len; i++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        cells[i][g*16+:16] = ring[g][phys(g, i)];
+        xs[i][g*16+:16]    = xring[g][phys(g, i)];
+      end
+    end
+  endfunction
+
+  function void put_cells(logic [255:0] cells[], logic [255:0] xs[]);
+    for (int i = 0; i < len; i++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ring[g][phys(g, i)]  = cells[i][g*16+:16];
+        xring[g][phys(g, i)] = xs[i][g*16+:16];
+      end
+    end
+  endfunction
+
+  function logic [255:0] scan_out();
+    logic [255:0] v;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [15:0] d = ring[g][phys(g, len - 1)];
+      logic [15:0] x = xring[g][phys(g, len - 1)];
+      for (int k = 0; k < 16; k++) begin
+        v[g*16+k] = x[k] ? 1'bx : d[k];
+      end
+    end
+    if (broken) begin
+      v[broken_chain] = 1'b0;
+    end
+    return v;
+  endfunction
+
+  function void shift_group(int unsigned g, logic [15:0] din);
+    head[g]             = (head[g] + len - 1) % len;
+    ring[g][head[g]]    = din;
+    xring[g][head[g]]   = '0;
+    if ($isunknown(din)) begin
+      tb_error($sformatf("partition %0d: unknown chain input on group %0d", part, g));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-edge behaviour
+  // ---------------------------------------------------------------------------
+
+  task run();
+    vif.quiesce_ack <= 1'b0;
+    vif.chain_out   <= scan_out();
+    forever begin
+      @(posedge vif.clk_i);
+      cycle++;
+      step();
+    end
+  endtask
+
+  function void step();
+    bit           isolated;
+    bit           any_shift;
+    bit           cap_full;
+    bit           cap_half;
+    bit           scan_en;
+    logic [255:0] cells[];
+    logic [255:0] xs[];
+
+    scan_en   = vif.scan_en === 1'b1;
+    isolated  = vif.quiesce_req === 1'b1 && vif.quiesce_ack === 1'b1
+                && vif.clamp === 1'b1 && vif.part_reset === 1'b0;
+    any_shift = scan_en && (|vif.shift_en) === 1'b1;
+    cap_full  = vif.capture_full === 1'b1;
+    cap_half  = vif.capture_half === 1'b1;
+
+    sequencer_edges();
+
+    // Shift or capture only while isolated
+    if ((any_shift || cap_full || cap_half) && !isolated) begin
+      violations++;
+      tb_error($sformatf("PAR-3: partition %0d %s while not quiesced and clamped (req %b ack %b clamp %b reset %b)",
+                         part, any_shift ? "shifts" : "captures", vif.quiesce_req, vif.quiesce_ack,
+                         vif.clamp, vif.part_reset));
+    end
+    if ($isunknown({vif.scan_en, vif.shift_en, vif.capture_full, vif.capture_half})
+        && vif.rst_n === 1'b1 && vif.por_n === 1'b1) begin
+      tb_error($sformatf("partition %0d: unknown scan or capture enable", part));
+    end
+
+    // Window start and end
+    if (!scan_en && prev_scan_en) begin
+      close_period();
+      in_window    = 1'b1;
+      last_pulse   = cycle;
+      pulse_seq    = "";
+      shifting_run = 1'b0;
+    end
+    if (scan_en && !prev_scan_en && in_window) begin
+      in_window = 1'b0;
+      if (pulse_seq.len() != 0) begin
+        pulse_log.push_back(pulse_seq);
+        tail_log.push_back(int'(cycle - last_pulse));
+      end
+      pulse_seq = "";
+    end
+    prev_scan_en = scan_en;
+
+    // Shift
+    if (any_shift) begin
+      loading = 1'b1;
+      if (vif.shift_en[0] === 1'b1) begin
+        close_period();
+        shift_period = divider_bound($countones(vif.shift_en));
+        in_period    = 1'b1;
+        period_start = cycle;
+        period_in    = vif.chain_in;
+        foreach (period_off[g]) begin
+          period_off[g] = -1;
+        end
+        last_shift_cycle = cycle;
+        shifting_run     = 1'b1;
+      end else if (in_period && vif.chain_in !== period_in) begin
+        tb_error($sformatf("PAR-11: partition %0d chain inputs changed within a shift period", part));
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (vif.shift_en[g] === 1'b1) begin
+          if (in_period) begin
+            if (period_off[g] >= 0) begin
+              tb_error($sformatf("PAR-9.2: partition %0d group %0d shifted twice in one period", part, g));
+            end
+            period_off[g] = int'(cycle - period_start);
+          end
+          shift_group(g, vif.chain_in[g*16+:16]);
+          toggle_bits  += $countones(last_in[g] ^ vif.chain_in[g*16+:16]);
+          toggle_total += 16;
+          last_in[g]    = vif.chain_in[g*16+:16];
+          shifts[g]++;
+        end
+      end
+      if (vif.shift_en[15] === 1'b1) begin
+        close_period();
+      end
+    end
+
+    // Capture, the load is complete at the first pulse of a window
+    if (cap_full || cap_half) begin
+      if (loading) begin
+        loading = 1'b0;
+        if (keep_loads) begin
+          get_cells(cells, xs);
+          load_q.push_back(cells);
+        end
+      end
+      pulse_seq  = {pulse_seq, $sformatf("%s%0d,", cap_full ? "F" : "H", int'(cycle - last_pulse))};
+      last_pulse = cycle;
+      get_cells(cells, xs);
+      if (cap_full) begin
+        func.capture(cells, xs, len, 1'b0, x_enable);
+        captures_full++;
+      end
+      if (cap_half) begin
+        func.capture(cells, xs, len, 1'b1, x_enable);
+        captures_half++;
+      end
+      put_cells(cells, xs);
+    end
+
+    if (any_shift || cap_full || cap_half || out_dirty) begin
+      vif.chain_out <= scan_out();
+      out_dirty = 1'b0;
+    end
+
+    // Quiesce acknowledge
+    if (vif.quiesce_req === 1'b1 && vif.quiesce_ack !== 1'b1) begin
+      if (qack_countdown == 0) begin
+        case (qack_mode)
+          QACK_NORMAL: qack_countdown = tb_range(qack_min, qack_max);
+          QACK_LATE:   qack_countdown = qack_late;
+          default:     qack_countdown = '1;
+        endcase
+      end else if (qack_countdown != '1) begin
+        qack_countdown--;
+        if (qack_countdown == 0) begin
+          vif.quiesce_ack <= 1'b1;
+        end
+      end
+    end else if (vif.quiesce_req !== 1'b1) begin
+      qack_countdown = 0;
+      if (vif.quiesce_ack === 1'b1) begin
+        if (qdrop_countdown == 0) begin
+          qdrop_countdown = tb_range(1, 20);
+        end else begin
+          qdrop_countdown--;
+          if (qdrop_countdown == 0) begin
+            vif.quiesce_ack <= 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // The chains take the next session's length when its request rises
+  function void start_session();
+    lhs_session s;
+    if (sess_q.size() == 0 && template == null) begin
+      return;
+    end
+    if (sess_q.size() != 0) begin
+      s = sess_q.pop_front();
+    end else begin
+      s = new template;
+      template_runs.push_back(s);
+    end
+    cur_sess = s;
+    set_length(s.chain_len);
+    x_enable     = s.x_enable;
+    broken       = (s.broken_chain >= 0);
+    broken_chain = (s.broken_chain >= 0) ? s.broken_chain : 0;
+    target_div   = (s.target_div < DIV_MIN) ? DIV_MIN : s.target_div;
+    first_period = 1'b1;
+    load_q.delete();
+    s.started      = 1'b1;
+    s.base_shifts  = shifts[0];
+    s.base_windows = pulse_log.size();
+    s.base_seq     = seq_log.size();
+    s.base_incomplete = incomplete_periods;
+  endfunction
+
+  // Until group 15 shifts, the divider of a period is bounded from above by
+  // the number of groups that shift in its first cycle, ceil(16 / d). The
+  // bound never prices a period above its true cost.
+  static function int unsigned divider_bound(int unsigned first_groups);
+    case (first_groups)
+      4:       return 5;
+      3:       return 7;
+      2:       return 15;
+      default: return 16;
+    endcase
+  endfunction
+
+  // The session's observations are kept with it when its request falls, so
+  // a record read late is checked against its own session
+  function void finish_session();
+    if (cur_sess == null) begin
+      return;
+    end
+    cur_sess.ended          = 1'b1;
+    cur_sess.end_shifts     = shifts[0];
+    cur_sess.end_windows    = pulse_log.size();
+    cur_sess.end_incomplete = incomplete_periods;
+    cur_sess.seen_loads     = load_q;
+    load_q.delete();
+    cur_sess = null;
+  endfunction
+
+  // A period is complete once group 15 has shifted. Its divider is group
+  // 15's offset plus one, and every group must sit at floor(g x d / 16).
+  function void close_period();
+    int unsigned d;
+    if (!in_period) begin
+      return;
+    end
+    in_period = 1'b0;
+    if (period_off[15] < 0) begin
+      incomplete_periods++;
+      return;
+    end
+    d = period_off[15] + 1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (period_off[g] != int'((g * d) / 16)) begin
+        tb_error($sformatf("PAR-9.2: partition %0d group %0d at offset %0d in a divider-%0d period",
+                           part, g, period_off[g], d));
+        break;
+      end
+    end
+    if (d < DIV_MIN || d > DIV_MAX) begin
+      tb_error($sformatf("PAR-9.2: partition %0d shift period of divider %0d", part, d));
+    end
+    // Raises may be taken before the first shift (PAR-19, PAR-21), so the
+    // first period is not checked against divider 16.
+    if (first_period) begin
+      first_period = 1'b0;
+    end else if (period_start == prev_end && d != prev_div && d != prev_div - 1 && d != DIV_MAX) begin
+      tb_error($sformatf("TOK-22: partition %0d divider went from %0d to %0d in back-to-back periods",
+                         part, prev_div, d));
+    end
+    if (d < target_div) begin
+      tb_error($sformatf("TOK-22: partition %0d shifts at divider %0d below its target %0d", part, d,
+                         target_div));
+    end
+    prev_div     = d;
+    prev_end     = period_start + d;
+    shift_period = d;
+    periods++;
+  endfunction
+
+  // Edges of the sequencing outputs, as sampled
+  function void sequencer_edges();
+    bit req   = vif.quiesce_req === 1'b1;
+    bit ack   = vif.quiesce_ack === 1'b1;
+    bit clamp = vif.clamp === 1'b1;
+    bit rst   = vif.part_reset === 1'b1;
+    if (vif.por_n !== 1'b1) begin
+      prev_req   = 1'b0;
+      prev_clamp = 1'b0;
+      prev_reset = 1'b0;
+      running    = 1'b0;
+      return;
+    end
+    if (req && !prev_req) begin
+      cur          = new();
+      cur.req_rise = cycle;
+      running      = 1'b1;
+      sessions_seen++;
+      start_session();
+    end
+    if (cur != null) begin
+      if (req && ack && cur.ack_seen == 0) begin
+        cur.ack_seen = cycle;
+      end
+      if (clamp && !prev_clamp) begin
+        cur.clamp_rise = cycle;
+      end
+      if (vif.scan_en === 1'b1 && cur.first_scan == 0) begin
+        cur.first_scan = cycle;
+      end
+      if (rst && !prev_reset) begin
+        cur.reset_rise = cycle;
+      end
+      if (!rst && prev_reset) begin
+        cur.reset_fall = cycle;
+      end
+      if (!clamp && prev_clamp) begin
+        cur.clamp_fall = cycle;
+      end
+      if (!req && prev_req) begin
+        cur.req_fall = cycle;
+        seq_log.push_back(cur);
+        cur = null;
+        finish_session();
+      end
+    end
+    if (rst || !req) begin
+      running = 1'b0;
+    end
+    prev_req   = req;
+    prev_clamp = clamp;
+    prev_reset = rst;
+  endfunction
+
+endclass

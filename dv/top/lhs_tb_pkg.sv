@@ -1,0 +1,30 @@
+// =============================================================================
+// lhs_tb_pkg.sv
+// Top-level testbench classes
+// =============================================================================
+
+package lhs_tb_pkg;
+
+  import lhs_pkg::*;
+  import lhs_tb_log_pkg::*;
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  typedef class lhs_session;
+  typedef class lhs_ref_model;
+
+  `include "lhs_tb_func.svh"
+  `include "lhs_tb_session.svh"
+  `include "lhs_tb_dp.svh"
+  `include "lhs_tb_model.svh"
+  `include "lhs_tb_apb.svh"
+  `include "lhs_tb_axi.svh"
+  `include "lhs_tb_pwr.svh"
+  `include "lhs_tb_tap.svh"
+  `include "lhs_tb_part.svh"
+  `include "lhs_tb_scoreboard.svh"
+  `include "lhs_tb_env.svh"
+  `include "lhs_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,419 @@
+// =============================================================================
+// lhs_tb_scoreboard.svh
+// Record, signature and chain-load checks against the model
+// =============================================================================
+
+class lhs_scoreboard;
+
+  // Cover points, sampled once per record
+  lhs_session      cov_s;
+  lhs_record_t     cov_r;
+
+  covergroup cg_record;
+    cp_status: coverpoint cov_r.status {
+      bins pass     = {STATUS_PASS};
+      bins fail     = {STATUS_FAIL};
+      bins bad_desc = {STATUS_BAD_DESCRIPTOR};
+      bins axi_err  = {STATUS_AXI_ERROR};
+      bins timeout  = {STATUS_QUIESCE_TIMEOUT};
+      bins sw_abort = {STATUS_SOFTWARE_ABORT};
+      bins eng_rst  = {STATUS_ENGINE_RESET};
+    }
+    cp_len: coverpoint cov_s.chain_len {
+      bins one   = {1};
+      bins two   = {2};
+      bins short = {[3:16]};
+      bins mid   = {[17:255]};
+      bins long  = {[256:1023]};
+      bins max   = {1024};
+    }
+    cp_order: coverpoint cov_s.order;
+    cp_mode:  coverpoint cov_s.mode;
+    cp_mask:  coverpoint cov_s.mask_mode {
+      bins none   = {MASK_NONE};
+      bins memory = {MASK_MEMORY};
+      bins prpg   = {MASK_PRPG};
+    }
+    cp_reseed: coverpoint cov_s.reseed;
+    cp_flush:  coverpoint cov_s.flush;
+    cp_div:    coverpoint cov_s.target_div {
+      bins div[] = {[DIV_MIN:DIV_MAX]};
+    }
+    cp_stalls: coverpoint (cov_r.stalls != 0);
+    cp_throttles: coverpoint (cov_r.throttles != 0);
+    x_order_mode: cross cp_order, cp_mode;
+    x_mask_reseed: cross cp_mask, cp_reseed;
+  endgroup
+
+  lhs_session      pending[NUM_PART][$];
+  lhs_session      done[$];
+  lhs_part_model   parts[NUM_PART];
+  lhs_axi_mem      axi;
+  lhs_record_t     failed[$];
+  logic [3:0]      last_tag[NUM_PART];
+  int unsigned     failed_slot[$];
+  lhs_record_t     lost[$];
+  int unsigned     lost_slot[$];
+  int unsigned     records_checked;
+  int unsigned     records_of[NUM_PART];
+  int unsigned     loads_checked;
+  int unsigned     unexpected;
+  bit              check_loads;
+  bit              rate_changes;
+  bit              strict_timing;
+
+  function new();
+    cg_record    = new();
+    check_loads  = 1'b1;
+    foreach (last_tag[p]) begin
+      last_tag[p] = '0;
+    end
+    strict_timing = 1'b1;
+  endfunction
+
+  function void expect_session(lhs_session s);
+    pending[s.part].push_back(s);
+  endfunction
+
+  function int unsigned outstanding();
+    int unsigned n = 0;
+    foreach (pending[p]) begin
+      n += pending[p].size();
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+
+  function void check_record(lhs_record_t rec, logic [31:0] addr, int unsigned slot);
+    lhs_session s;
+    string      who;
+
+    if (rec.part < NUM_PART && pending[rec.part].size() == 0 && parts[rec.part].template_runs.size() != 0) begin
+      pending[rec.part].push_back(parts[rec.part].template_runs.pop_front());
+    end
+    if (rec.part >= NUM_PART || pending[rec.part].size() == 0) begin
+      unexpected++;
+      tb_error($sformatf("record at 0x%08h for partition %0d with status %0d matches no session",
+                         addr, rec.part, rec.status));
+      return;
+    end
+    s = pending[rec.part].pop_front();
+    records_of[rec.part]++;
+    if (!s.started) begin
+      lhs_part_model pm = parts[rec.part];
+      for (int i = 0; i < pm.sess_q.size(); i++) begin
+        if (pm.sess_q[i] == s) begin
+          pm.sess_q.delete(i);
+          break;
+        end
+      end
+    end
+    s.t_record = $time;
+    done.push_back(s);
+    records_checked++;
+    who = $sformatf("record of session %0d (%s)", s.id, s.describe());
+
+    s.seen_status = rec.status;
+    cov_s = s;
+    cov_r = rec;
+    cg_record.sample();
+    if (s.abort_ok && rec.status == STATUS_SOFTWARE_ABORT) begin
+      s.exp_status = STATUS_SOFTWARE_ABORT;
+    end
+    if (s.reset_ok && rec.status == STATUS_ENGINE_RESET) begin
+      s.exp_status = STATUS_ENGINE_RESET;
+    end
+    tb_check(rec.status == s.exp_status,
+             $sformatf("%s: status %0d, expected %0d", who, rec.status, s.exp_status));
+    if (rec.status != STATUS_PASS) begin
+      failed.push_back(rec);
+      failed_slot.push_back(slot);
+    end
+    tb_check(rec.tag == last_tag[rec.part] + 4'd1,
+             $sformatf("%s: SES-2 tag %0d, expected %0d", who, rec.tag, last_tag[rec.part] + 4'd1));
+    last_tag[rec.part] = rec.tag;
+    if (!(rec.status inside {STATUS_PASS, STATUS_FAIL, STATUS_INVALID_STATE})) begin
+      lhs_record_t z = rec;
+      z.part   = '0;
+      z.status = STATUS_PASS;
+      z.tag    = '0;
+      tb_check(z == '0, $sformatf("%s: SES-18 record with status %0d has engine fields set: %h", who,
+                                  rec.status, rec));
+    end
+    if (s.exp_status inside {STATUS_PASS, STATUS_FAIL}) begin
+      tb_check(s.started && s.ended,
+               $sformatf("%s: partition never saw the session's quiesce request rise and fall", who));
+      tb_check(rec.pass == (s.exp_status == STATUS_PASS),
+               $sformatf("%s: pass bit %0d", who, rec.pass));
+      tb_check(rec.patterns == s.pattern_count,
+               $sformatf("%s: patterns %0d, expected %0d", who, rec.patterns, s.pattern_count));
+      tb_check(rec.flush_run == s.flush,
+               $sformatf("%s: flush_run %0d, expected %0d", who, rec.flush_run, s.flush));
+      if (s.flush) begin
+        tb_check(rec.flush_pass == s.exp_flush_pass,
+                 $sformatf("%s: flush_pass %0d, expected %0d", who, rec.flush_pass, s.exp_flush_pass));
+        if (!s.exp_flush_pass) begin
+          tb_check(rec.flush_chain == s.exp_flush_chain,
+                   $sformatf("%s: flush_chain %0d, expected %0d", who, rec.flush_chain,
+                             s.exp_flush_chain));
+        end
+      end
+      tb_check(rec.windows == PATTERN_W'(s.exp_windows.size()),
+               $sformatf("%s: windows %0d, expected %0d", who, rec.windows, s.exp_windows.size()));
+      if (s.corrupt_window < 0) begin
+        tb_check(rec.fail_window == NO_FAIL_WINDOW,
+                 $sformatf("%s: fail_window %0d, expected none", who, rec.fail_window));
+      end else begin
+        tb_check(rec.fail_window == PATTERN_W'(s.corrupt_window),
+                 $sformatf("%s: fail_window %0d, expected %0d", who, rec.fail_window,
+                           s.corrupt_window));
+      end
+      tb_check(rec.signature == s.exp_signature,
+               $sformatf("%s: signature %016h, model %016h", who, rec.signature, s.exp_signature));
+      check_cycles(s, rec, who);
+      if (!rate_changes && rec.stalls == 0) begin
+        tb_check(rec.throttles == 0,
+                 $sformatf("%s: %0d throttles without a cut or stall", who, rec.throttles));
+      end
+      if (check_loads) begin
+        check_chain_loads(s, who);
+      end
+      check_shifts(s, who);
+      check_windows(s, who);
+      check_sequencer(s, who);
+      if (!s.reused) begin
+        check_reads(s, who);
+      end
+    end
+  endfunction
+
+  // MEM-2, MEM-3: every word of the program read exactly once
+  function void check_reads(lhs_session s, string who);
+    int unsigned words = 0;
+    int unsigned bad   = 0;
+    for (int w = 0; w < DESC_WORDS; w++) begin
+      words++;
+      bad += (axi.times_read(s.desc_addr + 32'(w * 8)) != 1);
+    end
+    if (s.mask_mode == MASK_MEMORY) begin
+      for (int w = 0; w < MASK_BEATS * int'(s.mask_count); w++) begin
+        words++;
+        bad += (axi.times_read(s.mask_addr + 32'(w * 8)) != 1);
+      end
+    end
+    foreach (s.seeds[i]) begin
+      words++;
+      bad += (axi.times_read(s.seed_addr + 32'(i * 8)) != 1);
+    end
+    foreach (s.expected[i]) begin
+      words++;
+      bad += (axi.times_read(s.expect_addr + 32'(i * 8)) != 1);
+    end
+    tb_check(bad == 0, $sformatf("%s: %0d of %0d program words not read exactly once", who, bad, words));
+  endfunction
+
+  // Section 6.6: one RAS_SESSION report per record that did not pass
+  function void check_ras(lhs_ras_sink ras);
+    foreach (failed[i]) begin
+      lhs_record_t r = failed[i];
+      int          n = 0;
+      severity_e   sev;
+      case (r.status)
+        STATUS_BAD_DESCRIPTOR,
+        STATUS_QUIESCE_TIMEOUT: sev = SEV_WARN;
+        STATUS_SOFTWARE_ABORT:  sev = SEV_INFO;
+        STATUS_INVALID_STATE:   sev = SEV_FATAL;
+        default:                sev = SEV_ERROR;
+      endcase
+      foreach (ras.reports[k]) begin
+        lhs_ras_t d = ras.reports[k].data;
+        if (d.event_code == RAS_SESSION && d.part == r.part && d.tag == r.tag && d.status == r.status
+            && d.info == 12'(failed_slot[i])) begin
+          n++;
+          tb_check(d.severity == sev, $sformatf("RAS: report for partition %0d status %0d severity %0d, expected %0d",
+                                                r.part, r.status, d.severity, sev));
+        end
+      end
+      tb_check(n == 1, $sformatf("RAS: %0d reports for the record of partition %0d with status %0d in slot %0d",
+                                 n, r.part, r.status, failed_slot[i]));
+    end
+    foreach (ras.reports[k]) begin
+      if (ras.reports[k].data.event_code == RAS_SESSION && ras.reports[k].data.status == STATUS_PASS) begin
+        tb_error("RAS: report for a passing session");
+      end
+    end
+
+    // MEM-22: one RAS_RECORD_LOST report of severity ERROR per lost record
+    foreach (lost[i]) begin
+      int n = 0;
+      foreach (ras.reports[k]) begin
+        lhs_ras_t d = ras.reports[k].data;
+        if (d.event_code == RAS_RECORD_LOST && d.part == lost[i].part && d.tag == lost[i].tag
+            && d.info == 12'(lost_slot[i]) && d.severity == SEV_ERROR) begin
+          n++;
+        end
+      end
+      tb_check(n == 1, $sformatf("MEM-22: %0d RECORD_LOST reports for partition %0d in slot %0d", n,
+                                 lost[i].part, lost_slot[i]));
+    end
+  endfunction
+
+  // PAR-12, PAR-16, PAR-18: shift periods seen by the partition
+  function void check_shifts(lhs_session s, string who);
+    int unsigned want = (int'(s.pattern_count) + 1) * int'(s.chain_len);
+    int unsigned seen = s.end_shifts - s.base_shifts;
+    if (s.flush) begin
+      want += int'(s.chain_len) + 4;
+    end
+    tb_check(seen == want, $sformatf("%s: partition saw %0d shift periods, expected %0d", who, seen, want));
+    tb_check(s.end_incomplete == s.base_incomplete,
+             $sformatf("%s: PAR-9.2 a shift period ended before group 15 shifted", who));
+  endfunction
+
+  // PAR-14: pulses and dead cycles of every capture window
+  function void check_windows(lhs_session s, string who);
+    lhs_part_model pm = parts[s.part];
+    string         letters;
+    int            gaps[$];
+    int unsigned   n;
+    lhs_ref_model::capture_pulses(s.order, letters, gaps);
+    n = s.end_windows - s.base_windows;
+    tb_check(n == s.pattern_count,
+             $sformatf("%s: %0d capture windows at the ports, expected %0d", who, n, s.pattern_count));
+    for (int w = s.base_windows; w < s.end_windows; w++) begin
+      string seen = pm.pulse_log[w];
+      string want = "";
+      string loose = "";
+      for (int i = 0; i < letters.len(); i++) begin
+        int g = gaps[i];
+        if (g < 0) begin
+          g = s.dead_before;
+        end else if (g == 0) begin
+          g = 1;
+        end
+        want = {want, $sformatf("%s%0d,", letters.substr(i, i), g)};
+      end
+      if (seen != want) begin
+        if (strict_timing || !pulses_match(seen, letters, gaps, s.dead_before)) begin
+          tb_error($sformatf("%s: window %0d pulses %s, expected %s", who, w - s.base_windows, seen, want));
+          break;
+        end
+      end
+      if (w < pm.tail_log.size() && pm.tail_log[w] < s.dead_after + 5) begin
+        tb_error($sformatf("%s: window %0d next shift %0d cycles after the last pulse, at least %0d expected",
+                           who, w - s.base_windows, pm.tail_log[w], s.dead_after + 5));
+        break;
+      end
+    end
+  endfunction
+
+  // Pauses may lengthen the dead cycles and the gap between pairs, never a pair
+  function bit pulses_match(string seen, string letters, int gaps[$], int dead_before);
+    int k = 0;
+    for (int i = 0; i < letters.len(); i++) begin
+      int v = 0;
+      if (k >= seen.len() || seen.substr(k, k) != letters.substr(i, i)) begin
+        return 1'b0;
+      end
+      k++;
+      while (k < seen.len() && seen.substr(k, k) != ",") begin
+        v = v * 10 + (seen.getc(k) - "0");
+        k++;
+      end
+      k++;
+      if (gaps[i] < 0 && v < dead_before) begin
+        return 1'b0;
+      end
+      if (gaps[i] == 0 && v < 1) begin
+        return 1'b0;
+      end
+      if (gaps[i] > 0 && v != gaps[i]) begin
+        return 1'b0;
+      end
+    end
+    return k == seen.len();
+  endfunction
+
+  // PAR-3, PAR-5: sequencer timing of a session that ended normally
+  function void check_sequencer(lhs_session s, string who);
+    lhs_part_model pm = parts[s.part];
+    lhs_seq_times  t;
+    if (pm.seq_log.size() <= s.base_seq) begin
+      tb_error($sformatf("%s: the quiesce request never fell before the record", who));
+      return;
+    end
+    t = pm.seq_log[s.base_seq];
+    tb_check(t.clamp_rise == t.ack_seen + 3,
+             $sformatf("%s: PAR-3 clamp rose %0d edges after the acknowledge, expected 3", who,
+                       longint'(t.clamp_rise) - longint'(t.ack_seen)));
+    tb_check(t.first_scan >= t.clamp_rise + 4,
+             $sformatf("%s: PAR-3 scan enable %0d edges after the clamp, at least 4 expected", who,
+                       longint'(t.first_scan) - longint'(t.clamp_rise)));
+    tb_check(t.reset_fall - t.reset_rise == 16,
+             $sformatf("%s: PAR-5 reset pulse of %0d cycles, expected 16", who,
+                       longint'(t.reset_fall) - longint'(t.reset_rise)));
+    tb_check(t.clamp_fall - t.reset_fall == 4 && t.req_fall - t.clamp_fall == 4,
+             $sformatf("%s: PAR-5 clamp fell %0d and quiesce request %0d cycles after, expected 4 and 4", who,
+                       longint'(t.clamp_fall) - longint'(t.reset_fall),
+                       longint'(t.req_fall) - longint'(t.clamp_fall)));
+  endfunction
+
+  // Shifting alone takes patterns x length shift periods of at least 4 cycles
+  function void check_cycles(lhs_session s, lhs_record_t rec, string who);
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned shifts;
+    shifts = longint'(s.pattern_count + 1) * longint'(s.chain_len);
+    if (s.flush) begin
+      shifts += longint'(s.chain_len) + 4;
+    end
+    lo = shifts * DIV_MIN;
+    hi = shifts * DIV_MAX * 64 + 100000;
+    tb_check(rec.cycles >= lo && rec.cycles <= hi,
+             $sformatf("%s: cycles %0d outside %0d..%0d", who, rec.cycles, lo, hi));
+  endfunction
+
+  // Every load seen by the partition model against the model's stimulus
+  function void check_chain_loads(lhs_session s, string who);
+    int unsigned   n;
+    n = s.seen_loads.size();
+    tb_check(n == s.exp_loads.size(),
+             $sformatf("%s: partition saw %0d pattern loads, model %0d", who, n, s.exp_loads.size()));
+    for (int unsigned k = 0; k < n && k < s.exp_loads.size(); k++) begin
+      logic [255:0] seen[] = s.seen_loads[k];
+      int           bad = -1;
+      for (int i = 0; i < int'(s.chain_len); i++) begin
+        if (seen[i] !== s.exp_loads[k][i]) begin
+          bad = i;
+          break;
+        end
+      end
+      loads_checked++;
+      if ($test$plusargs("DUMP_LOADS")) begin
+        for (int i = 0; i < int'(s.chain_len); i++) begin
+          $display("LOAD %0d %0d %064h %064h", k, i, seen[i], s.exp_loads[k][i]);
+        end
+      end
+      if (bad >= 0) begin
+        tb_error($sformatf("%s: pattern %0d cell %0d loaded %064h, model %064h", who, k, bad,
+                           seen[bad], s.exp_loads[k][bad]));
+        break;
+      end
+    end
+  endfunction
+
+  function void final_check();
+    for (int p = 0; p < NUM_PART; p++) begin
+      for (int i = 0; i < pending[p].size(); i++) begin
+        if (pending[p][i].exp_record) begin
+          tb_error($sformatf("no record for session %0d (%s)", pending[p][i].id,
+                             pending[p][i].describe()));
+        end
+      end
+    end
+  endfunction
+
+endclass
