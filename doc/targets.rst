@@ -11,13 +11,13 @@ Lahnstein-LBIST power targets and token cases
 ===========
 
 The power targets of the requirements and the token cases of the second design
-review (findings 14 and 16 to 19) are measured on ``lhs_top`` with all 24 engines, from the ports only. The
-testbench top ``lhs_tgt_tb`` (``dv/targets``) instantiates the design exactly as
-the top-level testbench does and reuses its environment (``dv/top``): the APB,
-AXI, power controller and partition models, the reference model and the
-scoreboard. Every record in the ring is still checked against the model, so
-each test also checks the sessions it runs. A test is chosen with
-``+TEST=name``.
+review (findings 14 and 16 to 19) are measured on ``lhs_top`` with all 24
+engines, from the ports only. The testbench top ``lhs_tgt_tb`` (``dv/targets``)
+instantiates the design exactly as the top-level testbench does and reuses its
+environment (``dv/top``): the APB, AXI, power controller and partition models,
+the reference model and the scoreboard. Every record in the ring is still
+checked against the model, so each test also checks the sessions it runs. A
+test is chosen with ``+TEST=name``.
 
 1.1 Rate monitor
 ----------------
@@ -99,13 +99,18 @@ link tests.
 ==================  =======  ============================================================
 Test                Finding  Case and checks
 ==================  =======  ============================================================
-``ramp_release``    14       Ten partitions hold back their quiesce acknowledge for
-                             15,000 central cycles, then answer in the same cycle.
-                             RAMP_STEP is 100 and every session targets divider 4. The
-                             current step of a first shift is its price, and that of a
-                             faster period is the price difference. The sum over any
-                             256-cycle window must not exceed RAMP_STEP (TOK-20), and
-                             every first period must be at divider 16 (PAR-24, TOK-22)
+``ramp_release``    14       Ten partitions (base 55 to 64) hold back their quiesce
+                             acknowledge for 15,000 central cycles, then answer in the
+                             same cycle. RAMP_STEP is 100 and every session targets
+                             divider 4. The current step of a first shift is its
+                             price, and that of a faster period is the price
+                             difference. The sum over any 256-cycle window must not
+                             exceed RAMP_STEP (the case), and every first period must
+                             be at divider 16 (PAR-24, TOK-22). Each start costs more
+                             than half of RAMP_STEP, so one start grant fits in a
+                             fixed window (TOK-20), and the first and third of any
+                             three starts must be at least 128 cycles apart at the
+                             ports
 ``flush_price``     16       A weight-1/4 session (base 48, divider 16) with the flush
                              and 150-cell chains runs alone. HELD_TOTAL must read the
                              plain price (48) from the first shift to the first capture,
@@ -154,9 +159,9 @@ Test                Seed   Figure                                               
                            200,000 cycles (56,579 samples, longest wait 4,821
                            cycles counted from the start of traffic), run with
                            ``+WINDOW=200000``
-``ramp_release``    1      200 tokens of current step in one 256-cycle window    fail
+``ramp_release``    1      170 tokens of current step in one 256-cycle window    fail
                            at the ports (RAMP_STEP 100). Every first period
-                           at divider 16
+                           at divider 16, and no three starts within 128 cycles
 ``flush_price``     1      809 samples at 48 before the first capture, 1,564     pass
                            at 18 after it
 ``stall_raise``     1      6 returns after a stall, 2 of them at divider 15.     fail
@@ -171,20 +176,22 @@ Test                Seed   Figure                                               
                            3,000, bound 8,878)
 ==================  =====  ====================================================  ======
 
-The 200,000-cycle utilization run takes about 7 minutes, so the suite runs a
-10,000-cycle window and the full length is run by hand.
+The 200,000-cycle utilization run took 7 minutes on a loaded machine, so the
+suite runs a 10,000-cycle window and the full length is run by hand.
 
 4.1 Open cases
 --------------
 
-In ``ramp_release`` the 200 tokens are the starts and first raises of five
-partitions within 70 cycles at the ports. TOK-20 limits the ramp amounts granted
-in each fixed window, so a sliding window at the ports can hold up to twice
-RAMP_STEP. Counting windows from the release of ``rst_ni``, a window boundary
-falls 25 ns before the last two starts, which is about the delay from a grant
-to the first shift, so the ports alone cannot tell whether the two groups were
-granted in one fixed window or in two. The case as stated uses any 256-cycle
-window.
+In ``ramp_release`` the 170 tokens are two starts 50 cycles apart and the raises
+that followed them. TOK-20 limits the ramp amounts granted in each fixed window,
+so two start grants on either side of a window boundary reach the ports close
+together, and a sliding window at the ports can hold up to twice RAMP_STEP. The
+test found no three starts within 128 cycles. Shifting these steps back by any
+one delay from 0 to 60 cycles and counting windows from the release of
+``rst_ni`` puts 101 to 170 tokens in one fixed window, but a raise waits up to
+one shift period for its boundary while a start does not, so the delays differ
+and the ports do not settle whether TOK-20 holds. The case as stated uses any
+256-cycle window.
 
 In ``stall_raise`` with seed 1, HELD_TOTAL cycled through 0, 40 (a resume grant
 at divider 16) and 45 (a raise to 15) about every 20 cycles during each stall,

@@ -1,0 +1,9 @@
+-F ../../rtl/lhs_top.f
+-F ../../rtl/macros/files.f
++incdir+../top
++incdir+.
+../top/lhs_tb_log_pkg.sv
+../top/lhs_tb_if.sv
+../top/lhs_tb_pkg.sv
+lhs_tgt_pkg.sv
+lhs_tgt_tb.sv

@@ -1,0 +1,237 @@
+// =============================================================================
+// lhs_tgt_tb.sv
+// Testbench of lhs_top for the power targets
+// =============================================================================
+
+module lhs_tgt_tb;
+
+  import lhs_pkg::*;
+  import lhs_tb_log_pkg::*;
+  import lhs_tb_pkg::*;
+  import lhs_tgt_pkg::*;
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+
+  localparam int unsigned CLK_HALF_PS  = 1667;
+  localparam int unsigned TCK_HALF_PS  = 10000;
+  localparam int unsigned PWR_HALF_PS  = 3571;
+
+  logic                clk;
+  logic                tck;
+  logic                pwr_clk;
+  logic [NUM_PART-1:0] part_clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF_PS) clk = ~clk;
+  end
+
+  initial begin
+    tck = 1'b0;
+    forever #(TCK_HALF_PS) tck = ~tck;
+  end
+
+  initial begin
+    pwr_clk = 1'b0;
+    #(1234);
+    forever #(PWR_HALF_PS) pwr_clk = ~pwr_clk;
+  end
+
+  // Partition clocks near 600 MHz, each with its own period and phase. A
+  // test may stop the clocks of partitions it does not use, because the
+  // simulation time is dominated by the 24 engine clocks.
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_clk
+    initial begin
+      int unsigned half_ps;
+      half_ps     = 830 + ((p * 7) % 13);
+      part_clk[p] = 1'b0;
+      #(100 + p * 37);
+      forever begin
+        #(half_ps) part_clk[p] = 1'b1;
+        #(half_ps) part_clk[p] = 1'b0;
+        while (u_sys_if.part_clk_en[p] !== 1'b1) begin
+          #(half_ps);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Interfaces
+  // ===========================================================================
+
+  lhs_sys_if u_sys_if (
+    .clk_i      (clk),
+    .tck_i      (tck),
+    .part_clk_i (part_clk)
+  );
+
+  lhs_apb_if u_apb_if (
+    .clk_i  (clk),
+    .rst_ni (u_sys_if.rst_n)
+  );
+
+  lhs_axi_if u_axi_if (
+    .clk_i  (clk),
+    .rst_ni (u_sys_if.rst_n)
+  );
+
+  lhs_pwr_if u_pwr_if (
+    .clk_i   (pwr_clk),
+    .clk_c_i (clk)
+  );
+
+  lhs_ras_if u_ras_if (
+    .clk_i  (clk),
+    .rst_ni (u_sys_if.rst_n)
+  );
+
+  lhs_tap_if u_tap_if (
+    .tck_i (tck)
+  );
+
+  logic [NUM_PART-1:0]                 quiesce_req;
+  logic [NUM_PART-1:0]                 quiesce_ack;
+  logic [NUM_PART-1:0]                 clamp;
+  logic [NUM_PART-1:0]                 part_reset;
+  logic [NUM_PART-1:0]                 scan_en;
+  logic [NUM_PART-1:0][NUM_GROUPS-1:0] shift_en;
+  logic [NUM_PART-1:0]                 capture_full;
+  logic [NUM_PART-1:0]                 capture_half;
+  logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_in;
+  logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_out;
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_if
+    lhs_part_if u_if (
+      .clk_i (part_clk[p])
+    );
+    assign u_if.rst_n        = u_sys_if.part_rst_n[p];
+    assign u_if.por_n        = u_sys_if.part_por_n[p];
+    assign u_if.quiesce_req  = quiesce_req[p];
+    assign u_if.clamp        = clamp[p];
+    assign u_if.part_reset   = part_reset[p];
+    assign u_if.scan_en      = scan_en[p];
+    assign u_if.shift_en     = shift_en[p];
+    assign u_if.capture_full = capture_full[p];
+    assign u_if.capture_half = capture_half[p];
+    assign u_if.chain_in     = chain_in[p];
+    assign quiesce_ack[p]    = u_if.quiesce_ack;
+    assign chain_out[p]      = u_if.chain_out;
+  end
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  lhs_top u_dut (
+    .clk_i          (clk),
+    .rst_ni         (u_sys_if.rst_n),
+    .test_en_i      (u_sys_if.test_en),
+    .paddr_i        (u_apb_if.paddr),
+    .psel_i         (u_apb_if.psel),
+    .penable_i      (u_apb_if.penable),
+    .pwrite_i       (u_apb_if.pwrite),
+    .pprot_i        (u_apb_if.pprot),
+    .pwdata_i       (u_apb_if.pwdata),
+    .pstrb_i        (u_apb_if.pstrb),
+    .pready_o       (u_apb_if.pready),
+    .prdata_o       (u_apb_if.prdata),
+    .pslverr_o      (u_apb_if.pslverr),
+    .axi_awid_o     (u_axi_if.awid),
+    .axi_awaddr_o   (u_axi_if.awaddr),
+    .axi_awlen_o    (u_axi_if.awlen),
+    .axi_awsize_o   (u_axi_if.awsize),
+    .axi_awburst_o  (u_axi_if.awburst),
+    .axi_awcache_o  (u_axi_if.awcache),
+    .axi_awprot_o   (u_axi_if.awprot),
+    .axi_awvalid_o  (u_axi_if.awvalid),
+    .axi_awready_i  (u_axi_if.awready),
+    .axi_wdata_o    (u_axi_if.wdata),
+    .axi_wstrb_o    (u_axi_if.wstrb),
+    .axi_wlast_o    (u_axi_if.wlast),
+    .axi_wvalid_o   (u_axi_if.wvalid),
+    .axi_wready_i   (u_axi_if.wready),
+    .axi_bid_i      (u_axi_if.bid),
+    .axi_bresp_i    (u_axi_if.bresp),
+    .axi_bvalid_i   (u_axi_if.bvalid),
+    .axi_bready_o   (u_axi_if.bready),
+    .axi_arid_o     (u_axi_if.arid),
+    .axi_araddr_o   (u_axi_if.araddr),
+    .axi_arlen_o    (u_axi_if.arlen),
+    .axi_arsize_o   (u_axi_if.arsize),
+    .axi_arburst_o  (u_axi_if.arburst),
+    .axi_arcache_o  (u_axi_if.arcache),
+    .axi_arprot_o   (u_axi_if.arprot),
+    .axi_arvalid_o  (u_axi_if.arvalid),
+    .axi_arready_i  (u_axi_if.arready),
+    .axi_rid_i      (u_axi_if.rid),
+    .axi_rdata_i    (u_axi_if.rdata),
+    .axi_rresp_i    (u_axi_if.rresp),
+    .axi_rlast_i    (u_axi_if.rlast),
+    .axi_rvalid_i   (u_axi_if.rvalid),
+    .axi_rready_o   (u_axi_if.rready),
+    .pwr_req_i      (u_pwr_if.req),
+    .pwr_level_i    (u_pwr_if.level),
+    .pwr_ack_o      (u_pwr_if.ack),
+    .ras_valid_o    (u_ras_if.valid),
+    .ras_ready_i    (u_ras_if.ready),
+    .ras_data_o     (u_ras_if.data),
+    .irq_o          (u_ras_if.irq),
+    .fault_o        (u_ras_if.fault),
+    .tck_i          (tck),
+    .trst_ni        (u_tap_if.trst_n),
+    .tms_i          (u_tap_if.tms),
+    .tdi_i          (u_tap_if.tdi),
+    .tdo_o          (u_tap_if.tdo),
+    .tdo_en_o       (u_tap_if.tdo_en),
+    .part_clk_i     (part_clk),
+    .part_rst_ni    (u_sys_if.part_rst_n),
+    .part_por_ni    (u_sys_if.part_por_n),
+    .quiesce_req_o  (quiesce_req),
+    .quiesce_ack_i  (quiesce_ack),
+    .clamp_o        (clamp),
+    .part_reset_o   (part_reset),
+    .scan_en_o      (scan_en),
+    .shift_en_o     (shift_en),
+    .capture_full_o (capture_full),
+    .capture_half_o (capture_half),
+    .chain_in_o     (chain_in),
+    .chain_out_i    (chain_out)
+  );
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  lhs_env                   env;
+  virtual lhs_part_if       part_vifs[NUM_PART];
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_vif
+    initial part_vifs[p] = g_part_if[p].u_if;
+  end
+
+  initial begin
+    string       name;
+    lhs_tgt_test test;
+
+    if (!$value$plusargs("TEST=%s", name)) begin
+      name = "cut_latency";
+    end
+    #1;
+    env  = new(u_sys_if, u_apb_if, u_axi_if, u_pwr_if, u_ras_if, u_tap_if, part_vifs);
+    test = lhs_tgt_test::make(name, env);
+    if (test == null) begin
+      $fatal(1, "unknown test %s", name);
+    end
+    tb_info($sformatf("test %s", name));
+    env.start();
+    test.run();
+    env.finish(name);
+  end
+
+endmodule
