@@ -1,0 +1,161 @@
+# =============================================================================
+# lhs_top.sdc
+# Constraints for the full subsystem
+# =============================================================================
+
+# Times are in picoseconds, the unit of the ASAP7 libraries
+
+# ==============================================================================
+# Budgets
+# ==============================================================================
+
+set clk_period    3333
+set part_period   1667
+set tck_period    20000
+set in_max_share  0.40
+set in_min_share  0.10
+set out_max_share 0.40
+set out_min_share 0.00
+set num_part      24
+set num_groups    16
+set num_chains    256
+
+# Names of bits lo..hi of a packed port
+proc bit_names {name lo hi} {
+  set names {}
+  for {set i $lo} {$i <= $hi} {incr i} {
+    lappend names "${name}\[$i\]"
+  }
+  return $names
+}
+
+# Inputs and outputs of partition p: one bit of each single-bit port, and
+# slices of the shift enables and chains
+proc part_inputs {p} {
+  global num_chains
+  set first [expr {$p * $num_chains}]
+  return [get_ports [concat [bit_names quiesce_ack_i $p $p] \
+                            [bit_names chain_out_i $first [expr {$first + $num_chains - 1}]]]]
+}
+
+proc part_outputs {p} {
+  global num_groups num_chains
+  set names {}
+  foreach name {quiesce_req_o clamp_o part_reset_o scan_en_o capture_full_o capture_half_o} {
+    lappend names {*}[bit_names $name $p $p]
+  }
+  set first [expr {$p * $num_groups}]
+  lappend names {*}[bit_names shift_en_o $first [expr {$first + $num_groups - 1}]]
+  set first [expr {$p * $num_chains}]
+  lappend names {*}[bit_names chain_in_o $first [expr {$first + $num_chains - 1}]]
+  return [get_ports $names]
+}
+
+# ==============================================================================
+# Clocks
+# ==============================================================================
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+create_clock -name tck -period $tck_period [get_ports tck_i]
+
+set part_clocks {}
+for {set p 0} {$p < $num_part} {incr p} {
+  create_clock -name part_clk_$p -period $part_period [get_ports [bit_names part_clk_i $p $p]]
+  lappend part_clocks part_clk_$p
+}
+
+# TCK reaches the other clocks only through lhs_hs_sync, whose data is held
+# from request until the acknowledge returns, and through lhs_sync. The
+# partition clocks reach each other nowhere.
+set_clock_groups -asynchronous -name top_tck -group {tck} -group [concat clk $part_clocks]
+
+set part_groups {}
+foreach clock $part_clocks {
+  lappend part_groups -group $clock
+}
+set_clock_groups -asynchronous -name top_part {*}$part_groups
+
+# Mission mode is timed. Scan shift runs at a slow test clock and is timed
+# by the test flow, not here.
+set_case_analysis 0 [get_ports test_en_i]
+
+# ==============================================================================
+# Port environment
+# ==============================================================================
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
+
+# ==============================================================================
+# Port delays
+# ==============================================================================
+
+# Central ports by default, then TAP and partition ports
+set in_ports  [all_inputs -no_clocks]
+set out_ports [all_outputs]
+
+set_input_delay  -clock clk -max [expr {$in_max_share  * $clk_period}] $in_ports
+set_input_delay  -clock clk -min [expr {$in_min_share  * $clk_period}] $in_ports
+set_output_delay -clock clk -max [expr {$out_max_share * $clk_period}] $out_ports
+set_output_delay -clock clk -min [expr {$out_min_share * $clk_period}] $out_ports
+
+set tck_in  [get_ports {tms_i tdi_i trst_ni}]
+set tck_out [get_ports {tdo_o tdo_en_o}]
+
+set_input_delay  -clock tck -max [expr {$in_max_share  * $tck_period}] $tck_in
+set_input_delay  -clock tck -min [expr {$in_min_share  * $tck_period}] $tck_in
+set_output_delay -clock tck -max [expr {$out_max_share * $tck_period}] $tck_out
+set_output_delay -clock tck -min [expr {$out_min_share * $tck_period}] $tck_out
+
+for {set p 0} {$p < $num_part} {incr p} {
+  set inputs  [part_inputs $p]
+  set outputs [part_outputs $p]
+  set_input_delay  -clock part_clk_$p -max [expr {$in_max_share  * $part_period}] $inputs
+  set_input_delay  -clock part_clk_$p -min [expr {$in_min_share  * $part_period}] $inputs
+  set_output_delay -clock part_clk_$p -max [expr {$out_max_share * $part_period}] $outputs
+  set_output_delay -clock part_clk_$p -min [expr {$out_min_share * $part_period}] $outputs
+}
+
+# ==============================================================================
+# Link crossings
+# ==============================================================================
+
+# The central clock and the partition clocks are asynchronous, but they are
+# kept out of set_clock_groups, because a clock group outranks set_max_delay
+# and would leave the link crossings untimed. Only the links cross between
+# them: the FIFO storage read by the far side, the Gray pointers and the
+# Gray-coded requests into lhs_sync. Every such path is held to one engine
+# period without clock latency, which is one destination period towards
+# the engine and keeps the skew of every Gray bus under one engine period
+# in both directions.
+for {set p 0} {$p < $num_part} {incr p} {
+  set_max_delay -ignore_clock_latency $part_period \
+    -from [get_clocks clk] -to [get_clocks part_clk_$p]
+  set_max_delay -ignore_clock_latency $part_period \
+    -from [get_clocks part_clk_$p] -to [get_clocks clk]
+}
+
+# Each link half sends its domain reset to the far side, where it only joins
+# the asynchronous clears of the request and pointer flops. It can release
+# them only while the far side is still in reset, when they hold their
+# value, so no edge of it is timed against the far clock.
+for {set p 0} {$p < $num_part} {incr p} {
+  set_false_path -from [get_clocks clk] \
+    -to [all_registers -async_pins -clock part_clk_$p]
+  set_false_path -from [get_clocks part_clk_$p] \
+    -to [all_registers -async_pins -clock clk]
+}
+
+# ==============================================================================
+# Resets
+# ==============================================================================
+
+# Reset inputs enter lhs_reset_sync, which takes assertion asynchronously
+# and releases on its own clock.
+set_false_path -from [get_ports {rst_ni trst_ni part_rst_ni[*] part_por_ni[*]}]
+
+# Reset trees are built in layout. Before placement the reset nets have no
+# buffers, so recovery and removal are left to the timing after placement.
+if {[info exists lhs_pre_placement] && $lhs_pre_placement} {
+  set_false_path -to [all_registers -async_pins]
+}
