@@ -173,7 +173,7 @@ graded.
 
 ``make grade`` writes the netlist, the Yosys log and the stimulus simulations to
 ``build/grade``, and exits with an error while a target is missed. The measured
-run took 19 minutes on a heavily loaded two-core machine. The script
+run took 18 minutes on a heavily loaded two-core machine. The script
 ``dv/grade/lhs_sched_grade.py`` needs kyupy and NumPy. kyupy compiles its
 simulation kernel with numba when numba is installed, as it was for the
 measured run. The script also takes ``--modes`` to grade some modes only and
