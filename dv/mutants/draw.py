@@ -3,17 +3,10 @@
 # draw.py
 # Draws the one-line RTL mutants for the campaign
 # =============================================================================
-"""Draw one-line RTL faults and write them as rows of mutants.csv.
+"""Draw one-line RTL faults for dv/mutants/mutants.csv.
 
-Candidate lines are the logic lines of the shipped RTL in rtl/common, rtl/core
-and rtl/eng. Each line is classed as control or datapath and gets the first
-operator of the fixed list that changes it. shuf, fed from a committed random
-source, orders the candidates of each class, and the first lines that keep
-within the per-file limit are taken.
-
-    draw.py                    print the drawn rows
-    draw.py --write            write dv/mutants/mutants.csv (refused if it exists)
-    draw.py --candidates DIR   also write the candidate lists into DIR
+Candidate lines of each class are ordered by shuf from a committed random
+source, and the first lines within the per-file limit are taken.
 """
 
 import argparse
@@ -27,6 +20,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "mutants.csv"
+LEFT = HERE / "left.csv"
 RANDOM_SOURCE = HERE / "random_source.txt"
 
 FOLDERS = ["rtl/common", "rtl/core", "rtl/eng"]
@@ -91,7 +85,7 @@ DECL_WORDS = {
 SKIP_WORDS = {
     "always_ff", "always_comb", "always_latch", "always", "initial", "final",
     "begin", "end", "else", "endcase", "endmodule", "endfunction", "endtask",
-    "generate", "endgenerate", "default", "endgenerate",
+    "generate", "endgenerate", "default",
 }
 
 IDENT = r"[A-Za-z_]\w*"
@@ -431,8 +425,8 @@ def op_stuck_zero(text, start, kind, first):
     rhs = text[start:].rstrip()[:-1].strip()
     if rhs in ("'0", "1'b0", "'b0", "0") or not rhs:
         return None
-    lead = text[:start]
-    return lead.rstrip() + " '0;"
+    left_side = text[:start]
+    return left_side.rstrip() + " '0;"
 
 
 OPERATORS = [
@@ -510,35 +504,51 @@ def shuffled(keys):
     return result.stdout.split()
 
 
-def draw(rows):
+def draw(rows, taken_keys=(), per_file=None, wanted=None):
+    """Walk each class in shuf order and take lines within the file limit.
+
+    taken_keys are file:line keys that are never drawn again, per_file holds
+    the rows each file already has, and wanted the rows to take per class.
+    """
     by_key = {f"{r['file']}:{r['line']}": r for r in rows}
-    per_file = {}
+    per_file = dict(per_file or {})
+    wanted = wanted or {"control": PER_CLASS, "datapath": PER_CLASS}
     chosen = []
     for klass in ("control", "datapath"):
         keys = sorted((k for k, r in by_key.items() if r["class"] == klass),
                       key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
         taken = 0
         for key in shuffled(keys):
+            if taken == wanted.get(klass, 0):
+                break
             row = by_key[key]
-            if per_file.get(row["file"], 0) >= PER_FILE:
+            if key in taken_keys or per_file.get(row["file"], 0) >= PER_FILE:
                 continue
             per_file[row["file"]] = per_file.get(row["file"], 0) + 1
             chosen.append(row)
             taken += 1
-            if taken == PER_CLASS:
-                break
     return chosen
 
 
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "seed"]
+HEADER = ("# Deliberate test bugs: each row is applied only to a copy of rtl/ and dv/\n"
+          "# by dv/mutants/run.py, never to the product. Drawn by dv/mutants/draw.py.\n")
 
 
-def write_table(chosen, handle):
-    handle.write("# Deliberate test bugs: each row is applied only to a copy of rtl/ and dv/\n"
-                 "# by dv/mutants/run.py, never to the product. Drawn by dv/mutants/draw.py.\n")
-    writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
-    writer.writeheader()
-    for number, row in enumerate(chosen, 1):
+def read_rows(path):
+    if not path.exists():
+        return []
+    with open(path) as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def write_table(chosen, handle, first_id=1):
+    writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n",
+                            extrasaction="ignore")
+    if first_id == 1:
+        handle.write(HEADER)
+        writer.writeheader()
+    for number, row in enumerate(chosen, first_id):
         writer.writerow(dict(row, id=f"m{number:02d}"))
 
 
@@ -546,6 +556,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--write", action="store_true", help="write mutants.csv")
+    parser.add_argument("--add", nargs=2, metavar=("COUNT", "CLASS"),
+                        help="a later draw: append COUNT rows of CLASS to mutants.csv")
     parser.add_argument("--candidates", help="folder for the candidate lists")
     args = parser.parse_args()
 
@@ -559,11 +571,25 @@ def main():
                     if row["class"] == klass:
                         handle.write(f"{row['file']}:{row['line']}  {row['operator']:12}  "
                                      f"{row['old']}  =>  {row['new']}\n")
-    chosen = draw(rows)
     counts = {k: sum(r["class"] == k for r in rows) for k in ("control", "datapath")}
     print(f"candidates: {counts['control']} control, {counts['datapath']} datapath",
           file=sys.stderr)
 
+    if args.add:
+        # Lines in the table or in the rows that left it are never drawn again
+        table = read_rows(TABLE)
+        gone = read_rows(LEFT)
+        per_file = {}
+        for row in table:
+            per_file[row["file"]] = per_file.get(row["file"], 0) + 1
+        taken_keys = {f"{r['file']}:{r['line']}" for r in table + gone}
+        last = max(int(r["id"][1:]) for r in table + gone)
+        chosen = draw(rows, taken_keys, per_file, {args.add[1]: int(args.add[0])})
+        with open(TABLE, "a") as handle:
+            write_table(chosen, handle, last + 1)
+        return 0
+
+    chosen = draw(rows)
     if args.write:
         if TABLE.exists():
             sys.exit(f"{TABLE.relative_to(ROOT)} exists: the draw is done once")

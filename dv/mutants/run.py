@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Applies each mutant to a copy and runs its test
+# =============================================================================
+"""Run the rows of dv/mutants/mutants.csv, each on its own copy of the sources.
+
+Outcomes: KILLED (the test failed), SURVIVED (it passed), NO BUILD, TIME-OUT
+and LINE GONE. The last line reads "N passed, N failed", where passed counts
+killed mutants and failed counts survivors, time-outs and rows that did not
+run. Rows that do not build or whose line is gone are listed apart.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+COPIED = ["rtl", "dv", "tools"]
+
+COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? (error|fatal error):", re.MULTILINE)
+TIME_OUT = re.compile(r"^FATAL: no end after \d+ s", re.MULTILINE)
+FIRST_ERROR = re.compile(r"^(?:ERROR|FATAL):?\s*(?:\S+:\d+:\s*)?(.*)$", re.MULTILINE)
+PASS_ROW = re.compile(r"^PASS\s+(\S+)", re.MULTILINE)
+FAIL_ROW = re.compile(r"^FAIL\s+(\S+)\s.*?(?:\((.*)\))?$", re.MULTILINE)
+
+
+def read_table(path):
+    with open(path) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def prepare(row, folder):
+    """Copy the sources into folder and apply the row. Returns an error or ''."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for name in COPIED:
+        shutil.copytree(ROOT / name, folder / name, symlinks=True)
+
+    target = folder / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+    line = lines[number - 1]
+    indent = line[:len(line) - len(line.lstrip())]
+    ending = "\n" if line.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    target.write_text("".join(lines))
+    return ""
+
+
+def run_one(row, out_dir, timeout):
+    folder = out_dir / row["id"]
+    start = time.monotonic()
+    problem = prepare(row, folder)
+    if problem:
+        return row, "LINE GONE", problem, 0.0
+
+    command = [sys.executable, str(folder / "dv" / "run_tests.py"), "-j", "1",
+               "--seed", row["seed"], "--timeout", str(timeout),
+               "--out", str(folder / "out"), f"^{re.escape(row['test'])}$"]
+    result = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT)
+    summary = result.stdout.decode(errors="replace")
+    (folder / "summary.log").write_text(summary)
+    elapsed = time.monotonic() - start
+
+    logs = list((folder / "out").rglob("run.log"))
+    log = logs[0].read_text(errors="replace") if logs else ""
+    if PASS_ROW.search(summary):
+        return row, "SURVIVED", "", elapsed
+    if TIME_OUT.search(log):
+        return row, "TIME-OUT", f"no end after {timeout} s", elapsed
+    error = COMPILE_ERROR.search(log)
+    if error:
+        first = log[error.start():].splitlines()[0]
+        return row, "NO BUILD", first[:120], elapsed
+    failed = FAIL_ROW.search(summary)
+    if failed:
+        first = FIRST_ERROR.search(log)
+        reason = first.group(1) if first else (failed.group(2) or "failed")
+        return row, "KILLED", reason.strip()[:120], elapsed
+    return row, "NOT RUN", summary.strip().splitlines()[-1][:120] if summary.strip() else \
+        "no runner output", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--table", default=str(TABLE), help="mutant table")
+    parser.add_argument("--units", default="",
+                        help="comma- or space-separated units to run (default: all)")
+    parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--out", default=str(ROOT / "build" / "mutants"),
+                        help="folder for the mutant copies")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="mutants in parallel")
+    parser.add_argument("--timeout", type=int, default=300,
+                        help="wall-clock seconds per test run")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    units = set(re.split(r"[,\s]+", args.units.strip())) - {""}
+    ids = set(args.ids.split(",")) - {""}
+    if units:
+        rows = [r for r in rows if r["unit"] in units]
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    out_dir = Path(args.out).resolve()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, r, out_dir, args.timeout) for r in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, reason, elapsed = future.result()
+            results[row["id"]] = (status, reason)
+            where = f"{Path(row['file']).name}:{row['line']}"
+            detail = f"  ({reason})" if reason else ""
+            print(f"{status:9} {row['id']}  {row['unit']:6} {where:26} "
+                  f"{row['test']}.s{row['seed']:3} {elapsed:6.1f} s{detail}", flush=True)
+
+    passed = sum(s == "KILLED" for s, _ in results.values())
+    apart = {i: v for i, v in results.items() if v[0] in ("NO BUILD", "LINE GONE")}
+    failed = len(results) - passed - len(apart)
+    for mutant, (status, reason) in sorted(apart.items()):
+        print(f"excluded  {mutant}  {status.lower()}: {reason}")
+    survivors = sorted(i for i, v in results.items() if v[0] == "SURVIVED")
+    if survivors:
+        print(f"survived: {' '.join(survivors)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
