@@ -460,4 +460,20 @@ Id     File and line                             Old text
 m08    ``rtl/common/lhs_link_fifo_wr.sv`` 132    ``phase_d = phase_q;``
 m09    ``rtl/eng/lhs_iso.sv`` 163                ``state_d = ISO_HELD;``
 m10    ``rtl/common/lhs_link_fifo_rd.sv`` 190    ``phase_d = PHASE_SETTLE;``
+m31    ``rtl/eng/lhs_iso.sv`` 196                ``state_d = ISO_IDLE;``
 =====  ========================================  ==============================
+
+8 Changes after the first run
+=============================
+
+After the first run the table was changed as follows, in commits of their own.
+The survivors m04, m17, m28 and m30 now name the unit test that kills them
+(``eng_abort``, ``sess_basic``, ``regs_lock`` and ``pwr_cut``), and each was
+run again on that test and killed. The cases for stronger random tests in
+section 6 stand. A change that removed three lines near the top of
+``lhs_sess_row.sv`` and ``lhs_sess_check.sv`` moved the lines of m07, m13, m26,
+m27 and m32. Their text is unchanged, and only their line numbers were updated.
+The rows m31 to m33 were drawn with ``draw.py --add 3 control`` to replace
+m08 to m10. m31 did not build either and left the table, and m34 was drawn
+with ``draw.py --add 1 control`` to replace it. ``make mutants`` gives the
+current result of every row.

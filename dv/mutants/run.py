@@ -22,7 +22,8 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+HERE = ROOT / "dv" / "mutants"
+TABLE = HERE / "mutants.csv"
 COPIED = ["rtl", "dv", "tools"]
 
 COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? (error|fatal error):", re.MULTILINE)
@@ -57,6 +58,18 @@ def prepare(row, folder):
     lines[number - 1] = indent + row["new"] + ending
     target.write_text("".join(lines))
     return ""
+
+
+def read_dispositions(path):
+    """Survivors that are proved equivalent or waived, by id."""
+    if not path.exists():
+        return {}
+    lines = [l for l in path.read_text().splitlines() if l and not l.startswith("#")]
+    table = {r["id"]: r for r in csv.DictReader(lines)}
+    waived = [i for i, r in table.items() if r["disposition"] == "waived"]
+    if len(waived) > 2:
+        raise SystemExit(f"more than two waived mutants: {' '.join(waived)}")
+    return table
 
 
 def run_one(row, out_dir, timeout):
@@ -132,8 +145,16 @@ def main():
             print(f"{status:9} {row['id']}  {row['unit']:6} {where:26} "
                   f"{row['test']}.s{row['seed']:3} {elapsed:6.1f} s{detail}", flush=True)
 
+    # A survivor with a disposition is set apart with its reason
+    dispositions = read_dispositions(HERE / "dispositions.csv")
+    for mutant, (status, reason) in list(results.items()):
+        if status == "SURVIVED" and mutant in dispositions:
+            entry = dispositions[mutant]
+            results[mutant] = (entry["disposition"].upper(), entry["reason"])
+
     passed = sum(s == "KILLED" for s, _ in results.values())
-    apart = {i: v for i, v in results.items() if v[0] in ("NO BUILD", "LINE GONE")}
+    apart = {i: v for i, v in results.items()
+             if v[0] in ("NO BUILD", "LINE GONE", "EQUIVALENT", "WAIVED")}
     failed = len(results) - passed - len(apart)
     for mutant, (status, reason) in sorted(apart.items()):
         print(f"excluded  {mutant}  {status.lower()}: {reason}")
