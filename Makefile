@@ -81,6 +81,11 @@ help:
 	@echo "  elab          elaboration check of every shipped build: no latch but the"
 	@echo "                clock gate, no loop, no undriven or multiply driven net"
 	@echo "  elab-common   the same on each wrapper alone"
+	@echo "  mutants       the mutants of dv/mutants/mutants.csv in MUTANT_UNITS"
+	@echo "  synth         synthesis of lhs_eng, lhs_core and lhs_top at the ASAP7 slow corner"
+	@echo "  pnr           layout of one lhs_eng from its synthesized netlist"
+	@echo "  grade         stuck-at grading of lhs_sched under engine patterns"
+	@echo "  model         the Murphi models of the link protocols"
 	@echo "  clean         remove $(BUILD_DIR)"
 	@echo "Builds: $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))"
 	@echo "Outputs go to BUILD_DIR ($(BUILD_DIR)). Tool commands are in tools/tools.mk."
@@ -103,3 +108,53 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ==============================================================================
+# Mutants
+# ==============================================================================
+
+# Units whose own unit tests pass, so their mutants count
+MUTANT_UNITS ?= common dma eng log pwr regs resp sched sess stim tap
+
+.PHONY: mutants
+
+mutants:
+	python3 dv/mutants/run.py -j $(JOBS) --out $(BUILD_DIR)/mutants \
+	  --units '$(MUTANT_UNITS)'
+
+# ==============================================================================
+# Synthesis
+# ==============================================================================
+
+.PHONY: synth pnr
+
+synth:
+	@$(call SYNTH_BLOCK,lhs_eng,rtl/lhs_eng.f,syn/lhs_eng.sdc,$(BUILD_DIR)/syn/lhs_eng)
+	@$(call SYNTH_BLOCK,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(BUILD_DIR)/syn/lhs_core)
+	@$(call SYNTH_BLOCK,lhs_top,rtl/lhs_top.f,syn/lhs_top.sdc,$(BUILD_DIR)/syn/lhs_top)
+
+pnr:
+	@$(call SYNTH_BLOCK,lhs_eng,rtl/lhs_eng.f,syn/lhs_eng.sdc,$(BUILD_DIR)/syn/lhs_eng)
+	$(call PNR_BLOCK,syn/lhs_eng/config.mk,$(BUILD_DIR)/syn/lhs_eng/lhs_eng.v,$(BUILD_DIR)/syn/pnr/lhs_eng)
+
+# ==============================================================================
+# Fault grading
+# ==============================================================================
+
+.PHONY: grade
+
+grade:
+	@mkdir -p $(BUILD_DIR)/grade
+	yosys -q -l $(BUILD_DIR)/grade/yosys.log -p 'script dv/grade/lhs_sched_gates.ys' \
+	  -p 'write_verilog -noexpr -noattr -nohex -nodec $(BUILD_DIR)/grade/lhs_sched_gates.v'
+	python3 dv/grade/lhs_sched_grade.py $(BUILD_DIR)/grade/lhs_sched_gates.v \
+	  --work $(BUILD_DIR)/grade --sim $(SIM) --check-rtl
+
+# ==============================================================================
+# Protocol models
+# ==============================================================================
+
+.PHONY: model
+
+model:
+	dv/murphi/run_models.sh $(BUILD_DIR)/model
