@@ -1,0 +1,80 @@
+# Lahnstein-LBIST
+
+Lahnstein-LBIST is an in-system logic BIST and scan-compression subsystem for a
+24-partition DPU. Fleet software hands partitions to it, and it runs at-speed
+test sessions on them in parallel, as far as a shift-power budget that the
+chip's power controller can cut at any time allows. Every session is paid for
+in tokens from a 1,023-token budget.
+
+```
+            APB4        AXI4 64-bit     budget req/ack    RAS     TAP
+              |              |                |             |       |
+   +----------v--------------v----------------v-------------v-------v----+
+   | lhs_core, 300 MHz                                                   |
+   |   lhs_regs  lhs_sched  lhs_pwr  lhs_sess  lhs_dma  lhs_log  lhs_tap |
+   +---------+--------------------+---------------------------+----------+
+             |  24 asynchronous links, 4-entry FIFOs each way |
+   +---------v--------+  +--------v---------+        +--------v---------+
+   | lhs_eng 0        |  | lhs_eng 1        |  ...   | lhs_eng 23       |
+   | 600 MHz          |  |                  |        |                  |
+   | iso occ stim resp|  |                  |        |                  |
+   +---------+--------+  +--------+---------+        +--------+---------+
+             |  quiesce, clamp, reset, scan enable, 16 shift enables,
+             |  2 capture enables, 256 chain inputs and outputs
+         partition 0        partition 1               partition 23
+```
+
+## Features
+
+- 24 partition engines, each driving 256 scan chains of 1 to 1,024 cells,
+  with 1 to 2^20 patterns per session.
+- 64-bit ring-generator PRPG with a phase shifter to 256 chains, per-pattern
+  reseeding from a 512 x 64 seed memory, and a low-toggle mode that holds
+  each of 16 chain groups with weight 1/2, 1/4 or 1/8.
+- Per-chain X-masking from a 64 x 256 mask memory or a mask PRPG, a
+  256-to-64 XOR compactor and a 64-bit MISR with intermediate signatures
+  compared on chip.
+- On-chip clock control with staggered group shift enables at divider 4 to 16
+  and launch-off-capture pairs for a full-rate and a half-rate domain.
+- Partition sequencing with quiesce timeout, isolation before scan enable,
+  and an abort path that leaves the partition isolated and in reset.
+- A token manager with all-or-nothing grants, a ramp limit per 256-cycle
+  window, soft start at divider 16 and a parallel budget-cut solver.
+- A scheduler with 8 conflict groups, aging to a wait bound and merging of
+  periodic triggers.
+- APB4 registers, an AXI4 manager for descriptors, seeds, masks, expected
+  signatures and result records, RAS reports and an IEEE 1149.1 TAP.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, with the file lists `lhs_top.f`, `lhs_core.f` and `lhs_eng.f` |
+| `dv/` | unit and top-level testbenches, reference model, protocol models, mutants |
+| `doc/` | interface specification, design notes, review table, verification plan |
+| `syn/` | constraints and layout settings |
+| `sw/` | C register header and its generator |
+| `tools/` | the tool make include and scripts, and which tool runs each step |
+
+## Building and testing
+
+The test command is
+
+```
+make lint test elab
+```
+
+`make test` runs every test listed in a `tests.list` under `dv/` and ends with
+a line `N passed, N failed`. `.ci/run` installs what the checks need and runs
+the three targets. `make model` runs the Murphi protocol models,
+`make mutants` the mutant campaign and `make synth` the synthesis. The tools
+behind each step and their versions are given in `tools/README.rst`.
+
+## Measured results
+
+The following figures were measured by the make targets named.
+
+| Figure | Target | Result |
+|---|---|---|
+
+Known issues and unmet targets are listed in `doc/known_issues.rst`.
