@@ -285,6 +285,13 @@
 #define LHS_PART_STATUS_DIV_SHIFT                14u
 #define LHS_PART_STATUS_DIV_MASK                 0x0007C000u
 
+/* PART_TOKENS: RO */
+#define LHS_PART_TOKENS_OFFSET(n)                (0x380u + 4u * (n))
+#define LHS_PART_TOKENS_COUNT                    24u
+#define LHS_PART_TOKENS_RESET                    0x00000000u
+#define LHS_PART_TOKENS_TOKENS_SHIFT             0u
+#define LHS_PART_TOKENS_TOKENS_MASK              0x00001FFFu
+
 /* PERIOD: RW */
 #define LHS_PERIOD_OFFSET(n)                     (0x400u + 4u * (n))
 #define LHS_PERIOD_COUNT                         24u

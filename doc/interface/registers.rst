@@ -116,6 +116,7 @@ Offset  Name              Count  Type   Reset       Description
 0x200   TEMPLATE_CMD      24     RW     0x00100000  Periodic command template
 0x280   TEMPLATE_ADDR     24     RW     0x00000000  Periodic descriptor address
 0x300   PART_STATUS       24     RO     0x00000000  Session table row of each partition
+0x380   PART_TOKENS       24     RO     0x00000000  Tokens held by each partition
 0x400   PERIOD            24     RW     0x00000000  Periodic timer period
 0x650   RAMP_STEP_IF      1      RO     0x000003FF  Ramp step in force
 0x654   BUDGET_CAP_IF     1      RO     0x000003FF  Budget cap in force
@@ -128,7 +129,7 @@ The reset values of MODE_FACTOR and MODE_FACTOR_IF are 8, 4, 2 and 1 for modes 0
 to 3 (plain, and low-toggle with weights 1/2, 1/4 and 1/8). The reset value of
 STATUS shows an empty queue, and that of QUEUE_STATUS likewise. The per-partition
 registers are placed in blocks of 32 words, so the 24 periods start at 0x400
-rather than after the templates.
+rather than after the held tokens.
 
 4.3 Register fields
 -------------------
@@ -467,7 +468,16 @@ Bits   Field     Type  Reset  Description
 18:14  DIV       RO    0      Shift divider the session runs at
 =====  ========  ====  =====  ===================================================================
 
-4.3.34 PERIOD
+4.3.34 PART_TOKENS
+~~~~~~~~~~~~~~~~~~
+
+=====  ========  ====  =====  ===================================================================
+Bits   Field     Type  Reset  Description
+=====  ========  ====  =====  ===================================================================
+12:0   TOKENS    RO    0      Tokens held by partition ``n``, as the token manager counts them
+=====  ========  ====  =====  ===================================================================
+
+4.3.35 PERIOD
 ~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================

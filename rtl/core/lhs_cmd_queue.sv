@@ -282,18 +282,26 @@ module lhs_cmd_queue
   logic [15:0] merged_q;
   logic [15:0] dropped_q;
   logic [1:0]  merge_count;
+  logic [15:0] merged_inc1;
+  logic [15:0] merged_inc2;
 
   assign merge_count = 2'(pend_merge) + 2'(trig_merge);
+
+  // Both saturating sums come from the counter alone, and the merge count,
+  // which arrives late behind a push, only selects one
+  assign merged_inc1 = (merged_q == 16'hFFFF) ? 16'hFFFF : merged_q + 16'd1;
+  assign merged_inc2 = (merged_q >= 16'hFFFE) ? 16'hFFFF : merged_q + 16'd2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merged_q  <= '0;
       dropped_q <= '0;
     end else begin
-      if (merge_count != '0) begin
-        merged_q <= (merged_q > (16'hFFFF - 16'(merge_count))) ? 16'hFFFF
-                                                                : merged_q + 16'(merge_count);
-      end
+      unique case (merge_count)
+        2'd1:    merged_q <= merged_inc1;
+        2'd2:    merged_q <= merged_inc2;
+        default: ;
+      endcase
       if (trig_drop && (dropped_q != 16'hFFFF)) begin
         dropped_q <= dropped_q + 16'd1;
       end

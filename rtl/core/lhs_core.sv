@@ -275,6 +275,7 @@ module lhs_core
     .sw_release_part_o (sw_release_part),
     .part_status_i     (part_status),
     .pwr_status_i      (pwr_status),
+    .part_tokens_i     (held_tokens),
     .ring_head_i       (ring_head),
     .events_i          (events),
     .irq_o             (irq_o),

@@ -57,6 +57,7 @@ module lhs_regs
   // Status inputs
   input  lhs_part_status_t [NUM_PART-1:0]          part_status_i,
   input  lhs_pwr_status_t                          pwr_status_i,
+  input  logic [NUM_PART-1:0][COST_W-1:0]          part_tokens_i,
   input  logic [15:0]                              ring_head_i,
   input  lhs_events_t                              events_i,
 
@@ -118,6 +119,7 @@ module lhs_regs
   localparam logic [4:0] BLOCK_TEMPLATE_CMD  = 5'h04;
   localparam logic [4:0] BLOCK_TEMPLATE_ADDR = 5'h05;
   localparam logic [4:0] BLOCK_PART_STATUS   = 5'h06;
+  localparam logic [4:0] BLOCK_PART_TOKENS   = 5'h07;
   localparam logic [4:0] BLOCK_PERIOD        = 5'h08;
 
   localparam logic [31:0] ID_VALUE      = 32'h4C48_5342;
@@ -182,6 +184,48 @@ module lhs_regs
     return result;
   endfunction
 
+  // Whether a word address holds one of the registers that table_read reads
+  function automatic logic table_hit(input logic [9:0] word);
+    return (word == WORD_RAMP_STEP) || (word == WORD_BUDGET_CAP)
+           || (word[9:3] == WORD_LEVEL_BUDGET[9:3])
+           || ((word[9:5] == BLOCK_BASE_COST) && (word[4:0] < 5'(NUM_PART)))
+           || (word[9:2] == WORD_MODE_FACTOR[9:2]);
+  endfunction
+
+  // Hit and writable flags of an address, as the read decode gives them
+  function automatic logic [1:0] map_flags(input logic [APB_ADDR_W-1:0] addr);
+    logic [1:0] flags;
+    logic [9:0] word;
+    logic       part_ok;
+    word    = addr[APB_ADDR_W-1:2];
+    part_ok = word[4:0] < 5'(NUM_PART);
+    flags   = 2'b00;
+    unique case (addr)
+      ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_QUEUE_STATUS, ADDR_HELD, ADDR_ACTIVE,
+      ADDR_BUDGET, ADDR_HELD_TOTAL, ADDR_TRIG_MERGED, ADDR_TRIG_DROPPED,
+      ADDR_RING_HEAD: flags = 2'b10;
+      ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_FAULT_STATUS, ADDR_FAULT_ENABLE,
+      ADDR_CMD_ADDR, ADDR_CMD_PUSH, ADDR_CMD_CANCEL, ADDR_ABORT, ADDR_RELEASE, ADDR_COMMIT,
+      ADDR_WAIT_BOUND, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_TAIL: flags = 2'b11;
+      default: begin
+        if (table_hit(word)) begin
+          flags = 2'b11;
+        end else if (table_hit(10'(word - 10'(ADDR_FORCE_OFFSET >> 2)))) begin
+          flags = 2'b10;
+        end else if (word[9:3] == WORD_CGROUP[9:3]) begin
+          flags = 2'b11;
+        end else if (((word[9:5] == BLOCK_TEMPLATE_CMD) || (word[9:5] == BLOCK_TEMPLATE_ADDR)
+                      || (word[9:5] == BLOCK_PERIOD)) && part_ok) begin
+          flags = 2'b11;
+        end else if (((word[9:5] == BLOCK_PART_STATUS) || (word[9:5] == BLOCK_PART_TOKENS))
+                     && part_ok) begin
+          flags = 2'b10;
+        end
+      end
+    endcase
+    return flags;
+  endfunction
+
   // ===========================================================================
   // Access port shared by APB and the TAP
   // ===========================================================================
@@ -199,29 +243,67 @@ module lhs_regs
   logic                  tap_done_q;
   logic [31:0]           tap_rdata_q;
 
+  logic                  apb_setup;
+  logic                  apb_slot_q;
+  logic [APB_ADDR_W-1:2] apb_addr_q;
+  logic                  apb_write_q;
+  logic [31:0]           apb_wdata_q;
+  logic [APB_DATA_W/8-1:0] apb_strb_q;
+
   logic                  acc_valid;
   logic                  acc_write;
   logic [APB_ADDR_W-1:0] acc_addr;
+  logic [APB_ADDR_W-1:0] dec_addr;
   logic [31:0]           acc_wdata;
   logic [31:0]           acc_mask;
   logic [31:0]           acc_wbits;
   logic [9:0]            acc_word;
+  logic [9:0]            dec_word;
 
   // Every APB transfer takes one wait state and executes in its first access
   // cycle. A TAP request waits for a cycle in which no APB transfer executes.
   assign apb_exec = psel_i && penable_i && !pready_q;
-  assign tap_exec = tap_pend_q && !apb_exec;
+  assign tap_exec = tap_pend_q && !apb_exec && !apb_slot_q;
 
+  // The setup cycle stages the address, write flag, data and strobes, which
+  // stay stable up to the execution edge. The staging flops have no reset, so
+  // a setup cycle held in reset is still captured (REG-2). apb_slot_q marks
+  // the cycle after a setup cycle, which is the first access cycle, and the
+  // first cycle after reset, where a held transfer executes.
+  assign apb_setup = psel_i && !penable_i;
+
+  always_ff @(posedge clk_i) begin
+    if (apb_setup) begin
+      apb_addr_q  <= paddr_i[APB_ADDR_W-1:2];
+      apb_write_q <= pwrite_i;
+      apb_wdata_q <= pwdata_i;
+      apb_strb_q  <= pstrb_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_slot_q <= 1'b1;
+    end else begin
+      apb_slot_q <= apb_setup;
+    end
+  end
+
+  // Only the execute enable comes from the APB inputs in the same cycle. The
+  // read data takes the live address; decode, checks and writes take the
+  // staged one.
   assign acc_valid = (apb_exec && !tap_lock_i) || tap_exec;
-  assign acc_write = apb_exec ? pwrite_i : tap_write_q;
+  assign acc_write = apb_slot_q ? apb_write_q : tap_write_q;
   // Byte address bits 1:0 are ignored
   assign acc_addr  = {apb_exec ? paddr_i[APB_ADDR_W-1:2] : tap_addr_q[APB_ADDR_W-1:2], 2'b00};
-  assign acc_wdata = apb_exec ? pwdata_i : tap_wdata_q;
+  assign dec_addr  = {apb_slot_q ? apb_addr_q : tap_addr_q[APB_ADDR_W-1:2], 2'b00};
+  assign acc_wdata = apb_slot_q ? apb_wdata_q : tap_wdata_q;
   assign acc_word  = acc_addr[APB_ADDR_W-1:2];
+  assign dec_word  = dec_addr[APB_ADDR_W-1:2];
 
   always_comb begin
     for (int b = 0; b < APB_DATA_W / 8; b++) begin
-      acc_mask[8*b +: 8] = (apb_exec ? pstrb_i[b] : 1'b1) ? 8'hFF : 8'h00;
+      acc_mask[8*b +: 8] = (apb_slot_q ? apb_strb_q[b] : 1'b1) ? 8'hFF : 8'h00;
     end
   end
 
@@ -308,27 +390,53 @@ module lhs_regs
   logic [NUM_PART-1:0] active_mask;
   logic [4:0]  part_index;
   logic        part_index_ok;
+  logic [4:0]  dec_part;
+  logic        dec_hit;
+  logic        dec_writable;
 
   assign part_index    = acc_word[4:0];
   assign part_index_ok = part_index < 5'(NUM_PART);
+  assign dec_part      = dec_word[4:0];
+  assign {dec_hit, dec_writable} = map_flags(dec_addr);
 
   // Per-partition read selects, written out so no index passes entry 23
   logic [31:0] template_cmd_read;
   logic [31:0] template_addr_read;
   logic [31:0] period_read;
   logic [31:0] part_status_read;
+  logic [31:0] part_tokens_read;
 
   always_comb begin
     template_cmd_read  = '0;
     template_addr_read = '0;
     period_read        = '0;
     part_status_read   = '0;
+    part_tokens_read   = '0;
     for (int p = 0; p < NUM_PART; p++) begin
       if (part_index == 5'(p)) begin
         template_cmd_read  = {11'd0, tmpl_div_q[p], 6'd0, tmpl_mode_q[p], 8'd0};
         template_addr_read = {tmpl_addr_q[p], 6'd0};
         period_read        = period_q[p];
         part_status_read   = 32'(part_status_i[p]);
+        part_tokens_read   = 32'(part_tokens_i[p]);
+      end
+    end
+  end
+
+  // The same selects at the staged address, for the byte-lane merges
+  logic [31:0] dec_template_cmd;
+  logic [31:0] dec_template_addr;
+  logic [31:0] dec_period;
+
+  always_comb begin
+    dec_template_cmd  = '0;
+    dec_template_addr = '0;
+    dec_period        = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (dec_part == 5'(p)) begin
+        dec_template_cmd  = {11'd0, tmpl_div_q[p], 6'd0, tmpl_mode_q[p], 8'd0};
+        dec_template_addr = {tmpl_addr_q[p], 6'd0};
+        dec_period        = period_q[p];
       end
     end
   end
@@ -424,6 +532,9 @@ module lhs_regs
         end else if ((acc_word[9:5] == BLOCK_PART_STATUS) && part_index_ok) begin
           rd_value    = part_status_read;
           rd_writable = 1'b0;
+        end else if ((acc_word[9:5] == BLOCK_PART_TOKENS) && part_index_ok) begin
+          rd_value    = part_tokens_read;
+          rd_writable = 1'b0;
         end else begin
           rd_hit      = 1'b0;
           rd_writable = 1'b0;
@@ -446,6 +557,7 @@ module lhs_regs
   logic [31:0]      template_addr_merged;
   logic             wr_hit;
   logic             acc_err;
+  logic             wr_err;
   logic             wr_ok;
 
   assign push_div        = acc_wbits[20:16];
@@ -453,8 +565,8 @@ module lhs_regs
   assign push_bad        = queue_full || part_bad || (push_div < DIV_W'(DIV_MIN))
                            || (push_div > DIV_W'(DIV_MAX));
   assign cancel_bad      = part_bad || cancel_conflict;
-  assign template_merged = lane_merge(rd_value, acc_wdata, acc_mask);
-  assign template_addr_merged = lane_merge(template_addr_read, acc_wdata, acc_mask);
+  assign template_merged = lane_merge(dec_template_cmd, acc_wdata, acc_mask);
+  assign template_addr_merged = lane_merge(dec_template_addr, acc_wdata, acc_mask);
   assign template_div    = template_merged[20:16];
   assign template_bad    = (template_div < DIV_W'(DIV_MIN)) || (template_div > DIV_W'(DIV_MAX));
 
@@ -474,11 +586,28 @@ module lhs_regs
     end
   end
 
-  assign wr_hit = acc_valid && acc_write;
-  assign wr_ok  = wr_hit && !acc_err;
+  // The same checks at the staged address decide the write
+  always_comb begin
+    wr_err = !dec_hit || (acc_write && !dec_writable);
+    if (acc_write && dec_hit) begin
+      unique case (dec_addr)
+        ADDR_CMD_PUSH:          wr_err = push_bad;
+        ADDR_CMD_CANCEL:        wr_err = cancel_bad;
+        ADDR_ABORT, ADDR_RELEASE: wr_err = part_bad;
+        default: begin
+          if (dec_word[9:5] == BLOCK_TEMPLATE_CMD) begin
+            wr_err = template_bad;
+          end
+        end
+      endcase
+    end
+  end
 
-  assign push     = wr_ok && (acc_addr == ADDR_CMD_PUSH);
-  assign cancel   = wr_ok && (acc_addr == ADDR_CMD_CANCEL);
+  assign wr_hit = acc_valid && acc_write;
+  assign wr_ok  = wr_hit && !wr_err;
+
+  assign push     = wr_ok && (dec_addr == ADDR_CMD_PUSH);
+  assign cancel   = wr_ok && (dec_addr == ADDR_CMD_CANCEL);
 
   always_comb begin
     push_cmd.desc_addr  = {cmd_addr_q, 6'd0};
@@ -489,7 +618,7 @@ module lhs_regs
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      period_wr[p] = wr_ok && (acc_word[9:5] == BLOCK_PERIOD) && (part_index == 5'(p));
+      period_wr[p] = wr_ok && (dec_word[9:5] == BLOCK_PERIOD) && (dec_part == 5'(p));
     end
   end
 
@@ -509,8 +638,8 @@ module lhs_regs
 
   assign ctrl_merged = lane_merge(32'(cfg_q.enable), acc_wdata, acc_mask);
 
-  assign push_refused = wr_hit && rd_hit && (acc_addr == ADDR_CMD_PUSH) && push_bad;
-  assign commit_write = wr_ok && (acc_addr == ADDR_COMMIT) && acc_wbits[0];
+  assign push_refused = wr_hit && dec_hit && (dec_addr == ADDR_CMD_PUSH) && push_bad;
+  assign commit_write = wr_ok && (dec_addr == ADDR_COMMIT) && acc_wbits[0];
 
   assign irq_set = {trig_drop, push_refused, events_i.record_lost, events_i.unfundable,
                     events_i.quiesce_timeout, events_i.bad_descriptor, events_i.session_fail,
@@ -518,41 +647,41 @@ module lhs_regs
   assign fault_set = {events_i.invalid_state, events_i.link_down, events_i.engine_reset,
                       events_i.axi_error};
 
-  assign irq_clear   = (wr_ok && (acc_addr == ADDR_IRQ_STATUS)) ? acc_wbits[IRQ_W-1:0] : '0;
-  assign fault_clear = (wr_ok && (acc_addr == ADDR_FAULT_STATUS)) ? acc_wbits[FAULT_W-1:0] : '0;
+  assign irq_clear   = (wr_ok && (dec_addr == ADDR_IRQ_STATUS)) ? acc_wbits[IRQ_W-1:0] : '0;
+  assign fault_clear = (wr_ok && (dec_addr == ADDR_FAULT_STATUS)) ? acc_wbits[FAULT_W-1:0] : '0;
 
   always_comb begin
     shadow_d = shadow_q;
     cfg_d    = cfg_q;
     if (wr_ok) begin
-      if (acc_word == WORD_RAMP_STEP) begin
+      if (dec_word == WORD_RAMP_STEP) begin
         shadow_d.ramp_step = BUDGET_W'(lane_merge(32'(shadow_q.ramp_step), acc_wdata, acc_mask));
       end
-      if (acc_word == WORD_BUDGET_CAP) begin
+      if (dec_word == WORD_BUDGET_CAP) begin
         shadow_d.cap = BUDGET_W'(lane_merge(32'(shadow_q.cap), acc_wdata, acc_mask));
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
-        if (acc_word == WORD_LEVEL_BUDGET + 10'(l)) begin
+        if (dec_word == WORD_LEVEL_BUDGET + 10'(l)) begin
           shadow_d.level_budget[l] = BUDGET_W'(lane_merge(32'(shadow_q.level_budget[l]),
                                                           acc_wdata, acc_mask));
         end
       end
       for (int p = 0; p < NUM_PART; p++) begin
-        if (acc_word == WORD_BASE_COST + 10'(p)) begin
+        if (dec_word == WORD_BASE_COST + 10'(p)) begin
           shadow_d.base[p] = BASE_W'(lane_merge(32'(shadow_q.base[p]), acc_wdata, acc_mask));
         end
       end
       for (int m = 0; m < NUM_MODES; m++) begin
-        if (acc_word == WORD_MODE_FACTOR + 10'(m)) begin
+        if (dec_word == WORD_MODE_FACTOR + 10'(m)) begin
           shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), acc_wdata, acc_mask));
         end
       end
       for (int g = 0; g < NUM_CGROUPS; g++) begin
-        if (acc_word == WORD_CGROUP + 10'(g)) begin
+        if (dec_word == WORD_CGROUP + 10'(g)) begin
           cfg_d.cgroup[g] = NUM_PART'(lane_merge(32'(cfg_q.cgroup[g]), acc_wdata, acc_mask));
         end
       end
-      unique case (acc_addr)
+      unique case (dec_addr)
         ADDR_CTRL:       cfg_d.enable     = ctrl_merged[0];
         ADDR_WAIT_BOUND: cfg_d.wait_bound = WAIT_BOUND_W'(lane_merge(32'(cfg_q.wait_bound), acc_wdata,
                                                                      acc_mask));
@@ -594,13 +723,13 @@ module lhs_regs
       irq_status_q   <= (irq_status_q & ~irq_clear) | irq_set;
       fault_status_q <= (fault_status_q & ~fault_clear) | fault_set;
 
-      if (wr_ok && (acc_addr == ADDR_IRQ_ENABLE)) begin
+      if (wr_ok && (dec_addr == ADDR_IRQ_ENABLE)) begin
         irq_enable_q <= IRQ_W'(lane_merge(32'(irq_enable_q), acc_wdata, acc_mask));
       end
-      if (wr_ok && (acc_addr == ADDR_FAULT_ENABLE)) begin
+      if (wr_ok && (dec_addr == ADDR_FAULT_ENABLE)) begin
         fault_enable_q <= FAULT_W'(lane_merge(32'(fault_enable_q), acc_wdata, acc_mask));
       end
-      if (wr_ok && (acc_addr == ADDR_CMD_ADDR)) begin
+      if (wr_ok && (dec_addr == ADDR_CMD_ADDR)) begin
         cmd_addr_q <= 26'(lane_merge({cmd_addr_q, 6'd0}, acc_wdata, acc_mask) >> 6);
       end
 
@@ -618,16 +747,16 @@ module lhs_regs
       period_q    <= '0;
     end else if (wr_ok) begin
       for (int p = 0; p < NUM_PART; p++) begin
-        if (part_index == 5'(p)) begin
-          if (acc_word[9:5] == BLOCK_TEMPLATE_CMD) begin
+        if (dec_part == 5'(p)) begin
+          if (dec_word[9:5] == BLOCK_TEMPLATE_CMD) begin
             tmpl_mode_q[p] <= template_merged[9:8];
             tmpl_div_q[p]  <= template_div;
           end
-          if (acc_word[9:5] == BLOCK_TEMPLATE_ADDR) begin
+          if (dec_word[9:5] == BLOCK_TEMPLATE_ADDR) begin
             tmpl_addr_q[p] <= template_addr_merged[31:6];
           end
-          if (acc_word[9:5] == BLOCK_PERIOD) begin
-            period_q[p] <= lane_merge(period_read, acc_wdata, acc_mask);
+          if (dec_word[9:5] == BLOCK_PERIOD) begin
+            period_q[p] <= lane_merge(dec_period, acc_wdata, acc_mask);
           end
         end
       end
@@ -676,12 +805,12 @@ module lhs_regs
         tap_rdata_q <= (acc_err || tap_write_q) ? '0 : rd_value;
       end
 
-      sw_abort_q   <= wr_ok && (acc_addr == ADDR_ABORT);
-      sw_release_q <= wr_ok && (acc_addr == ADDR_RELEASE);
-      if (wr_ok && (acc_addr == ADDR_ABORT)) begin
+      sw_abort_q   <= wr_ok && (dec_addr == ADDR_ABORT);
+      sw_release_q <= wr_ok && (dec_addr == ADDR_RELEASE);
+      if (wr_ok && (dec_addr == ADDR_ABORT)) begin
         sw_abort_part_q <= acc_wbits[PART_W-1:0];
       end
-      if (wr_ok && (acc_addr == ADDR_RELEASE)) begin
+      if (wr_ok && (dec_addr == ADDR_RELEASE)) begin
         sw_release_part_q <= acc_wbits[PART_W-1:0];
       end
     end
@@ -713,7 +842,12 @@ module lhs_regs
 
   `LHS_ASSERT(a_apb_setup_first, !(psel_i && penable_i) || $past(psel_i), clk_i, rst_ni)
   `LHS_ASSERT(a_apb_stable, !(psel_i && penable_i && !pready_q)
-              || ($stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i)), clk_i, rst_ni)
+              || ($stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)),
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_apb_slot, !apb_exec || apb_slot_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_staged_addr, !(apb_exec || tap_exec) || (dec_addr == acc_addr), clk_i, rst_ni)
+  `LHS_ASSERT(a_decode_match, !(apb_exec || tap_exec)
+              || ({dec_hit, dec_writable} == {rd_hit, rd_writable}), clk_i, rst_ni)
   `LHS_ASSERT(a_tap_one_request, !(tap_req_i && tap_pend_q), clk_i, rst_ni)
   `LHS_ASSERT(a_commit_when_pending, !commit_apply_i || commit_pending_q, clk_i, rst_ni)
   `LHS_ASSERT(a_pready_pulse, !pready_q || !$past(pready_q), clk_i, rst_ni)

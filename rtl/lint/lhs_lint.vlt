@@ -22,7 +22,3 @@ lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_row.sv" -match "*'iso_msg'*"
 lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'sel_w0'*"
 lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'beat_w0'*"
 lint_off -rule UNUSEDSIGNAL -file "*lhs_sess_check.sv" -match "*'beat_w1'*"
-
-// The per-session holdings of the token manager have no reader in the
-// central controller. They are kept as a visible net for debug.
-lint_off -rule UNUSEDSIGNAL -file "*lhs_core.sv" -match "*'held_tokens'*"

@@ -54,6 +54,7 @@ package regs_model_pkg;
   localparam int TEMPLATE_CMD = 'h200;
   localparam int TEMPLATE_ADR = 'h280;
   localparam int PART_STATUS  = 'h300;
+  localparam int PART_TOKENS  = 'h380;
   localparam int PERIOD       = 'h400;
   localparam int FORCE_VIEW   = 'h600;
 
@@ -61,6 +62,7 @@ package regs_model_pkg;
   class regs_inputs;
     lhs_part_status_t part_status [NUM_PART];
     lhs_pwr_status_t  pwr_status;
+    logic [COST_W-1:0] part_tokens [NUM_PART];
     logic [15:0]      ring_head;
     bit               tap_lock;
   endclass
@@ -144,6 +146,7 @@ package regs_model_pkg;
         add(TEMPLATE_ADR + 4 * p, ACC_RW, 32'hFFFF_FFC0, 32'h0);
         add(PERIOD + 4 * p,       ACC_RW, 32'hFFFF_FFFF, 32'h0);
         add(PART_STATUS + 4 * p,  ACC_RO, 32'h0007_FFFF, 32'h0);
+        add(PART_TOKENS + 4 * p,  ACC_RO, 32'h0000_1FFF, 32'h0);
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         add(MODE_FACTOR + 4 * m, ACC_RW, 32'hF, 32'(8 >> m));
@@ -263,6 +266,9 @@ package regs_model_pkg;
       endcase
       if (addr >= PART_STATUS && addr < PART_STATUS + 4 * NUM_PART) begin
         return 32'(in.part_status[(addr - PART_STATUS) / 4]);
+      end
+      if (addr >= PART_TOKENS && addr < PART_TOKENS + 4 * NUM_PART) begin
+        return 32'(in.part_tokens[(addr - PART_TOKENS) / 4]);
       end
       return value[addr];
     endfunction

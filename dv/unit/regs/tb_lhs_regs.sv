@@ -56,6 +56,7 @@ module tb_lhs_regs;
   logic [PART_W-1:0]                       sw_release_part;
   lhs_part_status_t [NUM_PART-1:0]         part_status = '0;
   lhs_pwr_status_t                         pwr_status = '0;
+  logic [NUM_PART-1:0][COST_W-1:0]         part_tokens = '0;
   logic [15:0]                             ring_head = '0;
   lhs_events_t                             events = '0;
   logic                                    irq;
@@ -102,6 +103,7 @@ module tb_lhs_regs;
     .sw_release_part_o (sw_release_part),
     .part_status_i     (part_status),
     .pwr_status_i      (pwr_status),
+    .part_tokens_i     (part_tokens),
     .ring_head_i       (ring_head),
     .events_i          (events),
     .irq_o             (irq),
@@ -217,6 +219,7 @@ module tb_lhs_regs;
     for (int i = 0; i < QUEUE_DEPTH; i++) valid_before[i] = model.q_valid[i];
 
     for (int p = 0; p < NUM_PART; p++) inputs.part_status[p] = part_status[p];
+    for (int p = 0; p < NUM_PART; p++) inputs.part_tokens[p] = part_tokens[p];
     inputs.pwr_status  = pwr_status;
     inputs.ring_head   = ring_head;
     inputs.tap_lock    = tap_lock;
@@ -428,6 +431,14 @@ module tb_lhs_regs;
     end
 
     for (int p = 0; p < NUM_PART; p++) apb_write(PERIOD + 4 * p, 0, 4'hF, 0);
+
+    // Held tokens of each partition
+    @(negedge clk);
+    for (int p = 0; p < NUM_PART; p++) part_tokens[p] = COST_W'($urandom());
+    for (int p = 0; p < NUM_PART; p++) begin
+      apb_read(PART_TOKENS + 4 * p, d, 0);
+      if (d !== 32'(part_tokens[p])) fail($sformatf("PART_TOKENS[%0d] %08h", p, d));
+    end
 
     // Unmapped addresses, with byte address bits 1:0 ignored
     repeat (300) begin
@@ -948,6 +959,7 @@ module tb_lhs_regs;
           @(negedge clk);
           events = ($urandom_range(0, 3) == 0) ? lhs_events_t'(10'($urandom())) : '0;
           part_status[$urandom_range(0, NUM_PART - 1)] = lhs_part_status_t'(19'($urandom()));
+          part_tokens[$urandom_range(0, NUM_PART - 1)] = COST_W'($urandom());
           pwr_status = lhs_pwr_status_t'(44'({$urandom(), $urandom()}));
           ring_head  = 16'($urandom());
           inflight_tb = '0;
