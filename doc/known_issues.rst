@@ -60,12 +60,14 @@ make target that measured it.
        low-toggle weights lose no points against plain mode.
    * - Setup slack at synthesis, ideal clocks (``make synth``)
      - 0 ps or more
-     - ``lhs_core`` -196 ps, ``lhs_eng`` -39 ps, ``lhs_top`` -513 ps
-     - Central paths start at ``psel_i`` after its 40 % input delay and run
-       through the APB write decode into the command queue. The engine path
-       is a 16-bit credit add behind the sequencer state decode. The engine
-       laid out alone closes with +441.7 ps setup and +12.9 ps hold
-       (``make pnr``). ``doc/physical.rst`` lists every failing path.
+     - ``lhs_core`` -223 ps, ``lhs_eng`` -39 ps, ``lhs_top`` -513 ps
+     - The APB decode paths of the first run were removed by registering the
+       decode in the setup cycle. The worst central path is now in
+       ``lhs_pwr`` (``level_q`` to ``held_q``), whose paths vary between runs
+       by more than their margin. The engine path is a 16-bit credit add
+       behind the sequencer state decode. The engine laid out alone closes
+       with +441.7 ps setup and +12.9 ps hold (``make pnr``).
+       ``doc/physical.rst`` lists every failing path.
 
 3 Missing features and checks
 =============================
@@ -76,8 +78,6 @@ The following items are not built or not run yet.
   guidance for one run) and the equivalence check of routed netlists
   (``make pnr`` covers one ``lhs_eng`` only). The synthesized netlist has not
   been simulated from X.
-- The PART_TOKENS registers (0x380) answer with PSLVERR, because the held
-  tokens of each partition are not yet wired to the register file.
 - TAP register accesses carry no error flag. An access that APB would refuse
   has no effect and reads as zero.
 - The PRPG field of the engine debug segment shows chain inputs 0 to 63,

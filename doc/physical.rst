@@ -331,6 +331,14 @@ other paths decode a state register into wide load enables (``cfg_q``,
 ``msg_q``, ``wr_entry_q``) or capture pulses (``full_q``, ``half_q``), which a
 registered enable computed one cycle earlier removes.
 
+After these results were taken, ``lhs_regs`` was changed to register the
+address, write flag, data and strobes in the APB setup cycle. A synthesis of
+``lhs_core`` alone with the settings of ``make synth`` then had no ``lhs_regs``
+endpoint under 100 ps. Its worst setup slack was -223.3 ps, from
+``u_pwr.u_budget.level_q`` to ``u_pwr.held_q``, a path that was above 100 ps in
+the run before the change, so the ``lhs_pwr`` paths vary between runs by more
+than their margin. The table above has not been regenerated.
+
 8 Layout
 ========
 
