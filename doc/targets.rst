@@ -111,6 +111,20 @@ Test                Finding  Case and checks
                              fixed window (TOK-20), and the first and third of any
                              three starts must be at least 128 cycles apart at the
                              ports
+``ramp_window``     14       The rule as TOK-20 states it. The ten partitions of
+                             ``ramp_release`` hold back their acknowledge for 1,000 to
+                             3,000 central cycles, then answer 3 partition cycles apart.
+                             There is no cut and no reseeding, so no session pauses and
+                             the ramp amounts are start grants (the first period, at its
+                             price) and raises (the price difference of a faster period),
+                             summed in fixed 256-cycle windows of ``clk_i``. TOK-20
+                             aligns the windows to cycle 0, but the ports show a grant
+                             after a delay that the specification does not fix, so the
+                             test requires one alignment of fixed windows to hold for the
+                             whole run, with no window above RAMP_STEP, and reports the
+                             least delay for which the TOK-20 alignment holds. Every
+                             first period must be at divider 16, so no raise comes before
+                             a session's first shift (TOK-22, PAR-24)
 ``flush_price``     16       A weight-1/4 session (base 48, divider 16) with the flush
                              and 150-cell chains runs alone. HELD_TOTAL must read the
                              plain price (48) from the first shift to the first capture,
@@ -154,14 +168,21 @@ Test                Seed   Figure                                               
                            above the new budget at the request (limit 64)
 ``cut_latency``     2      Worst 41.6 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``utilization``     1      0.980 of the budget over a 10,000-cycle window in     pass
-                           the suite (longest wait 3,426 cycles). 0.9735 over
+``utilization``     1      0.981 of the budget over a 10,000-cycle window in     pass
+                           the suite (longest wait 3,309 cycles). 0.9735 over
                            200,000 cycles (56,579 samples, longest wait 4,821
                            cycles counted from the start of traffic), run with
                            ``+WINDOW=200000``
 ``ramp_release``    1      170 tokens of current step in one 256-cycle window    fail
                            at the ports (RAMP_STEP 100). Every first period
                            at divider 16, and no three starts within 128 cycles
+``ramp_window``     1      10 starts and 70 raises. 102 of the 256 alignments    pass
+                           of fixed windows hold, the largest sum at best 100
+                           (RAMP_STEP 100). The TOK-20 alignment holds with
+                           no delay from grant to port
+``ramp_window``     2      10 starts and 63 raises. 25 of the 256 alignments     pass
+                           hold, the largest sum at best 100. The TOK-20
+                           alignment holds with no delay from grant to port
 ``flush_price``     1      809 samples at 48 before the first capture, 1,564     pass
                            at 18 after it
 ``stall_raise``     1      6 returns after a stall, 2 of them at divider 15.     fail
@@ -191,7 +212,8 @@ one delay from 0 to 60 cycles and counting windows from the release of
 ``rst_ni`` puts 101 to 170 tokens in one fixed window, but a raise waits up to
 one shift period for its boundary while a start does not, so the delays differ
 and the ports do not settle whether TOK-20 holds. The case as stated uses any
-256-cycle window.
+256-cycle window. ``ramp_window`` checks fixed windows, as TOK-20 states the
+rule, and passes.
 
 In ``stall_raise`` with seed 1, HELD_TOTAL cycled through 0, 40 (a resume grant
 at divider 16) and 45 (a raise to 15) about every 20 cycles during each stall,

@@ -22,6 +22,7 @@ class lhs_tgt_test extends lhs_test_base;
       "cut_latency",
       "utilization",
       "ramp_release",
+      "ramp_window",
       "flush_price",
       "stall_raise",
       "resume_bound",
@@ -39,6 +40,7 @@ class lhs_tgt_test extends lhs_test_base;
       "cut_latency":  run_cut_latency();
       "utilization":  run_utilization();
       "ramp_release": run_ramp_release();
+      "ramp_window":  run_ramp_window();
       "flush_price":  run_flush_price();
       "stall_raise":  run_stall_raise();
       "resume_bound": run_resume_bound();
@@ -50,13 +52,6 @@ class lhs_tgt_test extends lhs_test_base;
   // ===========================================================================
   // Helpers
   // ===========================================================================
-
-  // Sessions may be throttled by an aged reservation (TOK-27) with no budget
-  // change. A second request of the same level makes the scoreboard accept
-  // throttle counts in the records.
-  task allow_throttles();
-    env.pwr.request(env.pwr.level_acked);
-  endtask
 
   task start_tables();
     env.program_all();
@@ -319,7 +314,6 @@ class lhs_tgt_test extends lhs_test_base;
     env.reg_poll_enable  = 1'b0;
     env.program_all();
     env.pwr.request(NUM_LEVELS - 1);
-    allow_throttles();
     env.sys.part_clk_en = '1;
 
     sum             = 0.0;
@@ -382,6 +376,127 @@ class lhs_tgt_test extends lhs_test_base;
   // ===========================================================================
   // Finding 14: starts released together stay within the ramp
   // ===========================================================================
+
+  // TOK-20: the ramp allowance is loaded with RAMP_STEP every 256 cycles
+  // from cycle 0, so the ramp amounts granted within one fixed window never
+  // exceed RAMP_STEP. At the ports a start grant shows as the first shift
+  // period at divider 16 (its whole price, TOK-19, TOK-21) and a raise as a
+  // period that costs more than the one before (the difference). The ports
+  // see a grant after a link and period delay that the specification does
+  // not fix, so the test looks for one alignment of fixed 256-cycle windows
+  // that holds for the whole run and reports it. TOK-22: no raise comes
+  // before a session's first shift, so every first period is at divider 16.
+  task run_ramp_window();
+    int unsigned     ramp;
+    int unsigned     n;
+    longint unsigned t0;
+    longint unsigned c_step[$];
+    int unsigned     v_step[$];
+    int unsigned     worst[256];
+    int unsigned     best;
+    int              fits[$];
+    int unsigned     raises;
+    int unsigned     starts;
+
+    // Every start costs more than half of RAMP_STEP, and sessions raise to
+    // divider 4, so start grants and raises compete for the allowance
+    ramp = 100;
+    for (int p = 0; p < 10; p++) begin
+      env.base[p] = 55 + p;
+    end
+    env.ramp_step  = ramp;
+    env.wait_bound = 100000;
+    env.sb.strict_timing = 1'b0;
+    start_tables();
+    for (int p = 0; p < 10; p++) begin
+      ports.mons[p].keep_all = 1'b1;
+      env.parts[p].qack_mode = QACK_NEVER;
+    end
+    for (int p = 0; p < 10; p++) begin
+      env.launch(make_session(p, TOGGLE_PLAIN, 16, 6, 4, 1'b0, 1'b0));
+    end
+    t0 = env.cycle;
+    do begin
+      @(posedge env.sys.clk_i);
+      n = 0;
+      for (int p = 0; p < 10; p++) begin
+        n += (env.parts[p].vif.quiesce_req === 1'b1);
+      end
+    end while (n < 10 && env.cycle - t0 < 50000);
+    tb_check(n == 10, $sformatf("only %0d of 10 quiesce requests rose", n));
+    repeat (tb_range(1000, 3000)) @(posedge env.sys.clk_i);
+    for (int p = 0; p < 10; p++) begin
+      env.parts[p].qack_mode      = QACK_NORMAL;
+      env.parts[p].qack_countdown = 1 + 3 * p;
+    end
+    env.wait_records(3000000);
+
+    // Ramp amounts at the ports, in central cycles counted from the first
+    // central edge (the edge at time CENTRAL_PS / 2)
+    raises = 0;
+    starts = 0;
+    for (int p = 0; p < 10; p++) begin
+      lhs_tgt_rate_mon m = ports.mons[p];
+      int unsigned     prev = 0;
+      foreach (m.periods[i]) begin
+        lhs_tgt_period pr = m.periods[i];
+        longint unsigned c = longint'((pr.t_start - CENTRAL_PS / 2) / CENTRAL_PS);
+        if (pr.first) begin
+          tb_check(pr.div == DIV_MAX,
+                   $sformatf("TOK-22, PAR-24: partition %0d first shifts at divider %0d", p, pr.div));
+          c_step.push_back(c);
+          v_step.push_back(pr.cost);
+          starts++;
+        end else if (pr.cost > prev) begin
+          c_step.push_back(c);
+          v_step.push_back(pr.cost - prev);
+          raises++;
+        end
+        prev = pr.cost;
+      end
+    end
+    tb_check(starts >= 10 && raises >= 10,
+             $sformatf("ramp window: only %0d starts and %0d raises seen", starts, raises));
+
+    // Largest sum in a fixed window for every alignment
+    best = '1;
+    for (int o = 0; o < 256; o++) begin
+      int unsigned sums[longint unsigned];
+      sums.delete();
+      worst[o] = 0;
+      foreach (c_step[i]) begin
+        longint unsigned w = (c_step[i] + 256 - o) / 256;
+        if (!sums.exists(w)) begin
+          sums[w] = 0;
+        end
+        sums[w] += v_step[i];
+        if (sums[w] > worst[o]) begin
+          worst[o] = sums[w];
+        end
+      end
+      if (worst[o] <= ramp) begin
+        fits.push_back(o);
+      end
+      if (worst[o] < best) begin
+        best = worst[o];
+      end
+    end
+    tb_info($sformatf("ramp window: %0d starts, %0d raises, RAMP_STEP %0d, %0d of 256 alignments hold, best sum %0d",
+                      starts, raises, ramp, fits.size(), best));
+    // rst_ni rises after the eleventh central edge (power_on_reset), so
+    // cycle 0 of TOK-20 starts at offset 11. A window at offset 11 + d holds
+    // the grants made d cycles before the ports show them.
+    for (int d = 0; d < 256; d++) begin
+      if (worst[(11 + d) % 256] <= ramp) begin
+        tb_info($sformatf("ramp window: the TOK-20 windows hold with the ports %0d cycles behind the grants, the least such delay",
+                          d));
+        break;
+      end
+    end
+    tb_check(fits.size() > 0,
+             $sformatf("TOK-20: every alignment of 256-cycle windows has a sum above RAMP_STEP %0d, the best %0d",
+                       ramp, best));
+  endtask
 
   task run_ramp_release();
     int unsigned     ramp;

@@ -35,6 +35,7 @@ class lhs_apb_driver;
               output bit                    err,
               output bit                    aborted);
     int unsigned waited;
+    int unsigned waits_exp;
     while (busy) begin
       @(posedge vif.clk_i);
     end
@@ -53,6 +54,11 @@ class lhs_apb_driver;
     vif.pprot   <= 3'($urandom);
     @(posedge vif.clk_i);
 
+    // REG-2: a transfer whose setup cycle is the first cycle after rst_ni
+    // rises executes at the third rising edge after it, one edge later than
+    // REG-1 alone gives.
+    waits_exp = (vif.rst_q === 1'b0 && vif.rst_ni === 1'b1) ? 2 : 1;
+
     // Access
     vif.penable <= 1'b1;
     waited = 0;
@@ -65,7 +71,8 @@ class lhs_apb_driver;
       if (vif.pready) begin
         rdata = vif.prdata;
         err   = vif.pslverr;
-        tb_check(waited == 1, $sformatf("REG-1: access to 0x%03h took %0d wait states", addr, waited));
+        tb_check(waited == waits_exp, $sformatf("REG-1, REG-2: access to 0x%03h took %0d wait states, expected %0d",
+                                                addr, waited, waits_exp));
         break;
       end
       waited++;

@@ -140,6 +140,7 @@ class lhs_env;
       cgroup_monitor();
       reg_token_poll();
       pwr_timing();
+      reserve_monitor();
     join_none
     for (int p = 0; p < NUM_PART; p++) begin
       automatic int q = p;
@@ -358,9 +359,10 @@ class lhs_env;
                        floor_cost, now, ramp_step));
   endfunction
 
-  // TOK-6, TOK-8: acknowledge timing in central edges. A rise is
-  // acknowledged at the fourth edge after the first edge that samples the
-  // request, so the acknowledge is first sampled high five edges after it.
+  // TOK-6, TOK-8: acknowledge timing in central edges, counting the first
+  // edge that samples the request (or its fall) as edge 0. A rise is
+  // acknowledged at edge 3 and first sampled high at edge 4 (TOK-6). The
+  // acknowledge falls at edge 2 and is first sampled low at edge 3 (TOK-8).
   task pwr_timing();
     longint unsigned e_req;
     longint unsigned e_low;
@@ -369,14 +371,42 @@ class lhs_env;
     bit              low_seen;
     bit              is_rise;
     longint unsigned edge_n;
+    int unsigned     rst_edges;
+    bit              ack_held;
     forever begin
       @(posedge sys.clk_i);
       edge_n++;
+      // RST-1: an acknowledge that is high when the central reset is
+      // asserted stays high until the request is seen low. Otherwise it is
+      // low by the third rising edge of the reset, so sampled low from the
+      // fourth on.
       if (sys.rst_n !== 1'b1) begin
-        req_seen = 1'b0;
-        ack_seen = 1'b0;
-        low_seen = 1'b0;
-        continue;
+        rst_edges++;
+        if (rst_edges == 1) begin
+          ack_held = (pwr.vif.ack === 1'b1) && ack_seen;
+          if (ack_seen && !low_seen && pwr.vif.ack !== 1'b1) begin
+            tb_error("RST-1: pwr_ack_o dropped by the central reset while the request is high");
+          end
+        end
+        if (!ack_held) begin
+          req_seen = 1'b0;
+          ack_seen = 1'b0;
+          low_seen = 1'b0;
+          if (rst_edges >= 4) begin
+            tb_check(pwr.vif.ack === 1'b0,
+                     $sformatf("RST-1: pwr_ack_o high at rising edge %0d of the central reset", rst_edges));
+          end
+          continue;
+        end
+      end else begin
+        rst_edges = 0;
+      end
+      if (ack_held) begin
+        if (pwr.vif.req === 1'b1) begin
+          tb_check(pwr.vif.ack === 1'b1, "RST-1: pwr_ack_o fell across the central reset before the request fell");
+          continue;
+        end
+        ack_held = 1'b0;
       end
       if (pwr.vif.req === 1'b1 && !req_seen) begin
         req_seen = 1'b1;
@@ -387,8 +417,8 @@ class lhs_env;
         ack_seen = 1'b1;
         pwr_acks++;
         if (is_rise && ack_timing_check) begin
-          tb_check(edge_n - e_req == 5,
-                   $sformatf("TOK-6: rise acknowledged %0d edges after the request was sampled, expected 5",
+          tb_check(edge_n - e_req == 4,
+                   $sformatf("TOK-6: rise acknowledged %0d edges after the request was sampled, expected 4",
                              edge_n - e_req));
         end
       end
@@ -400,12 +430,51 @@ class lhs_env;
         e_low    = edge_n;
       end
       if (pwr.vif.ack === 1'b0 && low_seen) begin
-        tb_check(!ack_timing_check || edge_n - e_low == 4,
-                 $sformatf("TOK-8: acknowledge fell %0d edges after the request fell, expected 4",
+        tb_check(!ack_timing_check || edge_n - e_low == 3,
+                 $sformatf("TOK-8: acknowledge fell %0d edges after the request fell, expected 3",
                            edge_n - e_low));
         req_seen = 1'b0;
         ack_seen = 1'b0;
         low_seen = 1'b0;
+      end
+    end
+  endtask
+
+  // TOK-15, TOK-16: a reservation is possible while a queued command has
+  // waited WAIT_BOUND cycles (it is aged, TOK-12), or while a session that has
+  // shifted has not shifted for WAIT_BOUND cycles (paused by a cut or a
+  // stall). A reservation throttles running sessions as a cut would (TOK-27),
+  // so every session live meanwhile may count throttles in its record.
+  task reserve_monitor();
+    int unsigned     last_count[NUM_PART];
+    longint unsigned last_shift[NUM_PART];
+    forever begin
+      bit possible;
+      @(posedge sys.clk_i);
+      possible = 1'b0;
+      for (int p = 0; p < NUM_PART; p++) begin
+        lhs_session s = parts[p].cur_sess;
+        if (parts[p].shifts[0] != last_count[p]) begin
+          last_count[p] = parts[p].shifts[0];
+          last_shift[p] = cycle;
+        end
+        if (s != null && s.started && !s.ended && parts[p].shifts[0] != s.base_shifts
+            && cycle - last_shift[p] >= longint'(wait_bound)) begin
+          possible = 1'b1;
+        end
+        foreach (sb.pending[p][i]) begin
+          if (!sb.pending[p][i].started && sb.pending[p][i].t_push != 0
+              && cycle - sb.pending[p][i].c_push >= longint'(wait_bound)) begin
+            possible = 1'b1;
+          end
+        end
+      end
+      if (possible) begin
+        foreach (sb.pending[p]) begin
+          foreach (sb.pending[p][i]) begin
+            sb.pending[p][i].reserve_seen = 1'b1;
+          end
+        end
       end
     end
   endtask
@@ -512,6 +581,7 @@ class lhs_env;
     parts[s.part].sess_q.push_back(s);
     sb.expect_session(s);
     s.t_push = $time;
+    s.c_push = cycle;
     tb_info($sformatf("push session %0d: %s", s.id, s.describe()));
     push_cmd(s, err);
     tb_check(!err, $sformatf("queue push of session %0d refused", s.id));

@@ -51,6 +51,11 @@ interface lhs_apb_if
   logic [APB_DATA_W-1:0]   prdata;
   logic                    pslverr;
 
+  // rst_ni as sampled at the last clock edge. Read in the active region of an
+  // edge, it gives the value sampled at the edge before (REG-2).
+  logic                    rst_q;
+  always @(posedge clk_i) rst_q <= rst_ni;
+
   // No completion while the central domain is in reset
   property p_no_ready_in_reset;
     @(posedge clk_i) !rst_ni |-> !pready;

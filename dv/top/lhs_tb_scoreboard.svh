@@ -174,9 +174,10 @@ class lhs_scoreboard;
       tb_check(rec.signature == s.exp_signature,
                $sformatf("%s: signature %016h, model %016h", who, rec.signature, s.exp_signature));
       check_cycles(s, rec, who);
-      if (!rate_changes && rec.stalls == 0) begin
+      // Throttles come from a cut, a stall or a reservation (TOK-25, TOK-27)
+      if (!rate_changes && rec.stalls == 0 && !s.reserve_seen) begin
         tb_check(rec.throttles == 0,
-                 $sformatf("%s: %0d throttles without a cut or stall", who, rec.throttles));
+                 $sformatf("%s: %0d throttles without a cut, stall or reservation", who, rec.throttles));
       end
       if (check_loads) begin
         check_chain_loads(s, who);

@@ -68,6 +68,8 @@ class lhs_session;
   bit                           exp_record;
   time                          t_push;
   time                          t_record;
+  longint unsigned              c_push;
+  bit                           reserve_seen;
 
   constraint c_ranges {
     part < NUM_PART;
@@ -113,6 +115,8 @@ class lhs_session;
     broken_chain   = -1;
     t_push         = 0;
     t_record       = 0;
+    c_push         = 0;
+    reserve_seen   = 1'b0;
     want_status    = -1;
   endfunction
 

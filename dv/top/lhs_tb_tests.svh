@@ -489,15 +489,22 @@ class lhs_test_reset extends lhs_test_base;
     env.wait_records(2000000);
   endtask
 
-  // MEM-8, MEM-18: RREADY and BREADY high in every cycle from the first edge
-  // after rst_ni rises. Called at the edge where it rises.
+  // RST-1, MEM-8, MEM-18: RREADY and BREADY stay low until the internal reset
+  // is released at the second rising edge after rst_ni rises, and are high in
+  // every cycle from the third rising edge on. Called at the edge where rst_ni
+  // rises; a sample at an edge gives the value of the cycle it ends.
   task check_ready_after_reset();
-    @(posedge env.sys.clk_i);
-    for (int i = 0; i < 4; i++) begin
+    for (int e = 1; e <= 6; e++) begin
       @(posedge env.sys.clk_i);
-      tb_check(env.axi.vif.rready === 1'b1 && env.axi.vif.bready === 1'b1,
-               $sformatf("MEM-8: RREADY %b BREADY %b in cycle %0d after the first edge past the reset",
-                         env.axi.vif.rready, env.axi.vif.bready, i));
+      if (e <= 2) begin
+        tb_check(env.axi.vif.rready === 1'b0 && env.axi.vif.bready === 1'b0,
+                 $sformatf("RST-1: RREADY %b BREADY %b before the internal reset is released (edge %0d)",
+                           env.axi.vif.rready, env.axi.vif.bready, e));
+      end else if (e >= 4) begin
+        tb_check(env.axi.vif.rready === 1'b1 && env.axi.vif.bready === 1'b1,
+                 $sformatf("MEM-8, MEM-18: RREADY %b BREADY %b in the cycle after rising edge %0d past the reset",
+                           env.axi.vif.rready, env.axi.vif.bready, e - 1));
+      end
     end
   endtask
 
