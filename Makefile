@@ -9,6 +9,9 @@ BUILD_DIR ?= build
 SIM       ?= default
 JOBS      ?= $(shell nproc)
 
+# Wall-clock limit of one test run, in seconds. A run past it fails.
+TEST_TIMEOUT ?= 900
+
 # ==============================================================================
 # Builds and wrapper configurations
 # ==============================================================================
@@ -103,7 +106,7 @@ elab-common:
 	$(call run_checks,elab,$(BUILD_DIR)/elab-common,$(COMMON_ELAB),$(COMMON_CMD_ELAB))
 
 test:
-	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --out $(BUILD_DIR)/test \
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --timeout $(TEST_TIMEOUT) --out $(BUILD_DIR)/test \
 	  $(if $(SEED),--seed $(SEED)) '$(TESTS)'
 
 clean:
