@@ -74,7 +74,15 @@ behind each step and their versions are given in `tools/README.rst`.
 
 The following figures were measured by the make targets named.
 
-| Figure | Target | Result |
-|---|---|---|
+| Figure | Required | Measured | Make target |
+|---|---|---|---|
+| Active cost at or below a new budget after a cut | 64 partition cycles | worst 41.6 | `make test` (`targets_cut_latency`) |
+| Granted tokens with six or more sessions waiting | 85 % of the budget | 98.1 % over 20,000 cycles, 97.35 % over 200,000 | `make test` (`targets_utilization`, the longer run by hand as `doc/targets.rst` gives) |
+| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.55 % | `make test` (`stim`) |
+| Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 74.22 % (missed) | `make grade` |
+| Loss of the low-toggle weights against plain mode | 3 points or less | none (all higher) | `make grade` |
+| Setup slack at synthesis, slow corner | 0 ps or more | `lhs_eng` -39 ps, `lhs_core` -223 ps (missed) | `make synth` |
+| `lhs_eng` laid out alone: setup, hold | 0 ps or more | +441.7 ps, +12.9 ps | `make pnr` |
+| Protocol models | no error | both pass | `make model` |
 
 Known issues and unmet targets are listed in `doc/known_issues.rst`.
