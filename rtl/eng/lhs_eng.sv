@@ -342,9 +342,11 @@ module lhs_eng
   logic dp_en_q;
   logic dp_clk;
 
+  // The gate is open during the engine reset, so that the datapath flops also
+  // see their reset at a clock edge (a reset held from time zero has no edge)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      dp_en_q <= 1'b0;
+      dp_en_q <= 1'b1;
     end else begin
       dp_en_q <= cfg_active || live;
     end

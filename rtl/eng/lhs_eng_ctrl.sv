@@ -212,8 +212,10 @@ module lhs_eng_ctrl
                     || (arm_closes && window_full_i);
   assign arm_paused  = rate_req_q.pause || rate_in_force_i.pause;
   assign arm_go      = (state_q == C_ARM) && !arm_paused && !arm_blocked;
+  // A raise taken during the stall can lower d below the time already
+  // stalled, so the bound is a threshold and not a single timer value
   assign self_pause  = (state_q == C_ARM) && !arm_paused && arm_blocked && stall_active_q
-                    && (stall_timer_q == TIMER_W'(rate_req_q.div));
+                    && (stall_timer_q >= TIMER_W'(rate_req_q.div));
 
   // The end of the last period of a block
   assign block_end = period_end_i && last_running_q;
@@ -505,9 +507,13 @@ module lhs_eng_ctrl
       cycles_q       <= '0;
       cycles_run_q   <= 1'b0;
     end else begin
-      if ((state_q != C_ARM) || arm_paused || !arm_blocked || self_pause) begin
+      // One stall per blocked boundary: a pause keeps it and its time, so a
+      // resume that finds the data still missing pauses again at once
+      if ((state_q != C_ARM) || !arm_blocked) begin
         stall_active_q <= 1'b0;
         stall_timer_q  <= '0;
+      end else if (arm_paused) begin
+        stall_timer_q  <= stall_timer_q;
       end else if (!stall_active_q) begin
         stall_active_q <= 1'b1;
         stall_timer_q  <= '0;

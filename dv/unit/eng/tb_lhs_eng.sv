@@ -806,13 +806,18 @@ module tb_lhs_eng;
   // Resets
   // ===========================================================================
 
-  // Resets start high so that their assertion is an edge in every simulator
+  // Resets start high so that their assertion is an edge in every simulator.
+  // +reset_at_zero holds them low from time zero instead, with no test enable,
+  // as a system testbench does: a two-state simulator then sees no reset edge.
+  bit reset_at_zero;
+
   initial begin
+    reset_at_zero = $test$plusargs("reset_at_zero");
     test_en       = 1'b0;
-    eng_rst_n     = 1'b1;
-    por_n         = 1'b1;
-    central_rst_n = 1'b1;
-    trst_n        = 1'b1;
+    eng_rst_n     = !reset_at_zero;
+    por_n         = !reset_at_zero;
+    central_rst_n = !reset_at_zero;
+    trst_n        = !reset_at_zero;
   end
 
   task automatic reset_all();
@@ -825,7 +830,7 @@ module tb_lhs_eng;
     // Test enable runs the gated clock during the first reset, so that a
     // simulator starting from zero without a reset edge still resets the
     // gated flops
-    test_en       <= 1'b1;
+    test_en       <= !reset_at_zero;
     eng_cycles(8);
     test_en       <= 1'b0;
     eng_cycles(2);
@@ -1334,6 +1339,80 @@ module tb_lhs_eng;
     check(exp_cred_sum == s.patterns, $sformatf("%0d expected credits", exp_cred_sum));
   endtask
 
+  // A raise taken during a stall lowers the divider below the time already
+  // stalled: the engine pauses at once and returns only at divider 16
+  task automatic test_stall_raise();
+    session_t        s;
+    int unsigned     seq;
+    int unsigned     raise_seq;
+    int unsigned     n;
+    longint unsigned raise_cycle;
+    longint unsigned done_cycle;
+    s = '{len: 6, patterns: 8, flush: 0, reseed: 1, window_exp: 1,
+          ord: CAPTURE_FULL, db: 1, da: 1};
+    tag = 4'd12;
+    send_config(s.len, s.patterns, s.flush, s.reseed, s.window_exp, s.ord, s.db, s.da);
+    for (int unsigned i = 0; i < window_count(s.patterns, s.window_exp); i++) begin
+      send(DN_EXPECTED, tag, 64'(i));
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      send(DN_SEED, tag, seed_of(i));
+    end
+    start_session(s, TOGGLE_PLAIN);
+
+    // The stall starts after the third window; the raise to divider 4 lands
+    // a few cycles into it, before the d + 2 cycles of divider 16 are over
+    while (loads_checked < 3) @(posedge clk);
+    eng_cycles(8);
+    div_ok[4]   = 1'b1;
+    raise_cycle = cycle;
+    raise_seq   = send_rate(4, 1'b0, 1'b0, epoch);
+    n = 0;
+    while (stall_count == 0 && n < 20000) begin
+      @(posedge cclk);
+      n++;
+    end
+    check(stall_count == 1 && stall_epoch == 8'd1, "UP_STALL with epoch 1 after a raise in the stall");
+    check(stall_cycle <= raise_cycle + DIV_MAX + 2,
+          $sformatf("UP_STALL %0d cycles after the raise was sent", stall_cycle - raise_cycle));
+    wait_rate_done(raise_seq, 2000);
+    pause_hold = 1'b1;
+    settle_div(DIV_MAX);
+    eng_cycles(100);
+
+    // A resume grant that finds the seed still missing: the same stall goes
+    // on, so the engine pauses again at once and does not count it again
+    epoch = stall_epoch;
+    seq   = send_rate(DIV_MAX, 1'b0, 1'b0, epoch);
+    wait_rate_done(seq, 2000);
+    check(!rate_done_msg[int'(seq)].no_effect, "resume grant without seeds applied");
+    done_cycle = cycle;
+    n = 0;
+    while (stall_count < 2 && n < 2000) begin
+      @(posedge cclk);
+      n++;
+    end
+    check(stall_count == 2 && stall_epoch == 8'd2, "UP_STALL with epoch 2 after a resume without seeds");
+    check(stall_cycle <= done_cycle + 8,
+          $sformatf("second UP_STALL %0d cycles after the resume was confirmed", stall_cycle - done_cycle));
+    eng_cycles(100);
+
+    // Seeds, then the resume grant at divider 16 with the new epoch
+    for (int unsigned i = 3; i < s.patterns; i++) begin
+      send(DN_SEED, tag, seed_of(i));
+    end
+    epoch      = stall_epoch;
+    pause_hold = 1'b0;
+    seq = send_rate(DIV_MAX, 1'b0, 1'b0, epoch);
+    wait_rate_done(seq, 2000);
+    check(!rate_done_msg[int'(seq)].no_effect, "resume grant applied");
+    wait_end(200000);
+    check_record(s, 0, 1'b1);
+    check(record().stalls == 16'd1, $sformatf("stalls %0d, expected 1", record().stalls));
+    check_confirmations(0, seq_next - 1);
+    check(period_divs.exists(DIV_MAX) && !period_divs.exists(4), "no period at divider 4");
+  endtask
+
   // Engine reset mid-shift: partition stays held; a new session then runs
   task automatic test_engine_reset();
     session_t    s;
@@ -1522,6 +1601,7 @@ module tb_lhs_eng;
       "timeout":       test_timeout();
       "stall":         test_stall();
       "stall_window":  test_stall_window();
+      "stall_raise":   test_stall_raise();
       "engine_reset":  test_engine_reset();
       "central_reset": test_central_reset();
       "flush_fault":   test_flush_fault();
