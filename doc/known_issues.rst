@@ -28,12 +28,15 @@ marked ``known``, so the runner reports them without counting them.
        design meets TOK-20 as written. Closing the gap needs a sliding-window
        ramp in the token manager.
    * - ``targets_stall_raise``
-     - An engine that stalls for seeds while a raise is in flight. Seed 2: the
-       engine did not shift for 477 partition cycles, sent no UP_STALL and
-       restarted at divider 4 without a resume grant (PAR-22, TOK-4). Seed 1:
-       the engine returned at divider 15 after a resume at 16 and a raise
-       granted while still stalled, which the rules allow, and a stalled
-       engine spends ramp allowance on resumes without shifting.
+     - An engine that stalls for seeds while raises are granted. The engine
+       now pauses itself once a stall passes the divider in force, also when a
+       raise lowers the divider during the stall, and returns at divider 16
+       (unit test ``eng_stall_raise``). The test still fails on its TOK-22
+       check: across a capture window or a stalled boundary the partition
+       ports show two one-step raises between two shift periods, because
+       every such cycle is a rate point (PAR-19, PAR-21). Whether the token
+       manager must space its raises by at least one shift period, or the
+       check is stricter than the rules, is not yet decided.
 
 2 Targets not met
 =================
