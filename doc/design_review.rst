@@ -15,8 +15,7 @@ requirements and the plan. Each finding below was shown with a failing case.
 The table gives the case, its severity, the fix now in the specification and
 the test or run that covers it. A test name refers to a line of a
 ``tests.list`` file under ``dv/``, and a model to a file under ``dv/murphi/``.
-Where a cell names a measurement as not yet run, the case is listed in
-``doc/known_issues.rst``.
+A test named here as failing is listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +82,7 @@ Where a cell names a measurement as not yet run, the case is listed in
        the partition is isolated. A session paused before its start grant is
        released at once in the session table, and no rate change is sent
        before the start grant.
-     - ``sess_pause_start``, ``pwr_random``
+     - ``sess_pause_start``
    * - 7
      - Prices saturate at 1,023. A session with base 400 is raised from
        divider 6 to 4 for free and runs at 1,600 tokens under a budget of
@@ -117,7 +116,7 @@ Where a cell names a measurement as not yet run, the case is listed in
      - The oldest eligible command that fits is admitted. An aged reservation
        throttles running sessions, newest first, until its cost fits, and
        never pauses them.
-     - ``sched_order``. The 85 % utilization measurement is not yet run
+     - ``sched_order``, ``targets_utilization`` (98.1 % of the budget against 85 %)
    * - 11
      - A cut decoded at the start of a long capture window takes effect after
        72 partition cycles. The latency budget also left out the wait for a
@@ -126,7 +125,7 @@ Where a cell names a measurement as not yet run, the case is listed in
      - Dead cycles are 0 to 7. A pause may be taken in a dead cycle but never
        inside a capture pair. The solve takes at most 6 central cycles, and
        the budget includes the FIFO wait.
-     - ``eng_pause_capture`` (pause never inside a pair). The 64-cycle cut latency is not yet measured
+     - ``eng_pause_capture`` (pause never inside a pair), ``targets_cut_latency`` (worst 41.6 partition cycles against 64)
    * - 12
      - A 16-beat read burst into a 4-entry link FIFO stalls the R channel.
        Engines that stall for seeds return to full rate in one cycle, a
@@ -170,7 +169,9 @@ them in the same form.
        grant, which lets an isolated engine begin shifting, is charged to the
        ramp allowance of its window, and no raise is granted before the
        engine confirms the start grant.
-     - model ``lhs_rate.m`` (no raise before the start grant is confirmed)
+     - model ``lhs_rate.m`` (no raise before the start grant is confirmed),
+       ``targets_ramp_window``. The stricter sliding-window check
+       ``targets_ramp_release`` fails and is listed as known
    * - 15
      - An engine reset clears the central end of its link asynchronously, so
        flops that feed the session table and the token count can go
@@ -192,7 +193,7 @@ them in the same form.
      - A session is priced with the larger of its own factor and the plain
        factor until the engine reports that the flush and the first load are
        complete.
-     - ``pwr_random`` (pricing until UP_LOADED checked against the testbench model)
+     - ``pwr_random`` (pricing until UP_LOADED checked against the testbench model), ``targets_flush_price``
    * - 17
      - An engine restarts at divider 16 after a long stall while a raise to
        divider 4 is in flight. If the central side lowers the holding on the
@@ -204,7 +205,9 @@ them in the same form.
        the new epoch, which is charged to the ramp. The central side releases
        the holding when the stall is reported.
      - model ``lhs_rate.m`` (stalled engine resumes, engine draws no more
-       than it holds), ``eng_stall``, ``pwr_random``
+       than it holds), ``eng_stall``, ``eng_stall_raise``. The top-level
+       ``targets_stall_raise`` fails on a raise-spacing check and is listed as
+       known
    * - 18
      - A paused session never resumes while smaller commands keep arriving,
        because it is never aged and a request that does not fit blocks
@@ -213,7 +216,7 @@ them in the same form.
      - A paused session that has waited for the programmed bound reserves as
        an aged command does, if its divider-16 cost fits the budget and the
        ramp step.
-     - ``pwr_random`` (paused sessions reserve after the wait bound)
+     - ``targets_resume_bound``
    * - 19
      - Group 0 is {A, B} and group 1 is {A, C}. Sessions on B and C alternate
        so that one of them is always active, and the command for A ages past
@@ -223,7 +226,7 @@ them in the same form.
        conflict group with it are ineligible until it is admitted. Aged
        commands whose partition is held or whose cost can never fit are
        exempt.
-     - ``sched_groups`` (aged commands block younger group members)
+     - ``sched_groups`` (aged commands block younger group members), ``targets_aged_cgroup``
 
 3 Findings of the protocol models
 =================================
