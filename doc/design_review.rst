@@ -100,14 +100,14 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
        the held state from every ABORTED and ISO_STATUS message.
      - ``sess_abort_race`` (abort against DONE at offsets of -8 to +8
        cycles), ``sess_link_down`` (central reset with idle partitions), model
-       ``lhs_rate.m``
+       ``lhs_rate.m``, ``top_abort_race``, ``top_reset_central``
    * - 9
      - An engine reset in mid-session returns the partition outputs to their
        reset values, so the partition leaves isolation full of scan data.
      - high
      - The partition sequencer is reset only by the partition power-on reset.
        An engine reset aborts a live session into the held state.
-     - ``eng_iso``, ``eng_engine_reset``
+     - ``eng_iso``, ``eng_engine_reset``, ``top_reset_engine``
    * - 10
      - Budget 1,023 with three sessions of 280. The oldest eligible command
        costs 200 and does not fit, younger 40-token commands are never tried,
