@@ -21,7 +21,7 @@ BUILDS        = lhs_top:rtl/lhs_top.f lhs_core:rtl/lhs_core.f lhs_eng:rtl/lhs_en
 
 # Wrappers checked alone, as top[:NAME=VALUE,...]
 COMMON_TOPS   = lhs_sync lhs_reset_sync lhs_hs_sync lhs_hs_sync_src lhs_hs_sync_dst \
-                lhs_link_fifo_wr lhs_link_fifo_rd lhs_clk_gate \
+                lhs_link_resync lhs_link_fifo_wr lhs_link_fifo_rd lhs_clk_gate \
                 lhs_ram_sp lhs_ram_sp:DEPTH=512,WIDTH=64 lhs_ram_sp:DEPTH=64,WIDTH=256
 
 # The clock gate is a black box in the elaboration check, so it is no top there

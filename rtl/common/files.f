@@ -6,6 +6,7 @@ lhs_reset_sync.sv
 lhs_hs_sync_src.sv
 lhs_hs_sync_dst.sv
 lhs_hs_sync.sv
+lhs_link_resync.sv
 lhs_link_fifo_wr.sv
 lhs_link_fifo_rd.sv
 lhs_ram_sp.sv

@@ -360,11 +360,11 @@ module tb_lhs_link_fifo;
   int own_phase_hits[string];
 
   function automatic string wr_phase();
-    return u_wr.phase_q.name();
+    return u_wr.u_resync.phase_q.name();
   endfunction
 
   function automatic string rd_phase();
-    return u_rd.phase_q.name();
+    return u_rd.u_resync.phase_q.name();
   endfunction
 
   function automatic void count_phase(bit writer);
