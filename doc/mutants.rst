@@ -477,3 +477,9 @@ The rows m31 to m33 were drawn with ``draw.py --add 3 control`` to replace
 m08 to m10. m31 did not build either and left the table, and m34 was drawn
 with ``draw.py --add 1 control`` to replace it. ``make mutants`` gives the
 current result of every row.
+
+The resynchronization logic that both link FIFO halves held as identical
+copies was later moved into one module, ``lhs_link_resync.sv``. The rows m02,
+m15, m33 and m34 named lines of that logic in the two halves. Their text is
+unchanged, so they now name the same lines in ``lhs_link_resync.sv``, where a
+fault reaches both halves. All four were run again there and killed.
