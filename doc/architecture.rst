@@ -57,7 +57,8 @@ one FIFO meet only through ``link_fwd_t`` and ``link_bwd_t``.
 
 A reset of one domain must never change, between clock edges, a flop that the
 other domain samples. Besides its pointer, each half of a link FIFO sends its
-peer a control bundle, produced by the shared module ``lhs_link_resync`` (``link_ctrl_t``) with two 2-bit Gray request counters
+peer a control bundle (``link_ctrl_t``), produced by the shared module
+``lhs_link_resync``, with two 2-bit Gray request counters
 (stop and go), 2-bit echoes of the peer's stop and go, and the half's raw
 reset. Every field except the raw reset passes a two-flop synchronizer. The
 counters, the echoes and the pointer are reset only while both domains are in
