@@ -12,9 +12,9 @@ Lahnstein-LBIST power targets and token cases
 
 The power targets of the requirements and the token cases of the second design
 review (findings 14 and 16 to 19) are measured on ``lhs_top`` with all 24
-engines, from the ports only. The testbench top ``lhs_tgt_tb`` (``dv/targets``)
-instantiates the design exactly as the top-level testbench does and reuses its
-environment (``dv/top``): the APB, AXI, power controller and partition models,
+engines, from the ports only. The tests (``dv/targets``) run in the top-level
+testbench ``tb`` itself, built with ``LHS_TARGETS`` defined so that it takes
+its tests from ``lhs_tgt_pkg``, and reuse its environment (``dv/top``): the APB, AXI, power controller and partition models,
 the reference model and the scoreboard. Every record in the ring is still
 checked against the model, so each test also checks the sessions it runs. A
 test is chosen with ``+TEST=name``.

@@ -2,8 +2,9 @@
 -F ../../rtl/macros/files.f
 +incdir+../top
 +incdir+.
++define+LHS_TARGETS
 ../top/lhs_tb_log_pkg.sv
 ../top/lhs_tb_if.sv
 ../top/lhs_tb_pkg.sv
 lhs_tgt_pkg.sv
-lhs_tgt_tb.sv
+../top/tb.sv

@@ -9,6 +9,17 @@ module tb;
   import lhs_tb_log_pkg::*;
   import lhs_tb_pkg::*;
 
+  // The power-target tests build this testbench with their own test package
+`ifdef LHS_TARGETS
+  import lhs_tgt_pkg::*;
+
+  typedef lhs_tgt_test test_t;
+  localparam string DEFAULT_TEST = "cut_latency";
+`else
+  typedef lhs_test_base test_t;
+  localparam string DEFAULT_TEST = "plain_smoke";
+`endif
+
   timeunit 1ps;
   timeprecision 1ps;
 
@@ -215,15 +226,19 @@ module tb;
   end
 
   initial begin
-    string        name;
-    lhs_test_base test;
+    string name;
+    test_t test;
 
     if (!$value$plusargs("TEST=%s", name)) begin
-      name = "plain_smoke";
+      name = DEFAULT_TEST;
     end
     #1;
     env  = new(u_sys_if, u_apb_if, u_axi_if, u_pwr_if, u_ras_if, u_tap_if, part_vifs);
-    test = lhs_test_base::create(name, env);
+`ifdef LHS_TARGETS
+    test = test_t::make(name, env);
+`else
+    test = test_t::create(name, env);
+`endif
     if (test == null) begin
       $fatal(1, "unknown test %s", name);
     end
