@@ -7,7 +7,9 @@
 
 module lhs_pwr
   import lhs_pkg::*;
-(
+#(
+  parameter int unsigned NUM_SESS = NUM_PART
+) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
 
@@ -38,20 +40,20 @@ module lhs_pwr
   output logic                                admit_o,
   output logic [PART_W-1:0]                   admit_part_o,
   output lhs_cmd_t                            admit_cmd_o,
-  output logic [NUM_PART-1:0]                 rate_req_o,
-  output rate_msg_t [NUM_PART-1:0]            rate_msg_o,
-  input  logic [NUM_PART-1:0]                 rate_ready_i,
-  input  logic [NUM_PART-1:0]                 iso_ready_i,
-  input  logic [NUM_PART-1:0]                 loaded_i,
-  input  logic [NUM_PART-1:0]                 rate_done_i,
-  input  rate_msg_t [NUM_PART-1:0]            rate_done_msg_i,
-  input  logic [NUM_PART-1:0]                 stall_i,
-  input  logic [NUM_PART-1:0][SEQ_W-1:0]      stall_epoch_i,
-  input  logic [NUM_PART-1:0]                 end_i,
+  output logic [NUM_SESS-1:0]                 rate_req_o,
+  output rate_msg_t [NUM_SESS-1:0]            rate_msg_o,
+  input  logic [NUM_SESS-1:0]                 rate_ready_i,
+  input  logic [NUM_SESS-1:0]                 iso_ready_i,
+  input  logic [NUM_SESS-1:0]                 loaded_i,
+  input  logic [NUM_SESS-1:0]                 rate_done_i,
+  input  rate_msg_t [NUM_SESS-1:0]            rate_done_msg_i,
+  input  logic [NUM_SESS-1:0]                 stall_i,
+  input  logic [NUM_SESS-1:0][SEQ_W-1:0]      stall_epoch_i,
+  input  logic [NUM_SESS-1:0]                 end_i,
 
   // Status
   output lhs_pwr_status_t                     pwr_status_o,
-  output logic [NUM_PART-1:0][COST_W-1:0]     held_tokens_o
+  output logic [NUM_SESS-1:0][COST_W-1:0]     held_tokens_o
 );
 
 
@@ -92,40 +94,40 @@ module lhs_pwr
   // Session state
   // ===========================================================================
 
-  logic         [NUM_PART-1:0]                   live_d, live_q;
-  logic         [NUM_PART-1:0]                   started_d, started_q;
-  logic         [NUM_PART-1:0]                   confirmed_d, confirmed_q;
-  logic         [NUM_PART-1:0]                   iso_seen_d, iso_seen_q;
-  logic         [NUM_PART-1:0]                   paused_d, paused_q;
-  logic         [NUM_PART-1:0]                   loaded_d, loaded_q;
-  logic         [NUM_PART-1:0]                   reprice_d, reprice_q;
-  logic         [NUM_PART-1:0]                   outstanding_d, outstanding_q;
-  rate_kind_e   [NUM_PART-1:0]                   kind_d, kind_q;
-  logic         [NUM_PART-1:0][SEQ_W-1:0]        seq_d, seq_q;
-  logic         [NUM_PART-1:0][SEQ_W-1:0]        epoch_d, epoch_q;
-  toggle_mode_e [NUM_PART-1:0]                   mode_d, mode_q;
-  logic         [NUM_PART-1:0][DIV_W-1:0]        target_d, target_q;
-  logic         [NUM_PART-1:0][DIV_W-1:0]        div_d, div_q;
-  logic         [NUM_PART-1:0][COST_W-1:0]       held_d, held_q;
-  logic         [NUM_PART-1:0][WAIT_BOUND_W-1:0] pause_wait_d, pause_wait_q;
-  logic         [NUM_PART-1:0][NUM_PART-1:0]     older_d, older_q;
+  logic         [NUM_SESS-1:0]                   live_d, live_q;
+  logic         [NUM_SESS-1:0]                   started_d, started_q;
+  logic         [NUM_SESS-1:0]                   confirmed_d, confirmed_q;
+  logic         [NUM_SESS-1:0]                   iso_seen_d, iso_seen_q;
+  logic         [NUM_SESS-1:0]                   paused_d, paused_q;
+  logic         [NUM_SESS-1:0]                   loaded_d, loaded_q;
+  logic         [NUM_SESS-1:0]                   reprice_d, reprice_q;
+  logic         [NUM_SESS-1:0]                   outstanding_d, outstanding_q;
+  rate_kind_e   [NUM_SESS-1:0]                   kind_d, kind_q;
+  logic         [NUM_SESS-1:0][SEQ_W-1:0]        seq_d, seq_q;
+  logic         [NUM_SESS-1:0][SEQ_W-1:0]        epoch_d, epoch_q;
+  toggle_mode_e [NUM_SESS-1:0]                   mode_d, mode_q;
+  logic         [NUM_SESS-1:0][DIV_W-1:0]        target_d, target_q;
+  logic         [NUM_SESS-1:0][DIV_W-1:0]        div_d, div_q;
+  logic         [NUM_SESS-1:0][COST_W-1:0]       held_d, held_q;
+  logic         [NUM_SESS-1:0][WAIT_BOUND_W-1:0] pause_wait_d, pause_wait_q;
+  logic         [NUM_SESS-1:0][NUM_SESS-1:0]     older_d, older_q;
 
   // ===========================================================================
   // Prices
   // ===========================================================================
 
-  logic [NUM_PART-1:0][COST_W-1:0] price_next;
-  logic [NUM_PART-1:0][COST_W-1:0] price_now;
-  logic [NUM_PART-1:0][COST_W-1:0] price_slow;
-  logic [NUM_PART-1:0][COST_W-1:0] shadow_now;
-  logic [NUM_PART-1:0][COST_W-1:0] shadow_slow;
-  logic [NUM_PART-1:0]             price_valid;
-  logic [NUM_PART-1:0]             shadow_valid;
-  logic [NUM_PART-1:0]             slow_valid;
+  logic [NUM_SESS-1:0][COST_W-1:0] price_next;
+  logic [NUM_SESS-1:0][COST_W-1:0] price_now;
+  logic [NUM_SESS-1:0][COST_W-1:0] price_slow;
+  logic [NUM_SESS-1:0][COST_W-1:0] shadow_now;
+  logic [NUM_SESS-1:0][COST_W-1:0] shadow_slow;
+  logic [NUM_SESS-1:0]             price_valid;
+  logic [NUM_SESS-1:0]             shadow_valid;
+  logic [NUM_SESS-1:0]             slow_valid;
   logic [SETTLE_W-1:0]             settle_q;
   logic                            commit_apply;
 
-  for (genvar s = 0; s < NUM_PART; s++) begin : g_price
+  for (genvar s = 0; s < NUM_SESS; s++) begin : g_price
     logic [FACTOR_W-1:0]  factor;
     logic [FACTOR_W-1:0]  shadow_factor;
     logic [DIV_W-1:0]     div_next;
@@ -219,7 +221,8 @@ module lhs_pwr
   // ===========================================================================
 
   localparam int unsigned GROUPS     = 4;
-  localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
+  localparam int unsigned GROUP_SIZE = (NUM_SESS + GROUPS - 1) / GROUPS;
+  localparam int unsigned PADDED     = GROUPS * GROUP_SIZE;
 
   logic [GROUPS-1:0][TOTAL_W-1:0] partial_q;
   logic [TOTAL_W-1:0]             partial_sum;
@@ -230,12 +233,15 @@ module lhs_pwr
   logic [TOTAL_W-1:0]             held_bound;
 
   logic [GROUPS-1:0][TOTAL_W-1:0] partial_d;
+  logic [PADDED-1:0][COST_W-1:0]  held_padded;
+
+  assign held_padded = (PADDED * COST_W)'(held_q);
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       partial_d[g] = '0;
       for (int k = 0; k < GROUP_SIZE; k++) begin
-        partial_d[g] = partial_d[g] + TOTAL_W'(held_q[g*GROUP_SIZE+k]);
+        partial_d[g] = partial_d[g] + TOTAL_W'(held_padded[g*GROUP_SIZE+k]);
       end
     end
   end
@@ -374,13 +380,13 @@ module lhs_pwr
 
   solve_mode_e                     solve_mode;
   logic [TOTAL_W-1:0]              solve_target;
-  logic [NUM_PART-1:0][COST_W-1:0] solve_now;
-  logic [NUM_PART-1:0][COST_W-1:0] solve_low;
+  logic [NUM_SESS-1:0][COST_W-1:0] solve_now;
+  logic [NUM_SESS-1:0][COST_W-1:0] solve_low;
   logic                            solve_valid;
   logic [MODE_W-1:0]               solve_mode_out;
   logic [TOTAL_W-1:0]              solve_total;
-  logic [NUM_PART-1:0]             solve_throttle;
-  logic [NUM_PART-1:0]             solve_pause;
+  logic [NUM_SESS-1:0]             solve_throttle;
+  logic [NUM_SESS-1:0]             solve_pause;
   logic                            reserve_any;
   logic                            reserve_session;
   logic [COST_W-1:0]               reserve_cost;
@@ -399,7 +405,7 @@ module lhs_pwr
       solve_target = TOTAL_W'(budget_in_force) - TOTAL_W'(reserve_cost);
     end
 
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       if (solve_mode == SOLVE_COMMIT) begin
         solve_now[s] = (held_q[s] != '0) ? shadow_now[s] : '0;
         solve_low[s] = (held_q[s] != '0) ? shadow_slow[s] : '0;
@@ -411,7 +417,8 @@ module lhs_pwr
   end
 
   lhs_pwr_solve #(
-    .MODE_W (MODE_W)
+    .NUM_SESS (NUM_SESS),
+    .MODE_W   (MODE_W)
   ) u_solve (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -442,26 +449,26 @@ module lhs_pwr
   // Reservations
   // ===========================================================================
 
-  logic [NUM_PART-1:0] session_reserve;
-  logic [NUM_PART-1:0] session_reserve_pick;
+  logic [NUM_SESS-1:0] session_reserve;
+  logic [NUM_SESS-1:0] session_reserve_pick;
 
   always_comb begin
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       session_reserve[s] = live_q[s] && paused_q[s] && price_valid[s] &&
                            (pause_wait_q[s] >= cfg_i.wait_bound) &&
                            (price_slow[s] <= COST_W'(tables_i.ramp_step)) &&
                            (price_slow[s] <= COST_W'(budget_in_force));
     end
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       logic beaten;
       beaten = 1'b0;
-      for (int j = 0; j < NUM_PART; j++) begin
+      for (int j = 0; j < NUM_SESS; j++) begin
         beaten = beaten | (session_reserve[j] & older_q[j][s]);
       end
       session_reserve_pick[s] = session_reserve[s] & ~beaten;
     end
     reserve_cost = '0;
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       reserve_cost = reserve_cost | (session_reserve_pick[s] ? price_slow[s] : '0);
     end
     reserve_session = |session_reserve;
@@ -476,21 +483,21 @@ module lhs_pwr
   // Grant requests
   // ===========================================================================
 
-  logic [NUM_PART-1:0]             start_req;
-  logic [NUM_PART-1:0]             resume_req;
-  logic [NUM_PART-1:0]             rebook_req;
-  logic [NUM_PART-1:0]             raise_req;
-  logic [NUM_PART-1:0][COST_W-1:0] raise_amount;
+  logic [NUM_SESS-1:0]             start_req;
+  logic [NUM_SESS-1:0]             resume_req;
+  logic [NUM_SESS-1:0]             rebook_req;
+  logic [NUM_SESS-1:0]             raise_req;
+  logic [NUM_SESS-1:0][COST_W-1:0] raise_amount;
   logic                            admit_fit;
   logic                            admit_reserved;
   logic                            admit_other;
-  logic [NUM_PART-1:0]             grant_start;
-  logic [NUM_PART-1:0]             grant_raise;
+  logic [NUM_SESS-1:0]             grant_start;
+  logic [NUM_SESS-1:0]             grant_raise;
   logic                            grant_admit;
-  logic [NUM_PART-1:0]             offer_part_hot;
+  logic [NUM_SESS-1:0]             offer_part_hot;
 
   always_comb begin
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       raise_amount[s] = (price_next[s] > held_q[s]) ? price_next[s] - held_q[s] : '0;
 
       start_req[s]  = live_q[s] && !started_q[s] && !paused_q[s] && iso_seen_q[s] &&
@@ -513,7 +520,9 @@ module lhs_pwr
     admit_other    = admit_fit && !offer_reserved_i;
   end
 
-  lhs_pwr_grant u_grant (
+  lhs_pwr_grant #(
+    .NUM_SESS (NUM_SESS)
+  ) u_grant (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .stop_i            (stop),
@@ -532,7 +541,7 @@ module lhs_pwr
   always_comb begin
     grant_amount = '0;
     draw_amount  = '0;
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       if (grant_start[s] && !started_q[s] && !paused_q[s]) begin
         draw_amount = held_q[s];
       end
@@ -556,12 +565,12 @@ module lhs_pwr
   // Throttles and pauses from the solver
   // ===========================================================================
 
-  logic [NUM_PART-1:0] send_throttle;
-  logic [NUM_PART-1:0] send_pause;
-  logic [NUM_PART-1:0] release_early;
+  logic [NUM_SESS-1:0] send_throttle;
+  logic [NUM_SESS-1:0] send_pause;
+  logic [NUM_SESS-1:0] release_early;
 
   always_comb begin
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       logic slowing;
       slowing = outstanding_q[s] && (kind_q[s] == KIND_THROTTLE || kind_q[s] == KIND_PAUSE);
 
@@ -581,7 +590,7 @@ module lhs_pwr
   // ===========================================================================
 
   always_comb begin
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       rate_msg_t msg;
       logic      admit_here;
       logic      send;
@@ -760,9 +769,9 @@ module lhs_pwr
   // Admission order
   always_comb begin
     older_d = older_q;
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       if (grant_admit && offer_part_hot[s]) begin
-        for (int j = 0; j < NUM_PART; j++) begin
+        for (int j = 0; j < NUM_SESS; j++) begin
           older_d[j][s] = (j != s);
           older_d[s][j] = 1'b0;
         end
@@ -780,12 +789,12 @@ module lhs_pwr
       loaded_q      <= '0;
       reprice_q     <= '0;
       outstanding_q <= '0;
-      kind_q        <= {NUM_PART{KIND_START}};
+      kind_q        <= {NUM_SESS{KIND_START}};
       seq_q         <= '0;
       epoch_q       <= '0;
-      mode_q        <= {NUM_PART{TOGGLE_PLAIN}};
+      mode_q        <= {NUM_SESS{TOGGLE_PLAIN}};
       target_q      <= '0;
-      div_q         <= {NUM_PART{DIV_SLOW}};
+      div_q         <= {NUM_SESS{DIV_SLOW}};
       held_q        <= '0;
       pause_wait_q  <= '0;
       older_q       <= '0;
@@ -855,7 +864,7 @@ module lhs_pwr
   always_comb begin
     held_exact   = '0;
     commit_exact = '0;
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       held_exact   = held_exact + TOTAL_W'(held_q[s]);
       commit_exact = commit_exact + TOTAL_W'((held_q[s] != '0) ? shadow_now[s] : '0);
     end
@@ -866,7 +875,7 @@ module lhs_pwr
                 (held_exact + grant_amount) <= TOTAL_W'(budget_in_force) || grant_amount == '0,
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_grant_within_ramp, draw_amount <= ramp_left, clk_i, rst_ni)
-  logic [2*NUM_PART:0] grants;
+  logic [2*NUM_SESS:0] grants;
 
   assign grants = {grant_start, grant_raise, grant_admit};
 

@@ -7,34 +7,36 @@
 
 module lhs_pwr_grant
   import lhs_pkg::*;
-(
+#(
+  parameter int unsigned NUM_SESS = NUM_PART
+) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
 
   input  logic                              stop_i,
   input  logic                              reserve_i,
   input  logic                              reserve_session_i,
-  input  logic [NUM_PART-1:0][NUM_PART-1:0] older_i,
+  input  logic [NUM_SESS-1:0][NUM_SESS-1:0] older_i,
 
   // Requests that fit the budget in force and the ramp allowance
-  input  logic [NUM_PART-1:0]               start_i,
-  input  logic [NUM_PART-1:0]               raise_i,
+  input  logic [NUM_SESS-1:0]               start_i,
+  input  logic [NUM_SESS-1:0]               raise_i,
   input  logic                              admit_reserved_i,
   input  logic                              admit_other_i,
 
-  output logic [NUM_PART-1:0]               start_o,
-  output logic [NUM_PART-1:0]               raise_o,
+  output logic [NUM_SESS-1:0]               start_o,
+  output logic [NUM_SESS-1:0]               raise_o,
   output logic                              admit_o
 );
 
 
-  function automatic logic [NUM_PART-1:0] oldest(input logic [NUM_PART-1:0] request,
-                                                 input logic [NUM_PART-1:0][NUM_PART-1:0] older);
-    logic [NUM_PART-1:0] pick;
-    for (int s = 0; s < NUM_PART; s++) begin
+  function automatic logic [NUM_SESS-1:0] oldest(input logic [NUM_SESS-1:0] request,
+                                                 input logic [NUM_SESS-1:0][NUM_SESS-1:0] older);
+    logic [NUM_SESS-1:0] pick;
+    for (int s = 0; s < NUM_SESS; s++) begin
       logic beaten;
       beaten = 1'b0;
-      for (int j = 0; j < NUM_PART; j++) begin
+      for (int j = 0; j < NUM_SESS; j++) begin
         beaten = beaten | (request[j] & older[j][s]);
       end
       pick[s] = request[s] & ~beaten;
@@ -46,8 +48,8 @@ module lhs_pwr_grant
   // Class priority
   // ===========================================================================
 
-  logic [NUM_PART-1:0] start_pick;
-  logic [NUM_PART-1:0] raise_pick;
+  logic [NUM_SESS-1:0] start_pick;
+  logic [NUM_SESS-1:0] raise_pick;
   logic                start_any;
   logic                admit_reserved;
   logic                raise_any;
@@ -79,7 +81,7 @@ module lhs_pwr_grant
   // Assertions
   // ===========================================================================
 
-  logic [2*NUM_PART:0] grants;
+  logic [2*NUM_SESS:0] grants;
 
   assign grants = {start_o, raise_o, admit_o};
 

@@ -8,7 +8,8 @@
 module lhs_pwr_solve
   import lhs_pkg::*;
 #(
-  parameter int unsigned MODE_W = 2
+  parameter int unsigned NUM_SESS = NUM_PART,
+  parameter int unsigned MODE_W   = 2
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -17,15 +18,15 @@ module lhs_pwr_solve
   input  logic [MODE_W-1:0]                  mode_i,
   input  logic                               allow_pause_i,
   input  logic [TOTAL_W-1:0]                 target_i,
-  input  logic [NUM_PART-1:0][COST_W-1:0]    now_i,
-  input  logic [NUM_PART-1:0][COST_W-1:0]    low_i,
-  input  logic [NUM_PART-1:0][NUM_PART-1:0]  older_i,
+  input  logic [NUM_SESS-1:0][COST_W-1:0]    now_i,
+  input  logic [NUM_SESS-1:0][COST_W-1:0]    low_i,
+  input  logic [NUM_SESS-1:0][NUM_SESS-1:0]  older_i,
 
   output logic                               valid_o,
   output logic [MODE_W-1:0]                  mode_o,
   output logic [TOTAL_W-1:0]                 total_now_o,
-  output logic [NUM_PART-1:0]                throttle_o,
-  output logic [NUM_PART-1:0]                pause_o
+  output logic [NUM_SESS-1:0]                throttle_o,
+  output logic [NUM_SESS-1:0]                pause_o
 );
 
 
@@ -37,10 +38,10 @@ module lhs_pwr_solve
   logic [MODE_W-1:0]                 mode1_q;
   logic                              pause1_q;
   logic [TOTAL_W-1:0]                target1_q;
-  logic [NUM_PART-1:0][COST_W-1:0]   now1_q;
-  logic [NUM_PART-1:0][COST_W-1:0]   low1_q;
-  logic [NUM_PART-1:0][COST_W-1:0]   save1_q;
-  logic [NUM_PART-1:0][NUM_PART-1:0] upto1_q;
+  logic [NUM_SESS-1:0][COST_W-1:0]   now1_q;
+  logic [NUM_SESS-1:0][COST_W-1:0]   low1_q;
+  logic [NUM_SESS-1:0][COST_W-1:0]   save1_q;
+  logic [NUM_SESS-1:0][NUM_SESS-1:0] upto1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,11 +59,11 @@ module lhs_pwr_solve
       pause1_q  <= allow_pause_i;
       target1_q <= target_i;
       now1_q    <= now_i;
-      for (int s = 0; s < NUM_PART; s++) begin
+      for (int s = 0; s < NUM_SESS; s++) begin
         low1_q[s]  <= (low_i[s] < now_i[s]) ? low_i[s] : now_i[s];
         save1_q[s] <= (low_i[s] < now_i[s]) ? now_i[s] - low_i[s] : '0;
         // Column s: sessions admitted no later than s
-        for (int j = 0; j < NUM_PART; j++) begin
+        for (int j = 0; j < NUM_SESS; j++) begin
           upto1_q[s][j] <= older_i[j][s] || (j == s);
         end
       end
@@ -74,33 +75,50 @@ module lhs_pwr_solve
   // ===========================================================================
 
   localparam int unsigned GROUPS     = 4;
-  localparam int unsigned GROUP_SIZE = NUM_PART / GROUPS;
+  localparam int unsigned GROUP_SIZE = (NUM_SESS + GROUPS - 1) / GROUPS;
+  localparam int unsigned PADDED     = GROUPS * GROUP_SIZE;
 
   typedef logic [GROUPS-1:0][TOTAL_W-1:0] partial_t;
 
   partial_t                 now_part;
   partial_t                 low_part;
-  partial_t [NUM_PART-1:0]  save_part;
-  partial_t [NUM_PART-1:0]  lowup_part;
+  partial_t [NUM_SESS-1:0]  save_part;
+  partial_t [NUM_SESS-1:0]  lowup_part;
+
+  // Zero sessions fill the last group when NUM_SESS is not a multiple of four
+  logic [PADDED-1:0][COST_W-1:0]                 now_padded;
+  logic [PADDED-1:0][COST_W-1:0]                 low_padded;
+  logic [PADDED-1:0][COST_W-1:0]                 save_padded;
+  logic [NUM_SESS-1:0][PADDED-1:0]               upto_padded;
+
+  assign now_padded  = (PADDED * COST_W)'(now1_q);
+  assign low_padded  = (PADDED * COST_W)'(low1_q);
+  assign save_padded = (PADDED * COST_W)'(save1_q);
+
+  always_comb begin
+    for (int s = 0; s < NUM_SESS; s++) begin
+      upto_padded[s] = PADDED'(upto1_q[s]);
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       now_part[g] = '0;
       low_part[g] = '0;
       for (int k = 0; k < GROUP_SIZE; k++) begin
-        now_part[g] = now_part[g] + TOTAL_W'(now1_q[g*GROUP_SIZE+k]);
-        low_part[g] = low_part[g] + TOTAL_W'(low1_q[g*GROUP_SIZE+k]);
+        now_part[g] = now_part[g] + TOTAL_W'(now_padded[g*GROUP_SIZE+k]);
+        low_part[g] = low_part[g] + TOTAL_W'(low_padded[g*GROUP_SIZE+k]);
       end
     end
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       for (int g = 0; g < GROUPS; g++) begin
         save_part[s][g]  = '0;
         lowup_part[s][g] = '0;
         for (int k = 0; k < GROUP_SIZE; k++) begin
           save_part[s][g]  = save_part[s][g] +
-                             (upto1_q[s][g*GROUP_SIZE+k] ? TOTAL_W'(save1_q[g*GROUP_SIZE+k]) : '0);
+                             (upto_padded[s][g*GROUP_SIZE+k] ? TOTAL_W'(save_padded[g*GROUP_SIZE+k]) : '0);
           lowup_part[s][g] = lowup_part[s][g] +
-                             (upto1_q[s][g*GROUP_SIZE+k] ? TOTAL_W'(low1_q[g*GROUP_SIZE+k]) : '0);
+                             (upto_padded[s][g*GROUP_SIZE+k] ? TOTAL_W'(low_padded[g*GROUP_SIZE+k]) : '0);
         end
       end
     end
@@ -112,8 +130,8 @@ module lhs_pwr_solve
   logic [TOTAL_W-1:0]      target2_q;
   partial_t                now_part2_q;
   partial_t                low_part2_q;
-  partial_t [NUM_PART-1:0] save_part2_q;
-  partial_t [NUM_PART-1:0] lowup_part2_q;
+  partial_t [NUM_SESS-1:0] save_part2_q;
+  partial_t [NUM_SESS-1:0] lowup_part2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,8 +159,8 @@ module lhs_pwr_solve
   // Stage 3: sums in admission order
   // ===========================================================================
 
-  logic [NUM_PART-1:0][TOTAL_W-1:0] save_upto;
-  logic [NUM_PART-1:0][TOTAL_W-1:0] low_upto;
+  logic [NUM_SESS-1:0][TOTAL_W-1:0] save_upto;
+  logic [NUM_SESS-1:0][TOTAL_W-1:0] low_upto;
   logic [TOTAL_W-1:0]               total_now;
   logic [TOTAL_W-1:0]               total_low;
 
@@ -153,7 +171,7 @@ module lhs_pwr_solve
       total_now = total_now + now_part2_q[g];
       total_low = total_low + low_part2_q[g];
     end
-    for (int s = 0; s < NUM_PART; s++) begin
+    for (int s = 0; s < NUM_SESS; s++) begin
       save_upto[s] = '0;
       low_upto[s]  = '0;
       for (int g = 0; g < GROUPS; g++) begin
@@ -169,8 +187,8 @@ module lhs_pwr_solve
   logic [TOTAL_W-1:0]               target3_q;
   logic [TOTAL_W-1:0]               total_now3_q;
   logic [TOTAL_W-1:0]               total_low3_q;
-  logic [NUM_PART-1:0][TOTAL_W-1:0] save_upto3_q;
-  logic [NUM_PART-1:0][TOTAL_W-1:0] low_upto3_q;
+  logic [NUM_SESS-1:0][TOTAL_W-1:0] save_upto3_q;
+  logic [NUM_SESS-1:0][TOTAL_W-1:0] low_upto3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +230,7 @@ module lhs_pwr_solve
       valid_o     <= valid3_q;
       mode_o      <= mode3_q;
       total_now_o <= total_now3_q;
-      for (int s = 0; s < NUM_PART; s++) begin
+      for (int s = 0; s < NUM_SESS; s++) begin
         throttle_o[s] <= valid3_q && ((total_low3_q + save_upto3_q[s]) > target3_q);
         pause_o[s]    <= valid3_q && pause3_q && (low_upto3_q[s] > target3_q);
       end
