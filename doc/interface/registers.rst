@@ -590,7 +590,8 @@ REG-20
   A TAP access is decoded like an APB access with all byte strobes set and the
   lock ignored. It executes at the first rising edge after its arrival at which no
   APB transfer executes. A TAP access that APB would answer with PSLVERR has no
-  effect and reads as zero. The TAP has no error indication.
+  effect, reads as zero and returns the error flag, which the TAP shows as
+  REG_ACCESS bit 34 (TAP-8).
 
 4.9 Reset
 ---------

@@ -72,7 +72,8 @@ meaning of its bits when shifted in and when captured.
 Bits    Shifted in          Captured
 ======  ==================  =================================================
 31:0    Write data          Read data of the last completed access
-43:32   Byte address        Bit 32: VALID, bit 33: BUSY, others 0
+43:32   Byte address        Bit 32: VALID, bit 33: BUSY, bit 34: ERROR,
+                            others 0
 44      1 write, 0 read     0
 ======  ==================  =================================================
 
@@ -93,6 +94,14 @@ TAP-8
   has returned, and cleared when the next access starts. The read data of a write
   is 0.
 
+  ERROR is set together with VALID when the access was one that APB would have
+  answered with PSLVERR (REG-4), and cleared when the next access starts. These
+  are an address that the map does not list, a write to an RO register, a
+  CMD_PUSH refused because the queue is full or its fields are out of range, and
+  the other refused writes of REG-4. The TAP lock does not apply to TAP accesses,
+  so it never sets ERROR. An access with ERROR set had no effect and its read
+  data is 0.
+
 TAP-9
   A result returns within 8 TCK cycles of the start of its access when TCK is at
   most 50 MHz and ``clk_i`` is 300 MHz. A debugger that waits that long in
@@ -100,14 +109,14 @@ TAP-9
 
 TAP-10
   A TAP reset (``trst_ni`` low, or Test-Logic-Reset reached through TMS) releases
-  the lock and clears VALID. An access already started completes in the central
+  the lock and clears VALID and ERROR. An access already started completes in the central
   domain, and its result is discarded. After ``trst_ni`` the next access can start
   once BUSY reads 0.
 
 TAP-11
   A central reset while an access is in flight leaves the access to be executed
-  after the reset ends, on registers at their reset values. Its result then
-  returns as usual.
+  after the reset ends, on registers at their reset values. Its result and its
+  ERROR flag then return as usual.
 
 5.4 SIB chain
 -------------

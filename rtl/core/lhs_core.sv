@@ -128,6 +128,7 @@ module lhs_core
   logic [APB_ADDR_W-1:0]                 tap_addr;
   logic [31:0]                           tap_wdata;
   logic [31:0]                           tap_rdata;
+  logic                                  tap_err;
   logic                                  tap_done;
   logic                                  tap_lock;
   lhs_cfg_t                              cfg;
@@ -255,6 +256,7 @@ module lhs_core
     .tap_addr_i        (tap_addr),
     .tap_wdata_i       (tap_wdata),
     .tap_rdata_o       (tap_rdata),
+    .tap_err_o         (tap_err),
     .tap_done_o        (tap_done),
     .tap_lock_i        (tap_lock),
     .cfg_o             (cfg),
@@ -296,6 +298,7 @@ module lhs_core
     .tap_addr_o  (tap_addr),
     .tap_wdata_o (tap_wdata),
     .tap_rdata_i (tap_rdata),
+    .tap_err_i   (tap_err),
     .tap_done_i  (tap_done),
     .tap_lock_o  (tap_lock),
     .dbg_req_o   (dbg_req_o),

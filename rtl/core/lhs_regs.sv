@@ -29,6 +29,7 @@ module lhs_regs
   input  logic [APB_ADDR_W-1:0]                    tap_addr_i,
   input  logic [31:0]                              tap_wdata_i,
   output logic [31:0]                              tap_rdata_o,
+  output logic                                     tap_err_o,
   output logic                                     tap_done_o,
   input  logic                                     tap_lock_i,
 
@@ -242,6 +243,7 @@ module lhs_regs
   logic                  tap_exec;
   logic                  tap_done_q;
   logic [31:0]           tap_rdata_q;
+  logic                  tap_err_q;
 
   logic                  apb_setup;
   logic                  apb_slot_q;
@@ -783,6 +785,7 @@ module lhs_regs
       tap_wdata_q       <= '0;
       tap_done_q        <= 1'b0;
       tap_rdata_q       <= '0;
+      tap_err_q         <= 1'b0;
       sw_abort_q        <= 1'b0;
       sw_abort_part_q   <= '0;
       sw_release_q      <= 1'b0;
@@ -803,6 +806,7 @@ module lhs_regs
       tap_done_q <= tap_exec;
       if (tap_exec) begin
         tap_rdata_q <= (acc_err || tap_write_q) ? '0 : rd_value;
+        tap_err_q   <= acc_err;
       end
 
       sw_abort_q   <= wr_ok && (dec_addr == ADDR_ABORT);
@@ -824,6 +828,7 @@ module lhs_regs
   assign prdata_o          = prdata_q;
   assign pslverr_o         = pslverr_q;
   assign tap_rdata_o       = tap_rdata_q;
+  assign tap_err_o         = tap_err_q;
   assign tap_done_o        = tap_done_q;
   assign cfg_o             = cfg_q;
   assign tables_o          = force_q;

@@ -29,6 +29,7 @@ module lhs_tap
   output logic [APB_ADDR_W-1:0]         tap_addr_o,
   output logic [31:0]                   tap_wdata_o,
   input  logic [31:0]                   tap_rdata_i,
+  input  logic                          tap_err_i,
   input  logic                          tap_done_i,
   output logic                          tap_lock_o,
 
@@ -84,10 +85,11 @@ module lhs_tap
   logic        bypass_q;
   logic        busy_q;
   logic        valid_q;
+  logic        error_q;
   logic [31:0] result_q;
   logic        src_ready;
   logic        src_done;
-  logic [31:0] src_resp;
+  tap_resp_t   src_resp;
   logic        central_busy_sync;
   logic        access_busy;
   logic        start;
@@ -105,7 +107,7 @@ module lhs_tap
         if (sel_idcode) begin
           dr_q <= tap_reg_dr_t'({13'd0, IDCODE});
         end else if (sel_reg) begin
-          dr_q <= tap_reg_dr_t'({11'd0, access_busy, valid_q, result_q});
+          dr_q <= tap_reg_dr_t'({10'd0, error_q, access_busy, valid_q, result_q});
         end
       end
       if (state == TAP_SHIFT_DR) begin
@@ -127,20 +129,24 @@ module lhs_tap
     if (!trst_ni) begin
       busy_q    <= 1'b0;
       valid_q   <= 1'b0;
+      error_q   <= 1'b0;
       discard_q <= 1'b0;
       result_q  <= '0;
     end else if (start) begin
       busy_q  <= 1'b1;
       valid_q <= 1'b0;
+      error_q <= 1'b0;
     end else if (src_done && busy_q) begin
       busy_q    <= 1'b0;
       valid_q   <= !discard_q && (state != TAP_RESET);
       discard_q <= 1'b0;
       if (!discard_q && (state != TAP_RESET)) begin
-        result_q <= src_resp;
+        result_q <= src_resp.data;
+        error_q  <= src_resp.error;
       end
     end else if (state == TAP_RESET) begin
       valid_q   <= 1'b0;
+      error_q   <= 1'b0;
       discard_q <= busy_q;
     end
   end
@@ -154,9 +160,14 @@ module lhs_tap
   logic        issued_q;
   logic        lock_sync;
 
+  tap_resp_t   dst_resp;
+
+  assign dst_resp.error = tap_err_i;
+  assign dst_resp.data  = tap_rdata_i;
+
   lhs_hs_sync #(
     .WIDTH      ($bits(tap_reg_dr_t)),
-    .RESP_WIDTH (32)
+    .RESP_WIDTH ($bits(tap_resp_t))
   ) u_access_sync (
     .src_clk_i   (tck_i),
     .src_rst_ni  (trst_ni),
@@ -170,7 +181,7 @@ module lhs_tap
     .dst_valid_o (dst_valid),
     .dst_data_o  (dst_data),
     .dst_ready_i (tap_done_i),
-    .dst_resp_i  (tap_rdata_i)
+    .dst_resp_i  (dst_resp)
   );
 
   // A request offered centrally blocks new accesses on the test clock side.
@@ -290,6 +301,7 @@ module lhs_tap
   // ===========================================================================
 
   `LHS_ASSERT(a_start_idle, !start || !busy_q, tck_i, trst_ni)
+  `LHS_ASSERT(a_error_with_valid, !error_q || valid_q, tck_i, trst_ni)
   `LHS_ASSERT(a_done_expected, !tap_done_i || issued_q, clk_i, rst_ni)
   `LHS_ASSERT(a_done_offered, !tap_done_i || dst_valid, clk_i, rst_ni)
   `LHS_ASSERT(a_sib_reset, (state != TAP_IDLE) || !$past(state == TAP_RESET) || (sib_open_q == '0),

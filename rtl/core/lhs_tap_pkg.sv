@@ -47,4 +47,10 @@ package lhs_tap_pkg;
     logic [31:0]                  data;
   } tap_reg_dr_t;
 
+  // Result of a register access, returned through the crossing
+  typedef struct packed {
+    logic                         error;
+    logic [31:0]                  data;
+  } tap_resp_t;
+
 endpackage

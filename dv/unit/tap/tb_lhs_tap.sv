@@ -20,8 +20,13 @@ module tb_lhs_tap;
   localparam logic [4:0]  IR_BYPASS      = 5'h1F;
   localparam int          REG_DR_BITS    = 45;
   localparam int          ADDR_ID        = 'h000;
+  localparam int          ADDR_VERSION   = 'h004;
   localparam int          ADDR_CTRL      = 'h008;
   localparam int          ADDR_IRQ_EN    = 'h014;
+  localparam int          ADDR_CMD_PUSH  = 'h024;
+  localparam int          ADDR_QUEUE     = 'h02C;
+  localparam int          ADDR_UNMAPPED  = 'h130;
+  localparam int          QUEUE_ENTRIES  = 16;
   localparam int          ADDR_CGROUP    = 'h100;
   localparam int          ADDR_RING_TAIL = 'h12C;
   localparam real         TCK_HALF       = 10.0;
@@ -55,6 +60,7 @@ module tb_lhs_tap;
   logic [APB_ADDR_W-1:0]                   tap_addr;
   logic [31:0]                             tap_wdata;
   logic [31:0]                             tap_rdata;
+  logic                                    tap_err;
   logic                                    tap_done;
   logic                                    tap_lock;
   lhs_dbg_req_t [NUM_PART-1:0]             dbg_req;
@@ -89,6 +95,7 @@ module tb_lhs_tap;
     .tap_addr_o  (tap_addr),
     .tap_wdata_o (tap_wdata),
     .tap_rdata_i (tap_rdata),
+    .tap_err_i   (tap_err),
     .tap_done_i  (tap_done),
     .tap_lock_o  (tap_lock),
     .dbg_req_o   (dbg_req),
@@ -113,6 +120,7 @@ module tb_lhs_tap;
     .tap_addr_i        (tap_addr),
     .tap_wdata_i       (tap_wdata),
     .tap_rdata_o       (tap_rdata),
+    .tap_err_o         (tap_err),
     .tap_done_o        (tap_done),
     .tap_lock_i        (tap_lock),
     .cfg_o             (cfg),
@@ -272,7 +280,23 @@ module tb_lhs_tap;
     tck_idle(8);
     expect_eq("REG_ACCESS valid", 64'(dout[32]), 64'h1);
     expect_eq("REG_ACCESS busy", 64'(dout[33]), 64'h0);
+    expect_eq("REG_ACCESS error", 64'(dout[34]), 64'h0);
     data = dout[31:0];
+  endtask
+
+  // One access, then a scan that captures its result with the flags
+  task automatic reg_access(input bit write, input int addr, input logic [31:0] wdata,
+                            output logic [31:0] data, output logic error);
+    logic [127:0] dout;
+    shift_dr(REG_DR_BITS, reg_dr(write, addr, wdata), dout);
+    tck_idle(8);
+    shift_dr(REG_DR_BITS, reg_dr(0, ADDR_ID, 0), dout);
+    tck_idle(8);
+    expect_eq($sformatf("valid after access to %03h", addr), 64'(dout[32]), 64'h1);
+    expect_eq($sformatf("busy after access to %03h", addr), 64'(dout[33]), 64'h0);
+    expect_eq("captured bits 44:35", 64'(dout[44:35]), 64'h0);
+    data  = dout[31:0];
+    error = dout[34];
   endtask
 
   // ===========================================================================
@@ -393,6 +417,80 @@ module tb_lhs_tap;
     reg_read(ADDR_CTRL, d);
     expect_eq("APB write seen over TAP", 64'(d), 64'h1);
     set_ir(IR_BYPASS);
+  endtask
+
+  // Accesses that APB would refuse set ERROR with VALID, and the next access
+  // clears it when it starts
+  task automatic test_error();
+    logic [127:0] dout;
+    logic [31:0]  d;
+    logic         e;
+    logic [31:0]  queued;
+    set_ir(IR_REG_ACCESS);
+
+    reg_access(0, ADDR_ID, 0, d, e);
+    expect_eq("read of ID error", 64'(e), 64'h0);
+    expect_eq("read of ID data", 64'(d), 64'h4C48_5342);
+
+    reg_access(1, ADDR_VERSION, 32'hFFFF_FFFF, d, e);
+    expect_eq("write to RO error", 64'(e), 64'h1);
+    expect_eq("write to RO data", 64'(d), 64'h0);
+    reg_read(ADDR_VERSION, d);
+    expect_eq("RO register unchanged", 64'(d), 64'h0001_0000);
+
+    reg_access(0, ADDR_UNMAPPED, 0, d, e);
+    expect_eq("read outside the map error", 64'(e), 64'h1);
+    expect_eq("read outside the map data", 64'(d), 64'h0);
+    reg_access(1, ADDR_UNMAPPED, 32'h1234_5678, d, e);
+    expect_eq("write outside the map error", 64'(e), 64'h1);
+
+    // The next access clears ERROR when it starts: a scan right after the
+    // start sees it busy or done, never with ERROR
+    shift_dr(REG_DR_BITS, reg_dr(1, ADDR_CGROUP, 32'h0000_0077), dout);
+    shift_dr(REG_DR_BITS, reg_dr(0, ADDR_ID, 0), dout);
+    expect_eq("error cleared at start", 64'(dout[34]), 64'h0);
+    checks++;
+    if (dout[32] === dout[33]) fail("access neither busy nor valid right after its start");
+    tck_idle(8);
+    shift_dr(REG_DR_BITS, reg_dr(0, ADDR_ID, 0), dout);
+    tck_idle(8);
+    expect_eq("good write error", 64'(dout[34]), 64'h0);
+    expect_eq("good write valid", 64'(dout[32]), 64'h1);
+
+    // Push refusals: bad partition, bad divider, then a full queue
+    reg_access(1, ADDR_CMD_PUSH, 32'h0010_0018, d, e);
+    expect_eq("push with PART 24 error", 64'(e), 64'h1);
+    reg_access(1, ADDR_CMD_PUSH, 32'h0003_0001, d, e);
+    expect_eq("push with DIV 3 error", 64'(e), 64'h1);
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      reg_access(1, ADDR_CMD_PUSH, 32'h0010_0000 | 32'(i), d, e);
+      expect_eq($sformatf("push %0d error", i), 64'(e), 64'h0);
+    end
+    reg_read(ADDR_QUEUE, queued);
+    expect_eq("queue full", 64'(queued[8]), 64'h1);
+    reg_access(1, ADDR_CMD_PUSH, 32'h0010_0005, d, e);
+    expect_eq("push to a full queue error", 64'(e), 64'h1);
+    reg_read(ADDR_QUEUE, d);
+    expect_eq("refused push has no effect", 64'(d), 64'(queued));
+
+    // The lock holds APB off but never the TAP itself
+    reg_access(1, ADDR_IRQ_EN, 32'h0000_0003, d, e);
+    expect_eq("write under own lock error", 64'(e), 64'h0);
+    apb(0, ADDR_IRQ_EN, 0);
+    expect_eq("APB under lock PSLVERR", 64'(last_err), 64'h1);
+    reg_read(ADDR_IRQ_EN, d);
+    expect_eq("write under own lock took effect", 64'(d), 64'h3);
+
+    // A TAP reset clears ERROR with VALID
+    reg_access(1, ADDR_ID, 0, d, e);
+    expect_eq("error before TAP reset", 64'(e), 64'h1);
+    tms_reset();
+    set_ir(IR_REG_ACCESS);
+    shift_dr(REG_DR_BITS, '0, dout);
+    expect_eq("valid after TAP reset", 64'(dout[32]), 64'h0);
+    expect_eq("error after TAP reset", 64'(dout[34]), 64'h0);
+    tck_idle(8);
+    set_ir(IR_IDCODE);
   endtask
 
   task automatic test_tap_reset();
@@ -555,7 +653,8 @@ module tb_lhs_tap;
   localparam logic [31:0] OCD_CGROUP0 = 32'h00A5_5A3C;
 
   // The debugger checks the IDCODE at init, writes CGROUP[0], reads ID and
-  // writes the value it read into CGROUP[1]. The registers are checked over APB
+  // writes the value it read into CGROUP[1]. It then writes ID, which is
+  // refused, and writes the captured flags (bits 34:32) into CGROUP[2]. The registers are checked over APB
   // afterwards, so each step must have worked through the TAP.
   task automatic write_openocd_script(int port);
     int fd;
@@ -577,6 +676,14 @@ module tb_lhs_tap;
     $fdisplay(fd, "echo \"captured $captured\"");
     $fdisplay(fd, "set data [expr \"0x$captured & 0xFFFFFFFF\"]");
     $fdisplay(fd, "set word [format %%012x [expr {(1 << 44) | (0x%03h << 32) | $data}]]", ADDR_CGROUP + 4);
+    $fdisplay(fd, "drscan lhs.tap 45 0x$word");
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "drscan lhs.tap 45 0x%012h", reg_dr(1, ADDR_ID, 0)[44:0]);
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "set captured [drscan lhs.tap 45 0x%012h]", reg_dr(0, ADDR_ID, 0)[44:0]);
+    $fdisplay(fd, "runtest 16");
+    $fdisplay(fd, "set flags [expr \"(0x$captured >> 32) & 0x7\"]");
+    $fdisplay(fd, "set word [format %%012x [expr {(1 << 44) | (0x%03h << 32) | $flags}]]", ADDR_CGROUP + 8);
     $fdisplay(fd, "drscan lhs.tap 45 0x$word");
     $fdisplay(fd, "runtest 16");
     $fdisplay(fd, "irscan lhs.tap 0x%02h", IR_IDCODE);
@@ -628,6 +735,8 @@ module tb_lhs_tap;
     expect_eq("CGROUP[0] written by OpenOCD", 64'(last_rdata), 64'(OCD_CGROUP0 & 32'h00FF_FFFF));
     apb(0, ADDR_CGROUP + 4, 0);
     expect_eq("ID read by OpenOCD, written to CGROUP[1]", 64'(last_rdata), 64'h0048_5342);
+    apb(0, ADDR_CGROUP + 8, 0);
+    expect_eq("ERROR, BUSY and VALID of a write to ID, seen by OpenOCD", 64'(last_rdata), 64'h5);
   endtask
 
   // ===========================================================================
@@ -649,6 +758,7 @@ module tb_lhs_tap;
     if (name == "bypass" || name == "all") test_bypass();
     if (name == "pause" || name == "all") test_pause();
     if (name == "reg_access" || name == "all") test_reg_access();
+    if (name == "error" || name == "all") test_error();
     if (name == "tap_reset" || name == "all") test_tap_reset();
     if (name == "central_reset" || name == "all") test_central_reset();
     if (name == "sib" || name == "all") test_sib();
