@@ -66,10 +66,32 @@ def load(path):
                 registers.append((name, number(offset), int(count), access, number(reset)))
         match = re.fullmatch(r"4\.3\.\d+ (\w+)", heading)
         if match:
-            fields[match.group(1)] = [(bits, field, access) for bits, field, access, _, _ in rows]
+            fields[match.group(1)] = [(bits, field, access, number(reset))
+                                      for bits, field, access, reset, _ in rows]
     if not registers:
         sys.exit(f"no register map found in {path}")
+    check_resets(registers, fields)
     return registers, fields
+
+
+def bit_range(bits):
+    high, _, low = bits.partition(":")
+    return int(high), int(low) if low else int(high)
+
+
+def check_resets(registers, fields):
+    """Stops when a register's reset value differs from its fields' resets."""
+    for name, _, _, _, reset in registers:
+        if name not in fields:
+            continue
+        composed = 0
+        for bits, field, _, value in fields[name]:
+            high, low = bit_range(bits)
+            if value >> (high - low + 1):
+                sys.exit(f"{name}.{field}: reset {value} does not fit bits {bits}")
+            composed |= value << low
+        if composed != reset:
+            sys.exit(f"{name}: map reset 0x{reset:08X}, fields give 0x{composed:08X}")
 
 
 # =============================================================================
@@ -99,10 +121,8 @@ def render(registers, fields):
         else:
             out.append(f"#define {prefix + '_OFFSET':<40} 0x{offset:03X}u")
         out.append(f"#define {prefix + '_RESET':<40} 0x{reset:08X}u")
-        for bits, field, _ in fields.get(name, []):
-            high, _, low = bits.partition(":")
-            high = int(high)
-            low = int(low) if low else high
+        for bits, field, _, _ in fields.get(name, []):
+            high, low = bit_range(bits)
             mask = ((1 << (high - low + 1)) - 1) << low
             out.append(f"#define {prefix + '_' + field + '_SHIFT':<40} {low}u")
             out.append(f"#define {prefix + '_' + field + '_MASK':<40} 0x{mask:08X}u")

@@ -17,6 +17,10 @@
 /* VERSION: RO */
 #define LHS_VERSION_OFFSET                       0x004u
 #define LHS_VERSION_RESET                        0x00010000u
+#define LHS_VERSION_MINOR_SHIFT                  0u
+#define LHS_VERSION_MINOR_MASK                   0x0000FFFFu
+#define LHS_VERSION_MAJOR_SHIFT                  16u
+#define LHS_VERSION_MAJOR_MASK                   0xFFFF0000u
 
 /* CTRL: RW */
 #define LHS_CTRL_OFFSET                          0x008u

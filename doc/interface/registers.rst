@@ -137,7 +137,20 @@ rather than after the held tokens.
 Each table below gives the fields of one register. Array registers show one
 element.
 
-4.3.1 CTRL
+4.3.1 VERSION
+~~~~~~~~~~~~~
+
+VERSION gives the release of the register map. It reads 0x00010000 for release
+1.0, which this document describes.
+
+=====  ========  ====  =====  ===================================================================
+Bits   Field     Type  Reset  Description
+=====  ========  ====  =====  ===================================================================
+15:0   MINOR     RO    0      Minor release. Raised for additions that keep every field in place
+31:16  MAJOR     RO    1      Major release. Raised when a field moves or changes its meaning
+=====  ========  ====  =====  ===================================================================
+
+4.3.2 CTRL
 ~~~~~~~~~~
 
 ====  ==========  ====  =====  ===============================================================
@@ -146,7 +159,7 @@ Bits  Field       Type  Reset  Description
 0     ENABLE      RW    0      Admission enable. While it is 0 no queued command is admitted
 ====  ==========  ====  =====  ===============================================================
 
-4.3.2 STATUS
+4.3.3 STATUS
 ~~~~~~~~~~~~
 
 =====  ===============  ====  =====  ==========================================================
@@ -163,7 +176,7 @@ Bits   Field            Type  Reset  Description
 12:8   QUEUE_COUNT      RO    0      Number of valid queue entries, 0 to 16
 =====  ===============  ====  =====  ==========================================================
 
-4.3.3 IRQ_STATUS
+4.3.4 IRQ_STATUS
 ~~~~~~~~~~~~~~~~
 
 ====  ================  ====  =====  ============================================================
@@ -179,7 +192,7 @@ Bits  Field             Type  Reset  Description
 7     TRIGGER_DROPPED   W1C   0      A periodic trigger found the queue full
 ====  ================  ====  =====  ============================================================
 
-4.3.4 IRQ_ENABLE
+4.3.5 IRQ_ENABLE
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -188,7 +201,7 @@ Bits  Field     Type  Reset  Description
 7:0   ENABLE    RW    0      Enable of each IRQ_STATUS bit
 ====  ========  ====  =====  ====================================================================
 
-4.3.5 FAULT_STATUS
+4.3.6 FAULT_STATUS
 ~~~~~~~~~~~~~~~~~~
 
 ====  ==============  ====  =====  ==============================================================
@@ -200,7 +213,7 @@ Bits  Field           Type  Reset  Description
 3     INVALID_STATE   W1C   0      An engine reported an invalid state
 ====  ==============  ====  =====  ==============================================================
 
-4.3.6 FAULT_ENABLE
+4.3.7 FAULT_ENABLE
 ~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -209,7 +222,7 @@ Bits  Field     Type  Reset  Description
 3:0   ENABLE    RW    0xF    Enable of each FAULT_STATUS bit
 ====  ========  ====  =====  ====================================================================
 
-4.3.7 CMD_ADDR
+4.3.8 CMD_ADDR
 ~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -219,7 +232,7 @@ Bits   Field     Type  Reset  Description
                               aligned
 =====  ========  ====  =====  ===================================================================
 
-4.3.8 CMD_PUSH
+4.3.9 CMD_PUSH
 ~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -230,8 +243,8 @@ Bits   Field     Type  Reset  Description
 20:16  DIV       WO    0      Target shift divider, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
-4.3.9 CMD_CANCEL
-~~~~~~~~~~~~~~~~
+4.3.10 CMD_CANCEL
+~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
 Bits  Field     Type  Reset  Description
@@ -239,7 +252,7 @@ Bits  Field     Type  Reset  Description
 4:0   PART      WO    0      Partition whose queued commands are removed
 ====  ========  ====  =====  ====================================================================
 
-4.3.10 QUEUE_STATUS
+4.3.11 QUEUE_STATUS
 ~~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -250,7 +263,7 @@ Bits  Field     Type  Reset  Description
 9     EMPTY     RO    1      No entry is valid
 ====  ========  ====  =====  ====================================================================
 
-4.3.11 ABORT
+4.3.12 ABORT
 ~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -259,7 +272,7 @@ Bits  Field     Type  Reset  Description
 4:0   PART      WO    0      Partition whose live session is aborted
 ====  ========  ====  =====  ====================================================================
 
-4.3.12 RELEASE
+4.3.13 RELEASE
 ~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -268,7 +281,7 @@ Bits  Field     Type  Reset  Description
 4:0   PART      WO    0      Held partition to release
 ====  ========  ====  =====  ====================================================================
 
-4.3.13 HELD
+4.3.14 HELD
 ~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -277,7 +290,7 @@ Bits  Field     Type  Reset  Description
 23:0  MASK      RO    0      Bit ``p`` is set while partition ``p`` is held
 ====  ========  ====  =====  ====================================================================
 
-4.3.14 ACTIVE
+4.3.15 ACTIVE
 ~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -286,7 +299,7 @@ Bits  Field     Type  Reset  Description
 23:0  MASK      RO    0      Bit ``p`` is set while the session-table row of ``p`` is not IDLE
 ====  ========  ====  =====  ====================================================================
 
-4.3.15 BUDGET
+4.3.16 BUDGET
 ~~~~~~~~~~~~~
 
 =====  ==========  ====  =====  =================================================================
@@ -297,7 +310,7 @@ Bits   Field       Type  Reset  Description
 30:28  LEVEL       RO    0      Last budget level requested by the power controller
 =====  ==========  ====  =====  =================================================================
 
-4.3.16 HELD_TOTAL
+4.3.17 HELD_TOTAL
 ~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -306,7 +319,7 @@ Bits  Field     Type  Reset  Description
 17:0  TOKENS    RO    0      Sum of the tokens held by all sessions
 ====  ========  ====  =====  ====================================================================
 
-4.3.17 COMMIT
+4.3.18 COMMIT
 ~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -316,7 +329,7 @@ Bits  Field     Type  Reset  Description
                              force
 ====  ========  ====  =====  ====================================================================
 
-4.3.18 WAIT_BOUND
+4.3.19 WAIT_BOUND
 ~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  ========  =================================================================
@@ -325,7 +338,7 @@ Bits  Field     Type  Reset     Description
 23:0  CYCLES    RW    0x100000  Central cycles after which a queued command is aged
 ====  ========  ====  ========  =================================================================
 
-4.3.19 RAMP_STEP
+4.3.20 RAMP_STEP
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -334,7 +347,7 @@ Bits  Field     Type  Reset  Description
 9:0   TOKENS    RW    1023   Largest rise of the drawing total in one 256-cycle window
 ====  ========  ====  =====  ====================================================================
 
-4.3.20 BUDGET_CAP
+4.3.21 BUDGET_CAP
 ~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -343,7 +356,7 @@ Bits  Field     Type  Reset  Description
 9:0   TOKENS    RW    1023   Upper limit applied to every level budget
 ====  ========  ====  =====  ====================================================================
 
-4.3.21 TRIG_MERGED
+4.3.22 TRIG_MERGED
 ~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -352,7 +365,7 @@ Bits  Field     Type  Reset  Description
 15:0  COUNT     RO    0      Periodic triggers merged (4.6), saturating at 0xFFFF
 ====  ========  ====  =====  ====================================================================
 
-4.3.22 TRIG_DROPPED
+4.3.23 TRIG_DROPPED
 ~~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -361,7 +374,7 @@ Bits  Field     Type  Reset  Description
 15:0  COUNT     RO    0      Periodic triggers dropped on a full queue, saturating at 0xFFFF
 ====  ========  ====  =====  ====================================================================
 
-4.3.23 LEVEL_BUDGET
+4.3.24 LEVEL_BUDGET
 ~~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -370,7 +383,7 @@ Bits  Field     Type  Reset  Description
 9:0   TOKENS    RW    1023   Budget of level ``n``, 0 to 1,023 tokens
 ====  ========  ====  =====  ====================================================================
 
-4.3.24 BASE_COST
+4.3.25 BASE_COST
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -379,7 +392,7 @@ Bits  Field     Type  Reset  Description
 9:0   TOKENS    RW    64     Cost of partition ``n`` in plain mode at divider 16
 ====  ========  ====  =====  ====================================================================
 
-4.3.25 MODE_FACTOR
+4.3.26 MODE_FACTOR
 ~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -388,7 +401,7 @@ Bits  Field     Type  Reset  Description
 3:0   EIGHTHS   RW    8      Factor of toggle mode ``n`` in eighths (reset 8, 4, 2, 1)
 ====  ========  ====  =====  ====================================================================
 
-4.3.26 CGROUP
+4.3.27 CGROUP
 ~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -397,7 +410,7 @@ Bits  Field     Type  Reset  Description
 23:0  MEMBERS   RW    0      Members of conflict group ``n``
 ====  ========  ====  =====  ====================================================================
 
-4.3.27 RING_BASE
+4.3.28 RING_BASE
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -406,7 +419,7 @@ Bits  Field     Type  Reset  Description
 31:5  ADDR      RW    0      Bits 31:5 of the ring base address. Records are 32 bytes
 ====  ========  ====  =====  ====================================================================
 
-4.3.28 RING_SIZE
+4.3.29 RING_SIZE
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -415,7 +428,7 @@ Bits  Field     Type  Reset  Description
 15:0  RECORDS   RW    0      Ring size in records
 ====  ========  ====  =====  ====================================================================
 
-4.3.29 RING_HEAD
+4.3.30 RING_HEAD
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -424,7 +437,7 @@ Bits  Field     Type  Reset  Description
 15:0  INDEX     RO    0      Index of the next record the block writes
 ====  ========  ====  =====  ====================================================================
 
-4.3.30 RING_TAIL
+4.3.31 RING_TAIL
 ~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -433,7 +446,7 @@ Bits  Field     Type  Reset  Description
 15:0  INDEX     RW    0      Index of the next record software reads
 ====  ========  ====  =====  ====================================================================
 
-4.3.31 TEMPLATE_CMD
+4.3.32 TEMPLATE_CMD
 ~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -443,7 +456,7 @@ Bits   Field     Type  Reset  Description
 20:16  DIV       RW    16     Target divider of partition ``n``'s periodic command, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
-4.3.32 TEMPLATE_ADDR
+4.3.33 TEMPLATE_ADDR
 ~~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -452,7 +465,7 @@ Bits   Field     Type  Reset  Description
 31:6   ADDR      RW    0      Bits 31:6 of partition ``n``'s periodic descriptor address
 =====  ========  ====  =====  ===================================================================
 
-4.3.33 PART_STATUS
+4.3.34 PART_STATUS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -468,7 +481,7 @@ Bits   Field     Type  Reset  Description
 18:14  DIV       RO    0      Shift divider the session runs at
 =====  ========  ====  =====  ===================================================================
 
-4.3.34 PART_TOKENS
+4.3.35 PART_TOKENS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -477,7 +490,7 @@ Bits   Field     Type  Reset  Description
 12:0   TOKENS    RO    0      Tokens held by partition ``n``, as the token manager counts them
 =====  ========  ====  =====  ===================================================================
 
-4.3.35 PERIOD
+4.3.36 PERIOD
 ~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
