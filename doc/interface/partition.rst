@@ -366,6 +366,11 @@ Bits       Field
 15:14      Zero
 36:16      Pattern counter
 47:37      Zero
-111:48     Chain inputs 0 to 63
+111:48     Stimulus PRPG state, bit 48 holding PRPG bit 0
 175:112    MISR
 =========  ====================================================================
+
+The PRPG field holds the state whose phase shift gives the chain inputs of the
+next shift period. It is the seed after a load or a reseed and steps once per
+shift period. It keeps its value while the session is paused and after the
+session ends, and an engine reset clears it.

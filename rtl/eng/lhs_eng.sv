@@ -134,6 +134,7 @@ module lhs_eng
   logic                  stim_step;
   logic                  seed_ready;
   logic [NUM_CHAINS-1:0] stim_chain_in;
+  logic [PRPG_W-1:0]     stim_prpg;
   logic [63:0]           mask_seed;
   logic                  flush_active;
   logic                  flush_bit;
@@ -396,6 +397,7 @@ module lhs_eng
     .pattern_i       (pattern),
     .step_i          (stim_step),
     .chain_in_o      (stim_chain_in),
+    .prpg_o          (stim_prpg),
     .seed_wr_valid_i (seed_wr_valid),
     .seed_wr_data_i  (seed_wr_data),
     .seed_wr_ready_o (seed_wr_ready),
@@ -442,7 +444,7 @@ module lhs_eng
   logic [DBG_W-1:0] snapshot;
 
   assign snapshot = {misr,
-                     stim_chain_in[PRPG_W-1:0],
+                     stim_prpg,
                      11'd0, pattern_count,
                      2'd0, iso_status.engine_reset, iso_status.timeout, iso_status.held,
                      stalled, rate_in_force.pause, live, iso_status.state, ctrl_state};

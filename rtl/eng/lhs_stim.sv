@@ -17,6 +17,7 @@ module lhs_stim
   input  logic                  pattern_i,
   input  logic                  step_i,
   output logic [NUM_CHAINS-1:0] chain_in_o,
+  output logic [PRPG_W-1:0]     prpg_o,
 
   // Seed ring
   input  logic                  seed_wr_valid_i,
@@ -164,6 +165,7 @@ module lhs_stim
   end
 
   assign chain_in_o = chain_in_q;
+  assign prpg_o     = prpg_q;
 
   // ===========================================================================
   // Configuration fields used elsewhere

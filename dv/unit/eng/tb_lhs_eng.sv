@@ -992,6 +992,8 @@ module tb_lhs_eng;
     check(dbg[7:4] == 4'(ISO_IDLE), "debug partition state");
     check(dbg[8] == 1'b0, "debug live flag");
     check(dbg[16 +: PATTERN_W] == PATTERN_W'(s.patterns), "debug pattern counter");
+    check(dbg[48 +: PRPG_W] == model_prpg, $sformatf("debug PRPG %h, model %h",
+                                                      dbg[48 +: PRPG_W], model_prpg));
     check(dbg[112 +: 64] == r.signature, "debug signature");
 
     // TAP reset alone, then a read in the first TCK cycle after it

@@ -26,6 +26,7 @@ module tb_lhs_stim;
   logic                  pattern;
   logic                  step;
   logic [NUM_CHAINS-1:0] chain_in;
+  logic [PRPG_W-1:0]     prpg;
   logic                  seed_wr_valid;
   logic [63:0]           seed_wr_data;
   logic                  seed_wr_ready;
@@ -41,6 +42,7 @@ module tb_lhs_stim;
     .pattern_i       (pattern),
     .step_i          (step),
     .chain_in_o      (chain_in),
+    .prpg_o          (prpg),
     .seed_wr_valid_i (seed_wr_valid),
     .seed_wr_data_i  (seed_wr_data),
     .seed_wr_ready_o (seed_wr_ready),
@@ -135,6 +137,11 @@ module tb_lhs_stim;
       if (chain_in !== m_chain) begin
         errors++;
         $error("chain inputs differ from the model: got %h expected %h", chain_in, m_chain);
+      end
+      checks++;
+      if (prpg !== m_prpg) begin
+        errors++;
+        $error("PRPG state differs from the model: got %h expected %h", prpg, m_prpg);
       end
       if (seed_ready && (m_ring.size() < words_per_pattern())) begin
         errors++;
