@@ -243,10 +243,12 @@ RST-1
   ``clk_i`` after ``rst_ni`` rises, and every output listed here stays low until
   then. An APB access may start in the first cycle after ``rst_ni`` rises. It is
   held with wait states until the logic has left reset, and is then answered.
-  ``pwr_ack_o`` is the exception: an acknowledge that is high when the central
-  reset is asserted stays high until the request is seen low, so that the next
-  request cannot merge with the one already answered. Outside that case it is
-  low by the third rising edge of reset.
+  ``pwr_ack_o`` is low while ``rst_ni`` is low, also when it was high for a
+  request that ``pwr_req_i`` still holds. A request that is high when the
+  central logic leaves reset is taken as a new request under TOK-6, with the
+  level then on ``pwr_level_i``, and the first rising edge after the logic has
+  left reset is its edge 0. No session holds tokens after a reset and every
+  level has the same budget, so it is a rise and ``pwr_ack_o`` rises at edge 3.
 
 RST-2
   A central reset clears every register, the command queue, the session table and

@@ -115,8 +115,10 @@ TAP-10
 
 TAP-11
   A central reset while an access is in flight leaves the access to be executed
-  after the reset ends, on registers at their reset values. Its result and its
-  ERROR flag then return as usual.
+  after the reset ends, on registers at their reset values. This holds also when
+  the access had executed before the reset and its result had not yet reached
+  the TAP, so such an access can execute twice. Its result and ERROR flag then
+  return as usual, from one of the two executions.
 
 5.4 SIB chain
 -------------

@@ -68,6 +68,14 @@ raise a new request only after ``pwr_ack_o`` has fallen. The budget of a level
 is ``min(LEVEL_BUDGET[level], BUDGET_CAP)`` under the tables in force. After
 reset the acknowledged level is 0.
 
+A central reset ends the handshake in progress and drops ``pwr_ack_o`` (RST-1).
+The controller must therefore keep a request that is high when ``rst_ni`` falls
+high, with its level, until it sees ``pwr_ack_o`` rise after the reset, even if
+it saw the acknowledge before the reset. The block takes such a request as a new
+one when it leaves reset. A controller that dropped its request and raised the
+next one while the block was in reset, or before the block saw the request low,
+would have the two requests taken as one.
+
 TOK-5
   The acknowledged budget is the budget of the last acknowledged level. The budget
   in force is the acknowledged budget, or the requested budget while a cut is

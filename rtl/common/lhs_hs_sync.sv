@@ -8,7 +8,8 @@
 module lhs_hs_sync #(
   parameter int unsigned WIDTH         = 8,
   parameter int unsigned RESP_WIDTH    = 1,
-  parameter int unsigned SETTLE_CYCLES = 16
+  parameter int unsigned SETTLE_CYCLES = 16,
+  parameter int unsigned GAP_CYCLES    = 8
 ) (
   // Source domain
   input  logic                  src_clk_i,
@@ -36,7 +37,8 @@ module lhs_hs_sync #(
   lhs_hs_sync_src #(
     .WIDTH         (WIDTH),
     .RESP_WIDTH    (RESP_WIDTH),
-    .SETTLE_CYCLES (SETTLE_CYCLES)
+    .SETTLE_CYCLES (SETTLE_CYCLES),
+    .GAP_CYCLES    (GAP_CYCLES)
   ) u_src (
     .clk_i   (src_clk_i),
     .rst_ni  (src_rst_ni),

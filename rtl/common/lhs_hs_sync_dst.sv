@@ -27,10 +27,6 @@ module lhs_hs_sync_dst #(
   // Request synchronizer
   // ===========================================================================
 
-  // The request synchronizer and the acknowledge have no reset. A reset of
-  // this domain alone must not drop the acknowledge before the source has
-  // dropped its request, or the source could start its next transfer while
-  // the old request still looks high here, and the two would merge.
   logic req_sync;
 
   lhs_sync #(
@@ -38,7 +34,7 @@ module lhs_hs_sync_dst #(
     .RESET_VALUE (1'b0)
   ) u_req_sync (
     .clk_i  (clk_i),
-    .rst_ni (1'b1),
+    .rst_ni (rst_ni),
     .d_i    (req_i),
     .q_o    (req_sync)
   );
@@ -49,8 +45,10 @@ module lhs_hs_sync_dst #(
 
   // The source holds data_i from before it raises the request until it sees
   // the acknowledge, so it is stable when the synchronized request is seen.
-  // After a reset here a request still held high is captured and offered
-  // again, because the logic behind this port has lost it.
+  // A reset here drops the acknowledge. A request still held high when the
+  // reset ends is then captured and offered as a new one, because the logic
+  // behind this port has lost it, and the source must keep such a request up
+  // until it sees the acknowledge rise again.
   logic                  ack_q;
   logic                  pending_q;
   logic                  withdrawn_q;
@@ -85,10 +83,10 @@ module lhs_hs_sync_dst #(
     end
   end
 
-  // Falls only once the request is seen low, also while in reset. At power-up
-  // the source's reset drives the request low, which clears it.
-  always_ff @(posedge clk_i) begin
-    if (answer && !withdrawn_q && req_sync) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+    end else if (answer && !withdrawn_q && req_sync) begin
       ack_q <= 1'b1;
     end else if (!req_sync) begin
       ack_q <= 1'b0;

@@ -8,7 +8,8 @@
 module lhs_hs_sync_src #(
   parameter int unsigned WIDTH         = 8,
   parameter int unsigned RESP_WIDTH    = 1,
-  parameter int unsigned SETTLE_CYCLES = 16
+  parameter int unsigned SETTLE_CYCLES = 16,
+  parameter int unsigned GAP_CYCLES    = 8
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -51,6 +52,12 @@ module lhs_hs_sync_src #(
   // destination sees a request cut short by the reset as withdrawn before a
   // new one is raised. This covers a destination clock up to four times
   // slower than this one.
+  //
+  // After every transfer the request stays low for at least GAP_CYCLES. A
+  // reset of the destination drops the acknowledge, so the next request could
+  // otherwise rise before the destination has seen this one fall, and the
+  // two would merge. Eight cycles cover a destination clock up to three
+  // times slower than this one.
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   logic                  req_q;
@@ -70,6 +77,8 @@ module lhs_hs_sync_src #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
+    end else if (finish) begin
+      settle_q <= SETTLE_W'(SETTLE_CYCLES - GAP_CYCLES);
     end else if (!settled) begin
       settle_q <= settle_q + 1'b1;
     end
@@ -116,5 +125,11 @@ module lhs_hs_sync_src #(
   `LHS_ASSERT(data_held, req_q |=> !req_q || $stable(data_q), clk_i, rst_ni)
   `LHS_ASSERT_KNOWN_IF(data_known, data_i, accept, clk_i, rst_ni)
   `LHS_ASSERT(one_done_per_request, done_q |-> !req_q, clk_i, rst_ni)
+
+  initial begin
+    if (GAP_CYCLES < 1 || GAP_CYCLES > SETTLE_CYCLES) begin
+      $fatal(1, "lhs_hs_sync_src needs 1 <= GAP_CYCLES <= SETTLE_CYCLES");
+    end
+  end
 
 endmodule

@@ -165,9 +165,12 @@ module lhs_tap
   assign dst_resp.error = tap_err_i;
   assign dst_resp.data  = tap_rdata_i;
 
+  // The central clock is six times faster than TCK, so one TCK cycle with the
+  // request low is enough for the central side to see it fall.
   lhs_hs_sync #(
     .WIDTH      ($bits(tap_reg_dr_t)),
-    .RESP_WIDTH ($bits(tap_resp_t))
+    .RESP_WIDTH ($bits(tap_resp_t)),
+    .GAP_CYCLES (1)
   ) u_access_sync (
     .src_clk_i   (tck_i),
     .src_rst_ni  (trst_ni),

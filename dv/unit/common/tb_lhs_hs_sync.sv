@@ -91,13 +91,23 @@ module tb_lhs_hs_sync;
     $error("%0t: %s", $realtime, text);
   endfunction
 
-  // A transfer arrives once, also across a destination reset, and may be
-  // missing only if the source was reset after accepting it.
+  // A transfer arrives once and may be missing only if the source was reset
+  // after accepting it. A destination reset drops the acknowledge, so the
+  // last transfer delivered before that reset is delivered once more after
+  // it if its request is still up when the reset ends.
+  int      dst_resets_at_delivery = 0;
+  int      redelivered            = 0;
+
   function automatic void check_delivery(logic [WIDTH-1:0] data);
     int id;
     id = int'(data[WIDTH-1 -: ID_W]);
     if (data[ID_W-1:0] !== check_word(ID_W'(id)) || id >= accepted_src_resets.size()) begin
       fail($sformatf("delivered data %h was never sent", data));
+      return;
+    end
+    if (id == last_id && dst_resets != dst_resets_at_delivery) begin
+      dst_resets_at_delivery = dst_resets;
+      redelivered++;
       return;
     end
     if (id <= last_id) begin
@@ -111,6 +121,7 @@ module tb_lhs_hs_sync;
       dropped++;
     end
     last_id = id;
+    dst_resets_at_delivery = dst_resets;
     delivered++;
   endfunction
 
@@ -242,7 +253,8 @@ module tb_lhs_hs_sync;
     stalled_resets++;
   endtask
 
-  // The destination is reset while its acknowledge is on its way to the source
+  // The destination is reset while its acknowledge is on its way to the
+  // source, which then keeps its request up and has it delivered again
   task automatic reset_destination_after_delivery();
     do begin
       @(posedge dst_clk);
@@ -329,12 +341,12 @@ module tb_lhs_hs_sync;
       end
     end
 
-    $display("sent %0d, delivered %0d, dropped by reset %0d, done %0d",
-             accepted_src_resets.size(), delivered, dropped, dones);
+    $display("sent %0d, delivered %0d, delivered again after a reset %0d, dropped by reset %0d, done %0d",
+             accepted_src_resets.size(), delivered, redelivered, dropped, dones);
     $display("source resets %0d (%0d under a held offer), destination resets %0d (%0d after a delivery)",
              src_resets, stalled_resets, dst_resets, delivery_resets);
     $display("first-cycle checks %0d", first_checks);
-    if (delivered < 500 || stalled_resets == 0 || delivery_resets == 0) begin
+    if (delivered < 500 || stalled_resets == 0 || delivery_resets == 0 || redelivered == 0) begin
       fail("too little traffic or too few resets to judge the test");
     end
     if (errors == 0) begin

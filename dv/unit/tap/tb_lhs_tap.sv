@@ -568,6 +568,7 @@ module tb_lhs_tap;
   task automatic test_central_reset();
     logic [127:0] dout;
     logic [31:0]  d;
+    int           kept = 0;
     set_ir(IR_REG_ACCESS);
     shift_dr(REG_DR_BITS, reg_dr(1, ADDR_RING_TAIL, 32'h1234), dout);
     @(negedge clk);
@@ -581,6 +582,41 @@ module tb_lhs_tap;
     reg_read(ADDR_RING_TAIL, d);
     checks++;
     if (d !== 32'h1234 && d !== 32'h0) fail("RING_TAIL after central reset");
+
+    // The central reset falls at every point of an access, from its start to
+    // well after its result has returned. A write to RING_TAIL shows whether
+    // it executed after the reset, and a write to ID must return ERROR.
+    for (int k = 0; k < 48; k++) begin
+      logic [31:0] v;
+      bit          refused;
+      v       = 32'h100 + 32'(k);
+      refused = (k % 3 == 2);
+      shift_dr(REG_DR_BITS, reg_dr(1, refused ? ADDR_ID : ADDR_RING_TAIL, v), dout, 1);
+      fork
+        tck_idle(16);
+        begin
+          #(TCK_HALF + 1.667 * k);
+          rst_n = 1'b0;
+          #(5.0 + 0.37 * (k % 9));
+          rst_n = 1'b1;
+        end
+      join
+      shift_dr(REG_DR_BITS, reg_dr(0, ADDR_ID, 0), dout);
+      expect_eq($sformatf("central reset at %0d: valid", k), 64'(dout[32]), 64'h1);
+      expect_eq($sformatf("central reset at %0d: busy", k), 64'(dout[33]), 64'h0);
+      expect_eq($sformatf("central reset at %0d: error", k), 64'(dout[34]), 64'(refused));
+      tck_idle(8);
+      reg_read(ADDR_RING_TAIL, d);
+      checks++;
+      if (!refused && d === v) begin
+        kept++;
+      end else if (d !== 32'h0) begin
+        fail($sformatf("central reset at %0d: RING_TAIL %h", k, d));
+      end
+    end
+    $display("accesses kept across a central reset: %0d", kept);
+    checks++;
+    if (kept == 0) fail("no access was executed after a central reset");
     set_ir(IR_IDCODE);
   endtask
 
