@@ -386,7 +386,8 @@ module lhs_eng_ctrl
 
   logic start_flush;
 
-  assign start_flush = (state_q == C_ISO) && (state_d == C_ARM2);
+  assign start_flush = (state_q == C_ISO) && (iso_state_i == ISO_READY) && granted_q
+                    && cfg_i.flush && !abort_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,11 +586,38 @@ module lhs_eng_ctrl
   end
 
   // ===========================================================================
+  // Registered state decodes
+  // ===========================================================================
+
+  // The link's up arbitration and down dispatch read these decodes. They are
+  // taken from state_d one cycle ahead, so the state decode stays off the
+  // credit adders and the message load enables.
+  logic live_q;
+  logic abortable_q;
+  logic aborted_req_q;
+  logic report_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q        <= 1'b0;
+      abortable_q   <= 1'b0;
+      aborted_req_q <= 1'b0;
+      report_req_q  <= 1'b0;
+    end else begin
+      live_q        <= (state_d != C_IDLE);
+      abortable_q   <= (state_d != C_IDLE) && (state_d != C_RELEASE) && (state_d != C_REPORT)
+                    && (state_d != C_ABORT) && (state_d != C_ABORT_SEND);
+      aborted_req_q <= (state_d == C_ABORT_SEND);
+      report_req_q  <= (state_d == C_REPORT);
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign live_o           = (state_q != C_IDLE);
-  assign abortable_o      = abortable;
+  assign live_o           = live_q;
+  assign abortable_o      = abortable_q;
   assign tag_o            = tag_q;
   assign epoch_o          = epoch_q;
   assign session_end_o    = ((state_q == C_REPORT) || (state_q == C_ABORT_SEND)) && report_done_i;
@@ -616,10 +644,10 @@ module lhs_eng_ctrl
 
   assign loaded_o         = (state_q == C_CAPT) && take_i && (pattern_q == '0);
   assign stall_o          = self_pause;
-  assign aborted_req_o    = (state_q == C_ABORT_SEND);
+  assign aborted_req_o    = aborted_req_q;
   assign aborted_status_o    = abort_status_q;
   assign aborted_no_effect_o = start_bad_q;
-  assign report_req_o     = (state_q == C_REPORT);
+  assign report_req_o     = report_req_q;
 
   assign state_o          = state_q;
   assign pattern_count_o  = pattern_q;
@@ -644,5 +672,11 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_patterns_bounded, pattern_q <= cfg_i.pattern_count || state_q == C_IDLE, clk_i, rst_ni)
   `LHS_ASSERT(a_one_request, !(run_req_q && release_q), clk_i, rst_ni)
   `LHS_ASSERT(a_start_after_grant, running_q |-> granted_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_live_decode, live_q == (state_q != C_IDLE), clk_i, rst_ni)
+  `LHS_ASSERT(a_abortable_decode, abortable_q == abortable, clk_i, rst_ni)
+  `LHS_ASSERT(a_report_decode, report_req_q == (state_q == C_REPORT), clk_i, rst_ni)
+  `LHS_ASSERT(a_aborted_decode, aborted_req_q == (state_q == C_ABORT_SEND), clk_i, rst_ni)
+  `LHS_ASSERT(a_flush_start, start_flush == ((state_q == C_ISO) && (state_d == C_ARM2)), clk_i,
+              rst_ni)
 
 endmodule

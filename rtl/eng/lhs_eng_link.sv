@@ -450,8 +450,8 @@ module lhs_eng_link
       end
       loaded_q    <= (loaded_q && !loaded_pop) || loaded_i;
       stall_q     <= (stall_q && !stall_pop) || stall_i;
-      seed_cred_q <= (seed_pop ? '0 : seed_cred_q) + CRED_W'(seed_credit_i);
-      exp_cred_q  <= (exp_pop ? '0 : exp_cred_q) + CRED_W'(exp_credit_i);
+      seed_cred_q <= seed_pop ? CRED_W'(seed_credit_i) : seed_cred_q + CRED_W'(seed_credit_i);
+      exp_cred_q  <= exp_pop ? CRED_W'(exp_credit_i) : exp_cred_q + CRED_W'(exp_credit_i);
       if (done_sent) begin
         beat_q <= '0;
       end else if (beat_pop) begin
