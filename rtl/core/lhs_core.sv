@@ -309,6 +309,7 @@ module lhs_core
   lhs_sched u_sched (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
+    .test_en_i         (test_en_i),
     .cfg_i             (cfg),
     .tables_i          (tables),
     .q_valid_i         (q_valid),

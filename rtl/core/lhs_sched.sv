@@ -10,6 +10,7 @@ module lhs_sched
 (
   input  logic                                    clk_i,
   input  logic                                    rst_ni,
+  input  logic                                    test_en_i,
 
   input  lhs_cfg_t                                cfg_i,
   input  lhs_tables_t                             tables_i,
@@ -41,8 +42,8 @@ module lhs_sched
   output logic                                    unfundable_o
 );
 
-
-  localparam int unsigned READY_W = 2;
+  localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned PAIRS    = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
 
   function automatic logic [QUEUE_DEPTH-1:0] oldest(
@@ -60,15 +61,31 @@ module lhs_sched
     return pick;
   endfunction
 
+  // Position of entry pair (e, f), e < f, in the upper triangle
+  function automatic int unsigned pair_index(input int unsigned e, input int unsigned f);
+    return e * (2 * QUEUE_DEPTH - e - 1) / 2 + (f - e - 1);
+  endfunction
+
+  function automatic logic [QUEUE_DEPTH-1:0] one_hot(input logic valid,
+                                                     input logic [QUEUE_IDX_W-1:0] index);
+    logic [QUEUE_DEPTH-1:0] hot;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      hot[e] = valid && (index == QUEUE_IDX_W'(e));
+    end
+    return hot;
+  endfunction
+
   // ===========================================================================
   // Entry decode
   // ===========================================================================
 
   logic [QUEUE_DEPTH-1:0][NUM_PART-1:0]    part_hot;
   logic [QUEUE_DEPTH-1:0][NUM_CGROUPS-1:0] entry_groups;
+  logic [QUEUE_DEPTH-1:0]                  part_valid;
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      part_valid[e] = (q_cmd_i[e].part < PART_W'(NUM_PART));
       for (int p = 0; p < NUM_PART; p++) begin
         part_hot[e][p] = (q_cmd_i[e].part == PART_W'(p));
       end
@@ -84,15 +101,14 @@ module lhs_sched
 
   localparam int unsigned COST_KEY_W = PART_W + 2;
 
-  logic [QUEUE_DEPTH-1:0][COST_W-1:0] cost;
-  logic [QUEUE_DEPTH-1:0]             cost_fresh;
+  logic [QUEUE_DEPTH-1:0][COST_W-1:0]     cost;
+  logic [QUEUE_DEPTH-1:0][COST_KEY_W-1:0] cost_key;
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_cost
-    logic [BASE_W-1:0]     base;
-    logic [FACTOR_W-1:0]   own;
-    logic [FACTOR_W-1:0]   plain;
-    logic [FACTOR_W-1:0]   factor;
-    logic [COST_KEY_W-1:0] cost_key;
+    logic [BASE_W-1:0]   base;
+    logic [FACTOR_W-1:0] own;
+    logic [FACTOR_W-1:0] plain;
+    logic [FACTOR_W-1:0] factor;
 
     always_comb begin
       base = '0;
@@ -116,45 +132,38 @@ module lhs_sched
       .div_i    (DIV_SLOW),
       .key_i    ({q_cmd_i[e].part, q_cmd_i[e].mode}),
       .cost_o   (cost[e]),
-      .key_o    (cost_key)
+      .key_o    (cost_key[e])
     );
-
-    assign cost_fresh[e] = (cost_key == {q_cmd_i[e].part, q_cmd_i[e].mode});
   end
 
   // ===========================================================================
-  // Entry age, wait counters and conflicts
+  // Entry age and readiness
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0][READY_W-1:0]      ready_q;
+  // An entry is ready once the price of its command has left the pipeline.
+  // The queue changes a command only together with q_alloc_i, so the count
+  // alone tells when the price is fresh.
+  logic [QUEUE_DEPTH-1:0][SETTLE_W-1:0]     settle_q;
   logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_q;
-  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0]  conflict_q;
-  logic [QUEUE_DEPTH-1:0]                   flagged_q;
   logic [QUEUE_DEPTH-1:0]                   ready;
   logic [QUEUE_DEPTH-1:0]                   aged;
-  logic [QUEUE_DEPTH-1:0]                   unfundable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q    <= '0;
-      wait_q     <= '0;
-      conflict_q <= '0;
+      settle_q <= '0;
+      wait_q   <= '0;
     end else begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (q_alloc_i[e] || !q_valid_i[e]) begin
-          ready_q[e] <= '0;
-          wait_q[e]  <= '0;
+          settle_q[e] <= '0;
+          wait_q[e]   <= '0;
         end else begin
-          if (ready_q[e] != '1) begin
-            ready_q[e] <= ready_q[e] + READY_W'(1);
+          if (settle_q[e] != '1) begin
+            settle_q[e] <= settle_q[e] + SETTLE_W'(1);
           end
           if (wait_q[e] < cfg_i.wait_bound) begin
             wait_q[e] <= wait_q[e] + WAIT_BOUND_W'(1);
           end
-        end
-        for (int f = 0; f < QUEUE_DEPTH; f++) begin
-          conflict_q[e][f] <= (part_hot[e] == part_hot[f]) ||
-                              ((entry_groups[e] & entry_groups[f]) != '0);
         end
       end
     end
@@ -162,11 +171,76 @@ module lhs_sched
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      ready[e]      = q_valid_i[e] && !q_alloc_i[e] && (ready_q[e] == '1) && cost_fresh[e] &&
-                      (part_hot[e] != '0);
-      aged[e]       = ready[e] && (wait_q[e] >= cfg_i.wait_bound);
-      unfundable[e] = ready[e] && ((cost[e] > COST_W'(tables_i.ramp_step)) ||
-                                   (cost[e] > COST_W'(budget_in_force_i)));
+      ready[e] = q_valid_i[e] && !q_alloc_i[e] && (settle_q[e] == '1) && part_valid[e];
+      aged[e]  = ready[e] && (wait_q[e] >= cfg_i.wait_bound);
+    end
+  end
+
+  // ===========================================================================
+  // Cost checks
+  // ===========================================================================
+
+  logic [TOTAL_W-1:0]     room_after;
+  logic [QUEUE_DEPTH-1:0] fundable_d;
+  logic [QUEUE_DEPTH-1:0] fits_d;
+  logic [QUEUE_DEPTH-1:0] fundable_q;
+  logic [QUEUE_DEPTH-1:0] afford_q;
+
+  // Compared against the room left once this cycle's admission is booked, so
+  // the next selection never sees tokens that were just granted. The take
+  // arrives late and only picks one of the two results.
+  assign room_after = (room_i > TOTAL_W'(offer_cost_o)) ? room_i - TOTAL_W'(offer_cost_o) : '0;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      logic fits_now;
+      logic fits_after;
+      fundable_d[e] = (cost[e] <= COST_W'(tables_i.ramp_step)) &&
+                      (cost[e] <= COST_W'(budget_in_force_i));
+      fits_now      = (TOTAL_W'(cost[e]) <= room_i);
+      fits_after    = (TOTAL_W'(cost[e]) <= room_after);
+      fits_d[e]     = offer_take_i ? fits_after : fits_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fundable_q <= '0;
+      afford_q   <= '0;
+    end else begin
+      fundable_q <= fundable_d;
+      afford_q   <= fundable_d & fits_d;
+    end
+  end
+
+  // ===========================================================================
+  // Entry conflicts
+  // ===========================================================================
+
+  // Symmetric, so only the upper triangle is stored
+  logic [PAIRS-1:0]                        pair_q;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] conflict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+    end else begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        for (int f = e + 1; f < QUEUE_DEPTH; f++) begin
+          pair_q[pair_index(e, f)] <= (q_cmd_i[e].part == q_cmd_i[f].part) ||
+                                      ((entry_groups[e] & entry_groups[f]) != '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      conflict[e][e] = 1'b1;
+      for (int f = e + 1; f < QUEUE_DEPTH; f++) begin
+        conflict[e][f] = pair_q[pair_index(e, f)];
+        conflict[f][e] = pair_q[pair_index(e, f)];
+      end
     end
   end
 
@@ -178,6 +252,7 @@ module lhs_sched
   logic [NUM_PART-1:0]    busy;
   logic [NUM_CGROUPS-1:0] group_busy;
   logic [NUM_PART-1:0]    blocked;
+  logic [NUM_PART-1:0]    free_q;
 
   assign busy = active_i | pending_q;
 
@@ -195,40 +270,69 @@ module lhs_sched
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else begin
+      free_q <= row_idle_i & ~blocked;
+    end
+  end
+
   // ===========================================================================
   // Eligibility
   // ===========================================================================
 
+  logic [QUEUE_DEPTH-1:0] blocker_q;
+  logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] eligible_q;
-  logic [QUEUE_DEPTH-1:0] reserve_free_q;
-  logic [QUEUE_DEPTH-1:0] eligible_d;
   logic [QUEUE_DEPTH-1:0] eligible_free_d;
-  logic [QUEUE_DEPTH-1:0] offer_hot_q;
-  logic [QUEUE_DEPTH-1:0] remove_hot_q;
-  logic [QUEUE_DEPTH-1:0] select_hot;
-  logic [QUEUE_DEPTH-1:0] age_blocker;
+  logic [QUEUE_DEPTH-1:0] eligible_d;
+  logic [QUEUE_DEPTH-1:0] reserve_request;
+  logic [QUEUE_DEPTH-1:0] reserve_hot_d;
+  logic [QUEUE_DEPTH-1:0] reserve_hot_q;
+  logic [QUEUE_IDX_W-1:0] offer_idx_q;
+  logic                   select_valid;
+  logic [QUEUE_IDX_W-1:0] select_idx;
 
-  // The next offer is held apart from this selection and from an admission
-  // not yet visible as pending
+  // free_q, blocker_q, aged_q and fundable_q all hold the state of the cycle
+  // before, so a reservation never sees a blocker one cycle later than the
+  // entries it blocks. An admission reaches free_q through pending_q two
+  // cycles after its take, so until then the conflicts of the taken entry are
+  // masked by entry, first by the take itself and then by the removal.
   always_comb begin
-    for (int f = 0; f < QUEUE_DEPTH; f++) begin
-      age_blocker[f] = aged[f] && !unfundable[f] && |(row_idle_i & part_hot[f]);
-    end
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      logic partition_free;
+      logic entry_free;
       logic aged_ahead;
+      logic removed;
       logic in_flight;
-      partition_free = |(row_idle_i & ~blocked & part_hot[e]);
-      aged_ahead     = 1'b0;
-      in_flight      = 1'b0;
+      entry_free = |(free_q & part_hot[e]);
+      aged_ahead = 1'b0;
       for (int f = 0; f < QUEUE_DEPTH; f++) begin
-        aged_ahead = aged_ahead | (age_blocker[f] & q_older_i[f][e] & conflict_q[e][f]);
-        in_flight  = in_flight |
-                     (conflict_q[e][f] & ((offer_hot_q[f] & offer_take_i) | select_hot[f]));
+        aged_ahead = aged_ahead | (blocker_q[f] & q_older_i[f][e] & conflict[e][f]);
       end
-      eligible_free_d[e] = cfg_i.enable && ready[e] && partition_free && !aged_ahead &&
-                           !remove_hot_q[e];
+      removed    = q_remove_o && conflict[e][q_remove_idx_o];
+      in_flight  = (offer_take_i && conflict[e][offer_idx_q]) ||
+                   (select_valid && conflict[e][select_idx]);
+      eligible_free_d[e] = cfg_i.enable && ready[e] && entry_free && !aged_ahead && !removed;
       eligible_d[e]      = eligible_free_d[e] && !in_flight;
+    end
+    reserve_request = eligible_free_d & aged_q & fundable_q;
+    reserve_hot_d   = oldest(reserve_request, q_older_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocker_q     <= '0;
+      aged_q        <= '0;
+      eligible_q    <= '0;
+      reserve_hot_q <= '0;
+    end else begin
+      for (int f = 0; f < QUEUE_DEPTH; f++) begin
+        blocker_q[f] <= aged[f] && fundable_d[f] && |(row_idle_i & part_hot[f]);
+      end
+      aged_q        <= aged;
+      eligible_q    <= eligible_d;
+      reserve_hot_q <= reserve_hot_d;
     end
   end
 
@@ -236,33 +340,26 @@ module lhs_sched
   // Selection
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0] reserve_request;
-  logic [QUEUE_DEPTH-1:0] reserve_hot;
-  logic                   reserve_valid;
   logic [QUEUE_DEPTH-1:0] candidate;
+  logic [QUEUE_DEPTH-1:0] select_hot;
 
   always_comb begin
-    // Entries cancelled since eligibility was registered drop out here
-    reserve_request = reserve_free_q & ready & ~remove_hot_q;
-    reserve_hot     = oldest(reserve_request, q_older_i);
-    reserve_valid   = |reserve_hot;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      candidate[e] = eligible_q[e] && ready[e] && !unfundable[e] && !remove_hot_q[e] &&
-                     (TOTAL_W'(cost[e]) <= room_i) && (!reserve_valid || reserve_hot[e]);
+      candidate[e] = q_valid_i[e] && eligible_q[e] && afford_q[e] &&
+                     (!reserve_valid_o || reserve_hot_q[e]);
     end
-    select_hot = oldest(candidate, q_older_i);
+    select_hot   = oldest(candidate, q_older_i);
+    select_valid = |select_hot;
   end
 
   // ===========================================================================
   // Offer, answer and removal
   // ===========================================================================
 
-  logic [QUEUE_IDX_W-1:0] select_idx;
-  logic [QUEUE_IDX_W-1:0] offer_idx_q;
-  lhs_cmd_t               select_cmd;
-  logic [COST_W-1:0]      select_cost;
-  logic [COST_W-1:0]      reserve_cost;
-  logic [NUM_PART-1:0]    offer_part_hot;
+  lhs_cmd_t            select_cmd;
+  logic [COST_W-1:0]   select_cost;
+  logic [COST_W-1:0]   reserve_cost;
+  logic [NUM_PART-1:0] offer_part_hot;
 
   always_comb begin
     select_idx   = '0;
@@ -273,7 +370,7 @@ module lhs_sched
       select_idx   = select_idx | (select_hot[e] ? QUEUE_IDX_W'(e) : '0);
       select_cmd   = select_cmd | (select_hot[e] ? q_cmd_i[e] : '0);
       select_cost  = select_cost | (select_hot[e] ? cost[e] : '0);
-      reserve_cost = reserve_cost | (reserve_hot[e] ? cost[e] : '0);
+      reserve_cost = reserve_cost | (reserve_hot_d[e] ? cost[e] : '0);
     end
     offer_part_hot = '0;
     for (int p = 0; p < NUM_PART; p++) begin
@@ -282,18 +379,16 @@ module lhs_sched
   end
 
   // A command cancelled or replaced in the cycle it was selected is not offered
-  logic offer_q;
-  logic offer_live;
+  logic                   offer_q;
+  logic [QUEUE_DEPTH-1:0] flagged_q;
+  logic [QUEUE_DEPTH-1:0] unfundable;
 
-  assign offer_live    = offer_q && |(offer_hot_q & q_valid_i & ~q_alloc_i);
-  assign offer_valid_o = offer_live;
+  assign offer_valid_o = offer_q && q_valid_i[offer_idx_q] && !q_alloc_i[offer_idx_q];
+  assign unfundable    = ready & ~fundable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eligible_q       <= '0;
-      reserve_free_q   <= '0;
       offer_q          <= 1'b0;
-      offer_hot_q      <= '0;
       offer_idx_q      <= '0;
       offer_cmd_o      <= '0;
       offer_cost_o     <= '0;
@@ -302,25 +397,20 @@ module lhs_sched
       reserve_cost_o   <= '0;
       q_remove_o       <= 1'b0;
       q_remove_idx_o   <= '0;
-      remove_hot_q     <= '0;
       pending_q        <= '0;
       flagged_q        <= '0;
       unfundable_o     <= 1'b0;
     end else begin
-      eligible_q       <= eligible_d;
-      reserve_free_q   <= eligible_free_d & aged & ~unfundable;
-      offer_q          <= |select_hot;
-      offer_hot_q      <= select_hot;
+      offer_q          <= select_valid;
       offer_idx_q      <= select_idx;
       offer_cmd_o      <= select_cmd;
       offer_cost_o     <= select_cost;
-      offer_reserved_o <= reserve_valid;
-      reserve_valid_o  <= reserve_valid;
+      offer_reserved_o <= reserve_valid_o;
+      reserve_valid_o  <= |reserve_request;
       reserve_cost_o   <= reserve_cost;
 
       q_remove_o       <= offer_take_i;
       q_remove_idx_o   <= offer_idx_q;
-      remove_hot_q     <= offer_take_i ? offer_hot_q : '0;
 
       // A partition stays pending from its admission until the table shows it active
       pending_q        <= (pending_q & ~active_i) | (offer_take_i ? offer_part_hot : '0);
@@ -336,12 +426,12 @@ module lhs_sched
     end
   end
 
-  assign q_inflight_o = (offer_valid_o ? offer_hot_q : '0) | remove_hot_q;
+  assign q_inflight_o = one_hot(offer_valid_o, offer_idx_q) | one_hot(q_remove_o, q_remove_idx_o);
 
   logic unused_fields;
 
   assign unused_fields = ^{cfg_i.ring_base, cfg_i.ring_size, cfg_i.ring_tail, tables_i.level_budget,
-                           tables_i.cap};
+                           tables_i.cap, cost_key, test_en_i};
 
   // ===========================================================================
   // Assertions
@@ -374,13 +464,64 @@ module lhs_sched
   `LHS_ASSERT_I(a_group_members_apart,
                 conflict_free || regrouped_q || (cfg_i.cgroup != cgroup_q),
                 clk_i, rst_ni)
-  `LHS_ASSERT_I(a_offer_one_hot,
-                ((offer_hot_q & (offer_hot_q - 1'b1)) == '0) && (offer_q == |offer_hot_q),
-                clk_i, rst_ni)
   `LHS_ASSERT_I(a_take_on_offer, !offer_take_i || offer_valid_o, clk_i, rst_ni)
   `LHS_ASSERT_I(a_offer_partition_free,
                 !offer_valid_o || ((offer_part_hot & blocked) == '0),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_remove_valid, !q_remove_o || q_valid_i[q_remove_idx_o], clk_i, rst_ni)
+  `LHS_ASSERT_I(a_select_one_hot, (select_hot & (select_hot - 1'b1)) == '0, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  function automatic logic shares(input logic [PART_W-1:0] a, input logic [PART_W-1:0] b,
+                                  input logic [NUM_CGROUPS-1:0][NUM_PART-1:0] groups);
+    logic result;
+    result = (a == b);
+    for (int g = 0; g < NUM_CGROUPS; g++) begin
+      result = result | (groups[g][a] & groups[g][b]);
+    end
+    return result;
+  endfunction
+
+  // Price freshness and command stability
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
+    `LHS_ASSERT(a_cost_fresh, ready[e] |-> (cost_key[e] == {q_cmd_i[e].part, q_cmd_i[e].mode}),
+                clk_i, rst_ni)
+    `LHS_ASSERT(a_cmd_held, q_valid_i[e] && !q_alloc_i[e] |-> $stable(q_cmd_i[e]), clk_i, rst_ni)
+  end
+
+  // Conflict race: the cycle after an admission, no command of the same
+  // partition or of a shared conflict group is offered
+  `LHS_ASSERT(a_no_conflict_after_take,
+              offer_take_i ##1 (offer_valid_o && (cfg_i.cgroup == cgroup_q)) |->
+                !shares(offer_cmd_o.part, $past(offer_cmd_o.part), cfg_i.cgroup),
+              clk_i, rst_ni)
+
+  // First fit in age order: the entry chosen is the oldest one that is
+  // eligible, affordable and not held back by a reservation, and it is
+  // offered in the next cycle
+  logic [QUEUE_DEPTH-1:0] fitting;
+  logic [QUEUE_DEPTH-1:0] older_than_pick;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      fitting[e]         = q_valid_i[e] && eligible_q[e] && afford_q[e] &&
+                           (!reserve_valid_o || reserve_hot_q[e]);
+      older_than_pick[e] = q_older_i[e][select_idx];
+    end
+  end
+
+  `LHS_ASSERT(a_fitting_selected, (fitting != '0) |-> select_valid, clk_i, rst_ni)
+  `LHS_ASSERT(a_oldest_fitting,
+              select_valid |-> fitting[select_idx] && ((fitting & older_than_pick) == '0),
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_reserved_first,
+              select_valid && reserve_valid_o |-> reserve_hot_q[select_idx],
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_selection_offered,
+              select_valid |=> offer_q && (offer_idx_q == $past(select_idx)) &&
+                               (offer_cmd_o == $past(q_cmd_i[select_idx])) &&
+                               (offer_cost_o == $past(cost[select_idx])),
+              clk_i, rst_ni)
+`endif
 
 endmodule

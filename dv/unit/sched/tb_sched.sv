@@ -55,6 +55,7 @@ module tb_sched;
   lhs_sched dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
+    .test_en_i         (1'b0),
     .cfg_i             (cfg),
     .tables_i          (tables),
     .q_valid_i         (q_valid),
