@@ -293,4 +293,33 @@ module lhs_iso
   `LHS_ASSERT(a_clamp_before_allow, $rose(allow_q) |-> $past(clamp_q), clk_i, por_ni)
   `LHS_ASSERT(a_timeout_bound, state_q == ISO_QUIESCE |-> wait_q <= QUIESCE_LAST, clk_i, por_ni)
 
+  // Scan permission at the partition pins
+  `LHS_ASSERT_I(a_enables_isolated,
+                !(scan_en_o || (|shift_en_o) || capture_full_o || capture_half_o) ||
+                (quiesce_q && ack && clamp_q && !reset_q),
+                clk_i, por_ni)
+
+  // Abort and hold
+  `LHS_ASSERT_I(a_abort_held,
+                !$past(to_held) || (state_q == ISO_HELD && quiesce_q && clamp_q && reset_q),
+                clk_i, por_ni)
+  `LHS_ASSERT_I(a_held_until_release,
+                !$past(state_q == ISO_HELD && !release_req) || (state_q == ISO_HELD),
+                clk_i, por_ni)
+
+  // Quiesce timeout
+  `LHS_ASSERT_I(a_quiesce_count_start,
+                !(state_q == ISO_QUIESCE && $past(state_q != ISO_QUIESCE)) || (wait_q == '0),
+                clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_count_step,
+                !(state_q == ISO_QUIESCE && $past(state_q == ISO_QUIESCE)) ||
+                (wait_q == $past(wait_q) + 1'b1),
+                clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_count_bound, (state_q != ISO_QUIESCE) || (wait_q <= QUIESCE_LAST),
+                clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_timeout,
+                !$past(state_q == ISO_QUIESCE && wait_q == QUIESCE_LAST && !ack && !to_held &&
+                       run_req) || (state_q == ISO_HELD && timeout_q),
+                clk_i, por_ni)
+
 endmodule

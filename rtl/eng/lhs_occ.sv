@@ -329,4 +329,13 @@ module lhs_occ
                 clk_i, rst_ni)
   `LHS_ASSERT(a_take_at_boundary, take |-> boundary && !rate_i.pause, clk_i, rst_ni)
 
+  // Capture pairs complete whatever the rate, unless the session stops
+  `LHS_ASSERT_I(a_full_pair_i,
+                !($past(full_q && enable_i) && !$past(full_q, 2)) || full_q,
+                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_half_pair_i,
+                !($past(half_q && enable_i, 2) && !$past(half_q, 4) &&
+                  $past(enable_i && rst_ni)) || half_q,
+                clk_i, rst_ni)
+
 endmodule

@@ -60,22 +60,14 @@ module fv_lhs_iso
     .ack_seen_o     (ack_seen)
   );
 
-  // Starts in power-on reset
+  // Power-on reset in the first cycle, every other input free. The
+  // properties are the assertions of lhs_iso.
   logic first_q = 1'b1;
 
   always @(posedge clk) begin
     first_q <= 1'b0;
     if (first_q) begin
       assume (!por_ni);
-    end
-    if (por_ni) begin
-      // No scan or capture enable unless quiesced, acknowledged, clamped, out of reset
-      assert (!(scan_en_out || (|shift_en_out) || capture_full_out || capture_half_out)
-              || (quiesce_req && ack_seen && clamp && !part_reset));
-      // Held means isolated and in reset
-      assert (!held || (quiesce_req && clamp && part_reset));
-      // Reset only under the clamp
-      assert (!part_reset || clamp);
     end
   end
 

@@ -5,6 +5,7 @@
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr
@@ -15,7 +16,7 @@ prep -top fv_lhs_occ
 async2sync
 
 [files]
-../../../rtl/common/lhs_pkg.sv
-../../../rtl/common/lhs_assert.svh
-../../../rtl/eng/lhs_occ.sv
+../../rtl/common/lhs_pkg.sv
+../../rtl/common/lhs_assert.svh
+../../rtl/eng/lhs_occ.sv
 fv_lhs_occ.sv

@@ -5,6 +5,7 @@
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr
@@ -15,8 +16,8 @@ prep -top fv_lhs_iso
 async2sync
 
 [files]
-../../../rtl/common/lhs_pkg.sv
-../../../rtl/common/lhs_assert.svh
-../../../rtl/common/lhs_sync.sv
-../../../rtl/eng/lhs_iso.sv
+../../rtl/common/lhs_pkg.sv
+../../rtl/common/lhs_assert.svh
+../../rtl/common/lhs_sync.sv
+../../rtl/eng/lhs_iso.sv
 fv_lhs_iso.sv

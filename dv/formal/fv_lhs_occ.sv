@@ -48,41 +48,24 @@ module fv_lhs_occ
     .capture_half_o (capture_half)
   );
 
-  // Recent pulses and enables
-  logic       first_q       = 1'b1;
-  logic [3:0] full_past_q   = '0;
-  logic [3:0] half_past_q   = '0;
-  logic [1:0] enable_past_q = '0;
-  logic [2:0] reset_past_q  = '0;
-  logic [7:0] program_q     = '0;
+  // The properties are the assertions of lhs_occ
+  logic       first_q   = 1'b1;
+  logic       rst_q     = 1'b0;
+  logic [7:0] program_q = '0;
 
   always @(posedge clk) begin
-    first_q       <= 1'b0;
-    full_past_q   <= {full_past_q[2:0], capture_full};
-    half_past_q   <= {half_past_q[2:0], capture_half};
-    enable_past_q <= {enable_past_q[0], enable};
-    program_q     <= {dead_before, dead_after, order};
-    reset_past_q  <= {reset_past_q[1:0], rst_ni};
+    first_q   <= 1'b0;
+    rst_q     <= rst_ni;
+    program_q <= {dead_before, dead_after, order};
 
+    // Reset in the first cycle. The capture program is stable while the
+    // engine runs, and no operation is offered in the first cycle after
+    // reset, while the window table loads.
     if (first_q) begin
       assume (!rst_ni);
     end else begin
-      // The capture program is stable while the engine runs, and no operation
-      // is offered in the first cycle after reset, while the window table loads
       assume (program_q == {dead_before, dead_after, order});
-      assume (reset_past_q[0] || !op_valid);
-    end
-
-    if (rst_ni && !first_q) begin
-      // A full-rate launch is followed by its capture in the next cycle
-      assert (!(full_past_q[0] && !full_past_q[1] && enable_past_q[0] && reset_past_q[0])
-              || capture_full);
-      // A half-rate launch is followed by its capture two cycles later
-      assert (!(half_past_q[1] && !half_past_q[3] && (&enable_past_q) && (&reset_past_q[1:0]))
-              || capture_half);
-      // Capture only with scan enable low, shift only with it high
-      assert (!(capture_full || capture_half) || !scan_en);
-      assert (!(|shift_en) || scan_en);
+      assume (rst_q || !op_valid);
     end
   end
 
