@@ -89,6 +89,7 @@ help:
 	@echo "  pnr           layout of one lhs_eng from its synthesized netlist"
 	@echo "  grade         stuck-at grading of lhs_sched under engine patterns"
 	@echo "  model         the Murphi models of the link protocols"
+	@echo "  formal        the SymbiYosys proofs of dv/formal (FORMAL_PROOFS)"
 	@echo "  clean         remove $(BUILD_DIR)"
 	@echo "Builds: $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))"
 	@echo "Outputs go to BUILD_DIR ($(BUILD_DIR)). Tool commands are in tools/tools.mk."
@@ -161,3 +162,20 @@ grade:
 
 model:
 	dv/murphi/run_models.sh $(BUILD_DIR)/model
+
+# ==============================================================================
+# Formal proofs
+# ==============================================================================
+
+# Each proof is dv/formal/fv_NAME.sby. A proof passes only when SymbiYosys
+# ends with PASS, so a counterexample, an undecided or timed-out proof, an
+# error or a missing file fails.
+FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr
+
+FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
+             cd dv/formal && sby -f fv_$$top.sby -d $(abspath $(BUILD_DIR))/formal/$$top
+
+.PHONY: formal
+
+formal:
+	$(call run_checks,formal,$(BUILD_DIR)/formal,$(FORMAL_PROOFS),$(FORMAL_CMD))
