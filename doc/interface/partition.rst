@@ -214,6 +214,9 @@ PAR-21
   RATE_DONE for a SET_RATE is sent only after its rate has been taken. If several
   SET_RATE messages arrive before a rate point, the last one is taken and each is
   confirmed once, in arrival order, with the rate in force.
+  Because every cycle between shift periods is a rate point, two raises taken
+  in one such gap can change the divider by two steps between consecutive shift
+  periods, which TOK-22 allows when both were charged to the ramp.
 
 PAR-22
   If the next seed (per-pattern reseed) or a free signature-buffer entry (at a

@@ -194,11 +194,19 @@ TOK-19
   ====================  ============================  ============================
 
 TOK-20
-  The ramp allowance is loaded with RAMP_STEP in force in cycles 0, 256, 512 and
-  so on, and every grant reduces it by its ramp amount. Nothing else changes it,
-  so the ramp amounts granted within one 256-cycle window never exceed the
-  RAMP_STEP loaded at its start. A repricing at a commit changes no engine's rate
-  and is not charged.
+  The ramp amounts granted in any 272 consecutive cycles never exceed RAMP_STEP.
+  A grant in cycle ``c`` fits the ramp only if its ramp amount, added to every
+  ramp amount granted in cycles ``c - 271`` to ``c - 1``, is at most RAMP_STEP in
+  force in cycle ``c``. The 16 cycles beyond the 256-cycle window of the
+  requirements cover the spread of the delay from a grant to its first shift
+  period at the partition ports (a full down FIFO and the wait for a rate
+  point), so the current steps at the ports in any 256 cycles stay within
+  RAMP_STEP. The allowance is kept in 8-cycle slots, and a grant in cycle ``c``
+  returns to it from cycle ``c + 274`` to ``c + 281``. A commit that lowers
+  RAMP_STEP keeps every amount already granted charged, so no ramp amount is
+  granted until the amounts still charged fall below the new step. A commit that
+  raises it makes the difference available at once. A repricing at a commit
+  changes no engine's rate and is not charged.
 
 TOK-21
   A session gets its start grant (SET_RATE with start = 1 and divider 16) only
@@ -213,9 +221,27 @@ TOK-22
   A raise lowers the divider by exactly one step, to no less than the command's
   target divider (target dividers below 4 are taken as 4, above 16 as 16). A
   raise is granted only after the engine has confirmed the start grant and while
-  no rate change of the session is unconfirmed. It may wait up to 4 cycles after
-  any change of the covered divider or of the pricing factor. After a raise to
-  ``d`` the session holds ``max(held, price(p, m, d))``.
+  no rate change of the session is unconfirmed. After a raise to ``d`` the
+  session holds ``max(held, price(p, m, d))``.
+
+  The ramp (TOK-20) is the only limit on how fast a session's rate rises. Every
+  cycle of a gap between shift periods (a capture window with dead cycles, or a
+  stalled pattern boundary) is a rate point (PAR-19), so an engine can take and
+  confirm one raise in the gap and then take a second raise, granted after that
+  confirmation, before the next shift period starts. When both raises were
+  charged to the ramp, the divider changes by two steps between consecutive
+  shift periods, which is allowed.
+
+TOK-22a
+  Prices are computed by two shared pricing units, one for the tables in force
+  and one for the shadow tables, each taking one session per cycle. A session's
+  prices are recomputed after any change of its covered divider, its pricing
+  factor or the tables, and a raise, resume, re-booking or reservation of the
+  session waits until they are in. The wait is 4 cycles for one session alone
+  and at most ``NUM_SESS + 7`` cycles (31) when every session changes at once,
+  plus one cycle for every admission or UP_LOADED of another session in the
+  meantime, because a change of the pricing factor is served first. At a commit
+  the shadow prices become the prices in force, so nothing waits after it.
 
 8.5 Holdings
 ------------
@@ -229,13 +255,14 @@ Event                                           Holding afterwards
 Admission                                       start cost
 Resume grant or re-booking                      ``price(p, m, 16)``
 Raise to divider d                              ``max(held, price(p, m, d))``
-Confirmation of the newest throttle             ``min(held, price(p, m, 16))``, within 4
-                                                cycles
+Confirmation of the newest throttle             ``min(held, price(p, m, 16))``, at once,
+                                                or once the price is in (TOK-22a)
 Confirmation of the newest pause                0
 Pause of a session before its start grant       0, with no message
 UP_STALL                                        0
 UP_LOADED                                       ``min(held, price(p, m, covered divider))``
-                                                with ``factor(m)``, within 4 cycles
+                                                with ``factor(m)``, once the price is in
+                                                (TOK-22a)
 Commit applied                                  repriced (TOK-30)
 Session end                                     0
 ==============================================  ==========================================
@@ -303,7 +330,10 @@ TOK-30
   A commit is applied in one cycle: at its edge the shadow tables come into force,
   COMMIT_PENDING clears, and every session that holds tokens takes its repriced
   holding. The commit is applied no earlier than 7 cycles after COMMIT_PENDING
-  rises and after the shadow tables last changed.
+  rises, after the shadow tables last changed and after the last shadow price of
+  a session that holds tokens came in. It is decided one cycle before it is
+  applied, and is not applied if the acknowledged level, the shadow tables or a
+  shadow price change in that cycle.
 
 8.9 Invariants
 --------------
@@ -313,9 +343,18 @@ The following table lists the invariants checked by assertions in the design.
 ================================  ==============================================================
 Invariant                         Statement
 ================================  ==============================================================
-Token total                       The held total never exceeds the acknowledged budget
+Token total                       The held total never exceeds the acknowledged budget, nor the
+                                  budget in force while no cut is pending, and never rises
+                                  while a cut is pending
+Cut acknowledge                   A cut is acknowledged only when the held total fits its budget
 Grant budget                      No grant raises the held total above the budget in force
-Grant ramp                        No grant exceeds the ramp allowance
+Grant ramp                        The ramp amounts granted in any 272 cycles stay within
+                                  RAMP_STEP in force at the last of them
+All or nothing                    An idle or paused session holds nothing. Any other session
+                                  holds at least its price at divider 16, and a running session
+                                  at least its price at the covered divider
+Raise spacing                     No raise is granted while a rate change of the session is
+                                  unconfirmed
 Conflict groups                   No two members of a conflict group are active or in flight
 One admission                     At most one grant, and so one admission, per cycle
 Handshakes                        ``pwr_ack_o`` rises only on a request and falls only without one.

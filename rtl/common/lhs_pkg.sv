@@ -456,6 +456,21 @@ package lhs_pkg;
     logic [TOTAL_W-1:0]  held_total;
   } lhs_pwr_status_t;
 
+  // Token manager prices of one session, at the next divider step, the
+  // covered divider and divider 16
+  typedef struct packed {
+    logic [COST_W-1:0] next;
+    logic [COST_W-1:0] now;
+    logic [COST_W-1:0] slow;
+  } lhs_pwr_prices_t;
+
+  // What a session's prices depend on besides the tables
+  typedef struct packed {
+    toggle_mode_e     mode;
+    logic             loaded;
+    logic [DIV_W-1:0] div;
+  } lhs_pwr_price_key_t;
+
   // One-cycle hardware set pulses for the sticky status registers
   typedef struct packed {
     logic session_done;

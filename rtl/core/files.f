@@ -7,6 +7,10 @@ lhs_pwr_price.sv
 lhs_pwr_budget.sv
 lhs_pwr_solve.sv
 lhs_pwr_grant.sv
+lhs_pwr_ramp.sv
+lhs_pwr_pricer.sv
+lhs_pwr_sess.sv
+lhs_pwr_commit.sv
 lhs_sched.sv
 lhs_pwr.sv
 lhs_dma_pkg.sv

@@ -25,7 +25,8 @@ module lhs_pwr_budget
   output logic [BUDGET_W-1:0] budget_acked_o,
   output logic [BUDGET_W-1:0] budget_in_force_o,
   output logic                cut_o,
-  output logic                deciding_o
+  output logic                deciding_o,
+  output logic                answer_o
 );
 
 
@@ -116,6 +117,7 @@ module lhs_pwr_budget
   assign level_o           = level_q;
   assign budget_acked_o    = budget_acked;
   assign cut_o             = cut_q;
+  assign answer_o          = answer;
   assign deciding_o        = request && !cut_q;
   assign budget_in_force_o = cut_q ? cut_budget_q : budget_acked;
 

@@ -3,5 +3,9 @@
 ../../../rtl/core/lhs_pwr_budget.sv
 ../../../rtl/core/lhs_pwr_solve.sv
 ../../../rtl/core/lhs_pwr_grant.sv
+../../../rtl/core/lhs_pwr_ramp.sv
+../../../rtl/core/lhs_pwr_pricer.sv
+../../../rtl/core/lhs_pwr_sess.sv
+../../../rtl/core/lhs_pwr_commit.sv
 ../../../rtl/core/lhs_pwr.sv
 tb_pwr.sv

@@ -141,6 +141,7 @@ module tb_pwr;
   int       iso_at    [NUM_PART];
   int       loaded_at [NUM_PART];
   int       idle_until[NUM_PART];
+  int       start_at  [NUM_PART];
 
   // Engine models
   bit       eng_started [NUM_PART];
@@ -177,6 +178,7 @@ module tb_pwr;
   int unsigned p_stall;
   int unsigned p_abort;
   int unsigned max_engine_delay;
+  int unsigned iso_delay_max;
   int unsigned run_min;
   int unsigned run_max;
   bit          random_traffic;
@@ -310,24 +312,41 @@ module tb_pwr;
   int          expect_value[NUM_PART];
   bit          expect_raise[NUM_PART];
   int          raise_before[NUM_PART];
-  int          window_charge;
-  int          window_step;
+  int          ramp_at[$];
+  int          ramp_amount[$];
   int          admissions;
   bit          admit_last;
   lhs_cmd_t    admit_cmd_last;
   int          fit_cycles;
   int          hold_sum;
 
-  task automatic charge(int amount);
+  // TOK-20: a grant at cycle c, with every ramp amount granted in cycles
+  // c - 271 to c, stays within RAMP_STEP in force at c
+  localparam int RAMP_HOLD = RAMP_WINDOW + 16;
+
+  task automatic charge(int amount, int at);
+    int sum;
+    while (ramp_at.size() != 0 && ramp_at[0] <= at - RAMP_HOLD) begin
+      void'(ramp_at.pop_front());
+      void'(ramp_amount.pop_front());
+    end
+    sum = amount;
+    foreach (ramp_amount[i]) begin
+      sum += ramp_amount[i];
+    end
+    if (amount != 0) begin
+      ramp_at.push_back(at);
+      ramp_amount.push_back(amount);
+    end
     if (verbose) begin
-      $display("cycle %0d charge %0d window %0d", cycle, amount, window_charge);
+      $display("cycle %0d charge %0d rolling window %0d", at, amount, sum);
     end
-    window_charge += amount;
-    if (window_charge > max_window_charge) begin
-      max_window_charge = window_charge;
+    if (sum > max_window_charge) begin
+      max_window_charge = sum;
     end
-    if (window_charge > window_step) begin
-      fail($sformatf("ramp: %0d tokens granted in one window, step %0d", window_charge, window_step));
+    if (sum > int'(tables.ramp_step)) begin
+      fail($sformatf("ramp: %0d tokens granted in 256 cycles up to cycle %0d, step %0d",
+                     sum, at, tables.ramp_step));
     end
   endtask
 
@@ -338,8 +357,8 @@ module tb_pwr;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle         <= 0;
-      window_charge  = 0;
-      window_step    = int'(tables.ramp_step);
+      ramp_at.delete();
+      ramp_amount.delete();
       acked_level    = 0;
       cut_window     = 1'b0;
       admit_last     = 1'b0;
@@ -371,16 +390,10 @@ module tb_pwr;
           fail($sformatf("partition %0d holds %0d, model %0d", p, held[p], expect_value[p]));
         end
         if (expect_raise[p]) begin
-          charge(int'(held[p]) - raise_before[p]);
+          charge(int'(held[p]) - raise_before[p], cycle - 1);
         end
         expect_held[p]  = 1'b0;
         expect_raise[p] = 1'b0;
-      end
-
-      // Ramp window: reloaded in the first cycle after reset and every 256 after
-      if (cycle % RAMP_WINDOW == 0) begin
-        window_charge = 0;
-        window_step   = int'(tables.ramp_step);
       end
 
       // Acknowledged level, engine states seen at the acknowledge
@@ -485,7 +498,7 @@ module tb_pwr;
         slowing[p]      = 1'b0;
         newest_kind[p]  = KIND_NONE;
         last_seq[p]     = -1;
-        iso_at[p]       = cycle + 4 + $urandom_range(0, 60);
+        iso_at[p]       = cycle + 4 + $urandom_range(0, iso_delay_max);
         loaded_at[p]    = -1;
         end_at[p]       = cycle + $urandom_range(run_min, run_max);
         eng_started[p]  = 1'b0;
@@ -525,7 +538,8 @@ module tb_pwr;
             end
             started[p]     = 1'b1;
             newest_kind[p] = KIND_START;
-            charge(int'(held[p]));
+            charge(int'(held[p]), cycle);
+            start_at[p] = cycle;
             n_start++;
           end else if (m.rate.pause) begin
             newest_kind[p] = KIND_PAUSE;
@@ -538,7 +552,7 @@ module tb_pwr;
             cov_div[p]      = DIV_MAX;
             expect_held[p]  = !other_event[p];
             expect_value[p] = sess_price(p, DIV_MAX);
-            charge(sess_price(p, DIV_MAX));
+            charge(sess_price(p, DIV_MAX), cycle);
             n_resume++;
           end else if (int'(m.rate.div) < cov_div[p]) begin
             if (int'(m.rate.div) != cov_div[p] - 1) begin
@@ -1058,6 +1072,66 @@ module tb_pwr;
     repeat (500) @(posedge clk);
   endtask
 
+  // Start grants against the rolling ramp window. Six sessions wait together
+  // with start costs of 60, 40, 60, 60, 60 and 60 under a step of 100. The
+  // second fits beside the first at once. Every later one must wait until
+  // the 60 granted two starts before it has left the window, which TOK-20
+  // allows from 272 cycles after that grant and requires within 281.
+  task automatic run_ramp();
+    int costs[6];
+    int starts[6];
+    costs = '{60, 40, 60, 60, 60, 60};
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    for (int i = 0; i < 6; i++) begin
+      tables.base[i] = BASE_W'(costs[i]);
+    end
+    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget = '{default: 10'd1023};
+    tables.cap          = 10'd1023;
+    tables.ramp_step    = 10'd100;
+    shadow              = tables;
+    run_min             = 200000;
+    run_max             = 200000;
+    reset_dut();
+    for (int i = 0; i < 6; i++) begin
+      forced_part   = i;
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = 16;
+      wait_live(i);
+    end
+    forced_part = -1;
+    begin
+      automatic int start = cycle;
+      while (!eng_started[5] && cycle - start < 3000) begin
+        @(posedge clk);
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      starts[i] = started[i] ? start_at[i] : -1;
+    end
+    $display("start grants at cycles %0d %0d %0d %0d %0d %0d",
+             starts[0], starts[1], starts[2], starts[3], starts[4], starts[5]);
+    for (int i = 0; i < 6; i++) begin
+      if (starts[i] < 0) begin
+        fail($sformatf("partition %0d got no start grant", i));
+        return;
+      end
+    end
+    if (starts[1] - starts[0] > 4) begin
+      fail($sformatf("start of 40 waited %0d cycles beside one of 60", starts[1] - starts[0]));
+    end
+    for (int i = 2; i < 6; i++) begin
+      automatic int gap = starts[i] - starts[(i == 2) ? 0 : i - 1];
+      if (gap < RAMP_HOLD || gap > RAMP_HOLD + 9) begin
+        fail($sformatf("partition %0d started %0d cycles after the grant it waited for", i, gap));
+      end
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
   // A reservation throttles newest first and never pauses
   task automatic run_reserve();
     tables = '0;
@@ -1162,6 +1236,7 @@ module tb_pwr;
     end
     p_offer          = 20;
     p_ready          = 90;
+    iso_delay_max    = 60;
     p_stall          = 8;
     p_abort          = 2;
     max_engine_delay = 30;
@@ -1191,6 +1266,13 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_cut();
+      end
+      "ramp": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        iso_delay_max = 0;
+        run_ramp();
       end
       "reserve": begin
         p_stall = 0;
