@@ -18,6 +18,7 @@ class lhs_env;
   lhs_part_model        parts[NUM_PART];
   lhs_part_func         funcs[NUM_PART];
   lhs_scoreboard        sb;
+  lhs_ramp_monitor      ramp_ports;
 
   // ===========================================================================
   // Software's copy of the programmed state
@@ -50,9 +51,28 @@ class lhs_env;
   bit                   token_check_enable;
   bit                   reg_poll_enable;
   bit                   tables_changing;
+
+  // The ramp amounts granted in any 256 consecutive cycles never exceed
+  // RAMP_STEP (TOK-20), so the cost at the ports, priced at the dividers the
+  // partitions shift at, rises by at most RAMP_STEP within 256 cycles less
+  // the spread of the delay from grant to port. The specification states no
+  // link latency, so the spread is the link crossing (6) and engine decode
+  // (2) terms of the cut-latency budget, 8 cycles of the slowest partition
+  // clock (1,684 ps).
+  localparam time     RAMP_WINDOW_PS = 256 * 3334 - 8 * 1684;
+
+  // The cost is evaluated 40 cycles behind, once every period that covers
+  // the evaluated time has its exact divider and every gap is known to be
+  // a pause or not (lhs_ramp_part).
+  localparam time     RAMP_LAG_PS    = 40 * 3334;
+
   bit                   ramp_check;
-  longint unsigned      ramp_block;
-  int unsigned          ramp_min[3];
+  time                  ramp_t[$];
+  int unsigned          ramp_c[$];
+  time                  ramp_quiet_until;
+  int unsigned          ramp_step_q;
+  int unsigned          ramp_worst;
+
   int unsigned          pwr_acks;
   bit                   ack_timing_check;
   int unsigned          reg_token_checks;
@@ -72,6 +92,7 @@ class lhs_env;
     ras  = new(ras_vif);
     tap  = new(tap_vif);
     sb   = new();
+    ramp_ports = new(this, part_vifs, 2 * RAMP_LAG_PS);
     for (int p = 0; p < NUM_PART; p++) begin
       funcs[p] = new(p, seed);
       parts[p] = new(part_vifs[p], p, funcs[p]);
@@ -84,6 +105,7 @@ class lhs_env;
     end
     sw_poll_gap        = 200;
     token_check_enable = 1'b1;
+    ramp_check         = 1'b1;
     alloc_ptr          = 32'h1000_0000;
     default_tables();
   endfunction
@@ -142,6 +164,7 @@ class lhs_env;
       pwr_timing();
       reserve_monitor();
     join_none
+    ramp_ports.start();
     for (int p = 0; p < NUM_PART; p++) begin
       automatic int q = p;
       if ($test$plusargs("NO_PART_MODELS")) begin
@@ -255,14 +278,12 @@ class lhs_env;
 
   // Cost drawn at the partition ports: every partition that shifted within
   // its last shift period is priced at its measured divider.
-  // With hold set, a partition keeps its cost through capture windows and
-  // short stalls (40 cycles), where it holds its tokens without shifting.
-  function int unsigned port_cost(bit hold = 1'b0);
+  function int unsigned port_cost();
     int unsigned total = 0;
     for (int p = 0; p < NUM_PART; p++) begin
       lhs_part_model pm = parts[p];
-      if (pm.cur_sess != null && (pm.shifting_run || hold) && pm.shift_period >= DIV_MIN
-          && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period) + (hold ? 40 : 0)) begin
+      if (pm.cur_sess != null && pm.shifting_run && pm.shift_period >= DIV_MIN
+          && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period)) begin
         int unsigned d = (pm.shift_period > DIV_MAX) ? DIV_MAX : pm.shift_period;
         total += session_cost(pm.cur_sess, d);
       end
@@ -292,7 +313,7 @@ class lhs_env;
       end
       now = port_cost();
       token_checks++;
-      ramp_step_check(port_cost(1'b1));
+      ramp_step_check($time - RAMP_LAG_PS, ramp_ports.cost_at($time - RAMP_LAG_PS));
       if (now > token_max_seen) begin
         token_max_seen = now;
       end
@@ -334,29 +355,51 @@ class lhs_env;
     end
   endtask
 
-  // TOK-20 at the ports: the drawing total rises by at most RAMP_STEP per
-  // 256-cycle window, and the ports show a grant up to one window late, so
-  // the cost seen now may exceed the lowest cost of the current and the two
-  // previous windows by at most four steps.
-  function void ramp_step_check(int unsigned now);
-    int unsigned floor_cost;
-    if (cycle / 256 != ramp_block) begin
-      ramp_block  = cycle / 256;
-      ramp_min[2] = ramp_min[1];
-      ramp_min[1] = ramp_min[0];
-      ramp_min[0] = now;
-    end else if (now < ramp_min[0]) begin
-      ramp_min[0] = now;
+  // ===========================================================================
+  // Ramp
+  // ===========================================================================
+
+  // A commit reprices sessions without a grant (TOK-20) and a central reset
+  // starts the allowance afresh, so the window restarts after either.
+  function void ramp_step_check(time t, int unsigned now);
+    int unsigned rise;
+    if (sys.rst_n !== 1'b1 || tables_changing || ramp_step != ramp_step_q) begin
+      ramp_step_q      = ramp_step;
+      ramp_quiet_until = $time;
+    end
+    if (t <= ramp_quiet_until) begin
+      ramp_t.delete();
+      ramp_c.delete();
+      return;
+    end
+
+    // Lowest cost of the window at the front
+    while (ramp_c.size() != 0 && ramp_c[$] >= now) begin
+      void'(ramp_t.pop_back());
+      void'(ramp_c.pop_back());
+    end
+    ramp_t.push_back(t);
+    ramp_c.push_back(now);
+    while (ramp_t[0] + RAMP_WINDOW_PS < t) begin
+      void'(ramp_t.pop_front());
+      void'(ramp_c.pop_front());
+    end
+    rise = now - ramp_c[0];
+    if (rise > ramp_worst) begin
+      ramp_worst = rise;
     end
     if (!ramp_check) begin
       return;
     end
-    floor_cost = ramp_min[0];
-    if (ramp_min[1] < floor_cost) floor_cost = ramp_min[1];
-    if (ramp_min[2] < floor_cost) floor_cost = ramp_min[2];
-    tb_check(now <= floor_cost + 4 * ramp_step,
-             $sformatf("TOK-20: cost at the ports rose from %0d to %0d within three windows, ramp step %0d",
-                       floor_cost, now, ramp_step));
+    tb_check(rise <= ramp_step,
+             $sformatf("TOK-20: cost at the ports rose from %0d at %0t to %0d at %0t, above RAMP_STEP %0d",
+                       ramp_c[0], ramp_t[0], now, t, ramp_step));
+
+    // One report for each rise
+    if (rise > ramp_step) begin
+      ramp_t.delete();
+      ramp_c.delete();
+    end
   endfunction
 
   // TOK-6, TOK-8: acknowledge timing in central edges, counting the first

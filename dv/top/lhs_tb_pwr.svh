@@ -1,6 +1,6 @@
 // =============================================================================
 // lhs_tb_pwr.svh
-// Power controller model and RAS sink
+// Power controller model, RAS sink and ramp monitor
 // =============================================================================
 
 // ===========================================================================
@@ -128,6 +128,167 @@ class lhs_ras_sink;
       end
     end
     return n;
+  endfunction
+
+endclass
+
+// ===========================================================================
+// Ramp monitor
+// ===========================================================================
+
+typedef class lhs_env;
+
+// Shift periods of one partition at its ports. A period's divider is known
+// when group 15 shifts (offset d - 1), so a period is recorded then.
+class lhs_ramp_part;
+
+  // A gap between periods up to this many partition cycles is a capture
+  // window or a short stall, in which the session keeps its rate without a
+  // new grant. A longer gap is a pause, and the return needs a grant.
+  localparam int unsigned HOLD_CYCLES = 48;
+
+  virtual lhs_part_if vif;
+  lhs_env             env;
+  int unsigned        part;
+  time                clk_period;
+  longint unsigned    cycle;
+  time                keep_ps;
+
+  // Closed periods, oldest first
+  time                t_start[$];
+  time                t_hold[$];
+  int unsigned        div[$];
+  int                 mode[$];
+  bit                 loaded[$];
+
+  // Session and open period
+  bit                 in_session;
+  bit                 shifted;
+  bit                 captured;
+  int                 sess_mode;
+  bit                 open;
+  time                open_t;
+  longint unsigned    open_cycle;
+
+  function new(lhs_env env, virtual lhs_part_if vif, int unsigned part, time keep_ps);
+    this.env        = env;
+    this.vif        = vif;
+    this.part       = part;
+    this.keep_ps    = keep_ps;
+    this.clk_period = 1700;
+    this.sess_mode  = -1;
+  endfunction
+
+  task run();
+    time t_prev = 0;
+    forever begin
+      @(posedge vif.clk_i);
+      if (t_prev != 0 && $time - t_prev < clk_period) begin
+        clk_period = $time - t_prev;
+      end
+      t_prev = $time;
+      cycle++;
+      step();
+    end
+  endtask
+
+  function void step();
+    bit scan_en = vif.scan_en === 1'b1;
+    bit any     = scan_en && (|vif.shift_en) === 1'b1;
+
+    // Session from the quiesce request, mode read at its first shift
+    if (vif.quiesce_req === 1'b1 && !in_session) begin
+      in_session = 1'b1;
+      shifted    = 1'b0;
+      captured   = 1'b0;
+    end else if (vif.quiesce_req !== 1'b1) begin
+      in_session = 1'b0;
+    end
+    if (any && !shifted) begin
+      shifted   = 1'b1;
+      sess_mode = (env.parts[part].cur_sess != null) ? int'(env.parts[part].cur_sess.mode) : -1;
+    end
+
+    // Period start and close
+    if (any && vif.shift_en[0] === 1'b1) begin
+      open       = 1'b1;
+      open_t     = $time;
+      open_cycle = cycle;
+    end
+    if (any && vif.shift_en[15] === 1'b1 && open) begin
+      int unsigned d = int'(cycle - open_cycle) + 1;
+      open = 1'b0;
+      t_start.push_back(open_t);
+      t_hold.push_back(open_t + (d + HOLD_CYCLES) * clk_period);
+      div.push_back((d < DIV_MIN) ? DIV_MIN : (d > DIV_MAX) ? DIV_MAX : d);
+      mode.push_back(sess_mode);
+      loaded.push_back(captured);
+      while (t_start.size() > 1 && t_start[1] + keep_ps < $time) begin
+        void'(t_start.pop_front());
+        void'(t_hold.pop_front());
+        void'(div.pop_front());
+        void'(mode.pop_front());
+        void'(loaded.pop_front());
+      end
+    end
+    if (!scan_en || vif.rst_n !== 1'b1) begin
+      open = 1'b0;
+    end
+
+    if ((vif.capture_full === 1'b1 || vif.capture_half === 1'b1) && in_session) begin
+      captured = 1'b1;
+    end
+  endfunction
+
+  // Price of the rate at time t (TOK-1), with the plain factor until the
+  // first capture (TOK-2). Tables are read when priced, so a commit
+  // reprices every period at once.
+  function int unsigned cost_at(time t);
+    for (int i = t_start.size() - 1; i >= 0; i--) begin
+      if (t_start[i] <= t) begin
+        int unsigned f;
+        if (t >= t_hold[i] || mode[i] < 0) begin
+          return 0;
+        end
+        f = env.factor[mode[i]];
+        if (!loaded[i] && env.factor[TOGGLE_PLAIN] > f) begin
+          f = env.factor[TOGGLE_PLAIN];
+        end
+        return lhs_ref_model::cost(env.base[part], f, div[i]);
+      end
+    end
+    return 0;
+  endfunction
+
+endclass
+
+// Cost at the partition ports that the ramp limits, summed over all
+// partitions
+class lhs_ramp_monitor;
+
+  lhs_ramp_part parts[NUM_PART];
+
+  function new(lhs_env env, virtual lhs_part_if vifs[NUM_PART], time keep_ps);
+    for (int p = 0; p < NUM_PART; p++) begin
+      parts[p] = new(env, vifs[p], p, keep_ps);
+    end
+  endfunction
+
+  task start();
+    for (int p = 0; p < NUM_PART; p++) begin
+      automatic int q = p;
+      fork
+        parts[q].run();
+      join_none
+    end
+  endtask
+
+  function int unsigned cost_at(time t);
+    int unsigned total = 0;
+    foreach (parts[p]) begin
+      total += parts[p].cost_at(t);
+    end
+    return total;
   endfunction
 
 endclass
