@@ -225,4 +225,97 @@ class lhs_tgt_ports;
     return total;
   endfunction
 
+  // Largest rise of the cost at the ports within any span of window_ps,
+  // from the periods kept by every monitor. A partition keeps the price of
+  // its last period through a gap of up to hold_cycles partition cycles
+  // (a capture window or a short stall, where its rate stands without a
+  // grant), and costs nothing after a longer gap.
+  function int unsigned worst_rise(time window_ps, int unsigned hold_cycles, output time t_low,
+                                   output time t_high);
+    time         ev_t[$];
+    int unsigned ev_p[$];
+    int          ev_c[$];
+    int unsigned level[NUM_PART];
+    int unsigned total;
+    time         pt[$];
+    int unsigned pc[$];
+    int          win[$];
+    int          j;
+    int unsigned worst;
+    int          order[$];
+
+    // Level changes of every partition
+    foreach (mons[p]) begin
+      lhs_tgt_rate_mon m = mons[p];
+      foreach (m.periods[i]) begin
+        lhs_tgt_period pr = m.periods[i];
+        time           t_drop = pr.t_start + (pr.div + hold_cycles) * m.clk_period;
+        ev_t.push_back(pr.t_start);
+        ev_p.push_back(p);
+        ev_c.push_back(int'(pr.cost));
+        if (i + 1 >= m.periods.size() || m.periods[i + 1].t_start > t_drop) begin
+          ev_t.push_back(t_drop);
+          ev_p.push_back(p);
+          ev_c.push_back(0);
+        end
+      end
+    end
+    foreach (ev_t[i]) begin
+      order.push_back(i);
+    end
+    order.sort() with (ev_t[item]);
+
+    // Total from each change on
+    total = 0;
+    foreach (level[p]) begin
+      level[p] = 0;
+    end
+    foreach (order[k]) begin
+      int i = order[k];
+      total = total - level[ev_p[i]] + int'(ev_c[i]);
+      level[ev_p[i]] = ev_c[i];
+      if (k + 1 < order.size() && ev_t[order[k + 1]] == ev_t[i]) begin
+        continue;
+      end
+      pt.push_back(ev_t[i]);
+      pc.push_back(total);
+    end
+
+    // Lowest total of the span before each change: the total in force at
+    // its start, and every change inside it
+    worst  = 0;
+    t_low  = 0;
+    t_high = 0;
+    j      = -1;
+    foreach (pt[k]) begin
+      int unsigned low;
+      time         t_low_k;
+      while (j + 1 < k && pt[j + 1] + window_ps <= pt[k]) begin
+        j++;
+      end
+      while (win.size() != 0 && pc[win[$]] >= pc[k]) begin
+        void'(win.pop_back());
+      end
+      win.push_back(k);
+      while (pt[win[0]] + window_ps <= pt[k]) begin
+        void'(win.pop_front());
+      end
+      low     = pc[win[0]];
+      t_low_k = pt[win[0]];
+      if (j >= 0 && pc[j] < low) begin
+        low     = pc[j];
+        t_low_k = pt[k] - window_ps;
+      end else if (j < 0) begin
+        low     = 0;
+        t_low_k = pt[k] - window_ps;
+      end
+      if (pc[k] - low > worst) begin
+        worst  = pc[k] - low;
+        t_low  = t_low_k;
+        t_high = pt[k];
+      end
+    end
+    return worst;
+  endfunction
+
 endclass

@@ -5,9 +5,13 @@
 
 class lhs_tgt_test extends lhs_test_base;
 
-  localparam time CENTRAL_PS = 3334;
-  localparam time PART_PS    = 1660;
-  localparam int  PAUSE_GAP  = 48;
+  localparam time CENTRAL_PS  = 3334;
+  localparam time PART_PS     = 1660;
+  localparam int  PAUSE_GAP   = 48;
+
+  // A command counts as aged once it has waited this many cycles past
+  // WAIT_BOUND, which covers the push and the wait for its descriptor read
+  localparam int  AGED_MARGIN = 100;
 
   lhs_tgt_ports ports;
 
@@ -285,20 +289,31 @@ class lhs_tgt_test extends lhs_test_base;
   // Target: granted tokens average 85% of the budget
   // ===========================================================================
 
-  // Eight or more commands stay queued on idle partitions. Base costs are
+  // Ten or more commands stay queued on idle partitions. Base costs are
   // mixed and one partition's command is large enough to age under the
-  // programmed wait bound. HELD_TOTAL is read back to back.
+  // programmed wait bound. HELD_TOTAL is read back to back, and every read
+  // is a sample.
+  //
+  // A command waits from its push until its descriptor is requested on AR,
+  // which follows its admission. Every waiting command is eligible: its
+  // partition has no other session, there are no conflict groups, and its
+  // start cost fits RAMP_STEP and the budget.
   task run_utilization();
     int unsigned     window;
     int unsigned     warmup;
     real             sum;
-    real             sum_waiting;
     int unsigned     samples;
-    int unsigned     samples_waiting;
+    int unsigned     short_samples;
+    int unsigned     least_waiting;
+    int unsigned     most_waiting;
+    int unsigned     skip_samples;
+    int unsigned     aged;
     longint unsigned start;
     longint unsigned wait_max;
     int unsigned     big_part;
     int unsigned     bases[8] = '{20, 45, 70, 100, 140, 180, 220, 250};
+    bit              base_seen[int unsigned];
+    lhs_session      queued[$];
 
     if (!$value$plusargs("WINDOW=%d", window)) begin
       window = 200000;
@@ -315,63 +330,124 @@ class lhs_tgt_test extends lhs_test_base;
     env.program_all();
     env.pwr.request(NUM_LEVELS - 1);
     env.sys.part_clk_en = '1;
+    foreach (env.cgroup[g]) begin
+      tb_check(env.cgroup[g] == '0, "utilization: a conflict group is programmed");
+    end
 
-    sum             = 0.0;
-    sum_waiting     = 0.0;
-    samples         = 0;
-    samples_waiting = 0;
-    wait_max        = 0;
-    start           = env.cycle;
+    sum           = 0.0;
+    samples       = 0;
+    short_samples = 0;
+    least_waiting = '1;
+    most_waiting  = 0;
+    skip_samples  = 0;
+    aged          = 0;
+    wait_max      = 0;
+    start         = env.cycle;
     while (env.cycle - start < warmup + window) begin
       logic [31:0] qs;
       int unsigned held;
-      int unsigned waiting;
       env.apb.rd(lhs_env::R_QUEUE_STATUS, qs);
-      for (int k = 0; k < NUM_PART && qs[4:0] < 9; k++) begin
+      for (int k = 0; k < NUM_PART && qs[4:0] < 10; k++) begin
         int unsigned p = tb_range(0, NUM_PART - 1);
         if (env.sb.pending[p].size() == 0) begin
           lhs_session s = make_session(p, toggle_mode_e'(tb_range(0, 3)), tb_range(12, 40),
                                        tb_range(6, 16), (p == big_part) ? 4 : tb_range(4, 8), 1'b0, 1'b0);
           env.launch(s);
+          queued.push_back(s);
           qs[4:0]++;
         end
       end
       for (int i = 0; i < 16; i++) begin
+        bit          in_window;
+        int unsigned waiting;
+        int unsigned headroom;
         env.read_held_total(held);
-        waiting = 0;
-        for (int p = 0; p < NUM_PART; p++) begin
-          waiting += env.parts[p].sess_q.size();
-          if (env.parts[p].sess_q.size() != 0 && env.cycle - start >= warmup) begin
-            longint unsigned w = longint'(($time - env.parts[p].sess_q[0].t_push) / CENTRAL_PS);
-            if (w > wait_max) begin
+        in_window = env.cycle - start >= warmup;
+
+        // Admitted commands leave the waiting list
+        for (int k = queued.size() - 1; k >= 0; k--) begin
+          if (env.axi.times_read(queued[k].desc_addr) != 0) begin
+            longint unsigned w = env.cycle - queued[k].c_push;
+            if (in_window && w > wait_max) begin
               wait_max = w;
+            end
+            if (in_window && w >= env.wait_bound + AGED_MARGIN) begin
+              aged++;
+            end
+            if (in_window) begin
+              base_seen[env.base[queued[k].part]] = 1'b1;
+            end
+            queued.delete(k);
+          end
+        end
+        waiting = 0;
+        foreach (queued[k]) begin
+          int unsigned cost = start_cost(queued[k]);
+          waiting += (env.sb.pending[queued[k].part].size() == 1 && cost <= env.ramp_step
+                      && cost <= env.budget_of(env.pwr.level_acked));
+        end
+        if (!in_window) begin
+          continue;
+        end
+
+        // DR10: the oldest waiting command does not fit and a younger one does
+        headroom = (held < 1023) ? 1023 - held : 0;
+        if (queued.size() > 1 && start_cost(queued[0]) > headroom) begin
+          foreach (queued[k]) begin
+            if (k > 0 && start_cost(queued[k]) <= headroom) begin
+              skip_samples++;
+              break;
             end
           end
         end
-        if (env.cycle - start >= warmup) begin
-          sum += real'(held);
-          samples++;
-          if (waiting >= 6) begin
-            sum_waiting += real'(held);
-            samples_waiting++;
-          end
+
+        sum += real'(held);
+        samples++;
+        short_samples += (waiting < 6);
+        if (waiting < least_waiting) begin
+          least_waiting = waiting;
+        end
+        if (waiting > most_waiting) begin
+          most_waiting = waiting;
         end
       end
       env.drain_ring();
     end
+    foreach (queued[k]) begin
+      if (env.cycle - queued[k].c_push > wait_max) begin
+        wait_max = env.cycle - queued[k].c_push;
+      end
+    end
     tb_info($sformatf("utilization window %0d central cycles after %0d of warm-up, %0d samples of HELD_TOTAL",
                       window, warmup, samples));
-    tb_info($sformatf("target utilization: %0.4f of the 1,023-token budget over all samples, %0.4f over the %0d samples with six or more waiting, longest wait %0d cycles (wait bound %0d)",
-                      sum / samples / 1023.0, sum_waiting / samples_waiting / 1023.0, samples_waiting,
-                      wait_max, env.wait_bound));
-    tb_check(samples > 0 && samples_waiting * 10 >= samples * 9,
-             $sformatf("six or more commands waited in only %0d of %0d samples", samples_waiting, samples));
-    tb_check(wait_max > env.wait_bound, "no command aged during the window");
-    tb_check(samples_waiting > 0 && sum_waiting / samples_waiting >= 0.85 * 1023.0,
+    tb_info($sformatf("utilization workload: %0d to %0d eligible commands waiting, %0d samples with fewer than six",
+                      least_waiting, most_waiting, short_samples));
+    tb_info($sformatf("utilization workload: %0d base costs admitted, %0d commands aged (longest wait %0d cycles, wait bound %0d plus %0d)",
+                      base_seen.num(), aged, wait_max, env.wait_bound, AGED_MARGIN));
+    tb_info($sformatf("utilization workload: %0d samples with the oldest waiting command not fitting and a younger one fitting",
+                      skip_samples));
+    tb_info($sformatf("target utilization: %0.4f of the 1,023-token budget over %0d central cycles (required 0.85)",
+                      (samples > 0) ? sum / samples / 1023.0 : 0.0, window));
+    tb_check(samples > 0 && short_samples == 0,
+             $sformatf("fewer than six eligible commands waited in %0d of %0d samples", short_samples, samples));
+    tb_check(aged > 0, "no command aged during the window");
+    tb_check(base_seen.num() == 8, $sformatf("only %0d of the 8 base costs were admitted during the window",
+                                             base_seen.num()));
+    tb_check(skip_samples > 0, "the oldest waiting command never waited while a younger one fitted");
+    tb_check(samples > 0 && sum / samples >= 0.85 * 1023.0,
              $sformatf("target: granted tokens average %0.4f of the budget, at least 0.85 required",
-                       sum_waiting / samples_waiting / 1023.0));
+                       (samples > 0) ? sum / samples / 1023.0 : 0.0));
     env.wait_records(3000000);
   endtask
+
+  // Start cost of a command (TOK-3)
+  function int unsigned start_cost(lhs_session s);
+    int unsigned f = env.factor[s.mode];
+    if (env.factor[TOGGLE_PLAIN] > f) begin
+      f = env.factor[TOGGLE_PLAIN];
+    end
+    return lhs_tgt_price(env.base[s.part], f, DIV_MAX);
+  endfunction
 
   // ===========================================================================
   // Finding 14: starts released together stay within the ramp
@@ -493,6 +569,8 @@ class lhs_tgt_test extends lhs_test_base;
         break;
       end
     end
+    tb_info($sformatf("ramp window: largest rise of the cost at the ports within %0.1f cycles %0d (the rolling check of lhs_env)",
+                      to_central(lhs_env::RAMP_WINDOW_PS), env.ramp_worst));
     tb_check(fits.size() > 0,
              $sformatf("TOK-20: every alignment of 256-cycle windows has a sum above RAMP_STEP %0d, the best %0d",
                        ramp, best));
@@ -605,6 +683,8 @@ class lhs_tgt_test extends lhs_test_base;
                            to_central(starts[i] - starts[i - 2])));
       end
     end
+    tb_info($sformatf("ramp: largest rise of the cost at the ports within %0.1f cycles %0d (the rolling check of lhs_env)",
+                      to_central(lhs_env::RAMP_WINDOW_PS), env.ramp_worst));
     tb_check(worst <= ramp,
              $sformatf("TOK-20: current steps of %0d tokens within 256 cycles, RAMP_STEP %0d", worst, ramp));
   endtask
@@ -672,9 +752,17 @@ class lhs_tgt_test extends lhs_test_base;
     int unsigned     compared;
     int unsigned     prev_div;
     time             prev_end;
+    int unsigned     gap_steps;
+    int unsigned     ramp;
+    int unsigned     rise;
+    time             t_low;
+    time             t_high;
 
     p = 3;
     env.base[p] = 40;
+    if ($value$plusargs("RAMP_STEP=%d", ramp)) begin
+      env.ramp_step = ramp;
+    end
     env.sb.strict_timing = 1'b0;
     start_tables();
     env.axi.lat_min      = 200;
@@ -713,10 +801,14 @@ class lhs_tgt_test extends lhs_test_base;
       end
     end
 
-    // After a pause the engine returns at divider 16 and raises one step
-    // at a time. A gap between periods longer than any capture window with
-    // its dead and idle cycles is taken as a pause.
-    pauses   = 0;
+    // After a pause the engine returns at divider 16. Between back-to-back
+    // periods the divider falls by one step at most (TOK-22). A gap (capture
+    // window, stalled boundary) may hold several raises, each a rate point
+    // (PAR-19, PAR-21), and the ramp is their only limit, checked below. A
+    // gap longer than any capture window with its dead and idle cycles is
+    // taken as a pause.
+    pauses    = 0;
+    gap_steps = 0;
     prev_div = DIV_MAX;
     prev_end = 0;
     foreach (m.periods[k]) begin
@@ -756,16 +848,38 @@ class lhs_tgt_test extends lhs_test_base;
         tb_check(pr.div == DIV_MAX,
                  $sformatf("TOK-4, PAR-22: shifting returns at divider %0d after %0d idle cycles",
                            pr.div, pr.idle));
-      end else if (!pr.first) begin
+      end else if (!pr.first && pr.idle <= 0) begin
         tb_check(pr.div + 1 >= prev_div,
-                 $sformatf("TOK-22: divider went from %0d to %0d across %0d idle cycles", prev_div, pr.div,
-                           pr.idle));
+                 $sformatf("TOK-22: divider went from %0d to %0d in back-to-back periods", prev_div, pr.div));
+      end else if (!pr.first && pr.div + 1 < prev_div) begin
+        gap_steps++;
+        tb_info($sformatf("stall: divider went from %0d to %0d across %0d idle cycles", prev_div, pr.div,
+                          pr.idle));
       end
       prev_div = pr.div;
       prev_end = pr.t_end;
     end
-    tb_info($sformatf("stall: %0d periods, %0d returns after a stall, %0d register samples against the ports",
-                      m.periods.size(), pauses, compared));
+    // TOK-20 at the ports: every raise, start and resume is a ramp amount,
+    // so the cost of the dividers shifted at rises by at most RAMP_STEP in
+    // any window of 256 cycles less the link spread (lhs_env)
+    rise = ports.worst_rise(lhs_env::RAMP_WINDOW_PS, PAUSE_GAP, t_low, t_high);
+    tb_info($sformatf("stall: largest rise of the cost at the ports %0d within %0.1f cycles (%0.0f to %0.0f), RAMP_STEP %0d",
+                      rise, to_central(lhs_env::RAMP_WINDOW_PS), to_central(t_low), to_central(t_high),
+                      env.ramp_step));
+    if (rise > env.ramp_step) begin
+      foreach (m.periods[k]) begin
+        if (m.periods[k].t_start + 100 * CENTRAL_PS >= t_low && m.periods[k].t_start <= t_high) begin
+          tb_info($sformatf("stall: period at %0.1f, divider %0d, cost %0d, %0d idle cycles before",
+                            to_central(m.periods[k].t_start), m.periods[k].div, m.periods[k].cost,
+                            m.periods[k].idle));
+        end
+      end
+    end
+    tb_check(rise <= env.ramp_step,
+             $sformatf("TOK-20: cost at the ports rose by %0d within %0.1f cycles, RAMP_STEP %0d", rise,
+                       to_central(lhs_env::RAMP_WINDOW_PS), env.ramp_step));
+    tb_info($sformatf("stall: %0d periods, %0d returns after a stall, %0d changes of more than one step across a gap, %0d register samples against the ports",
+                      m.periods.size(), pauses, gap_steps, compared));
     tb_check(pauses > 0, "stall: the engine never paused for seeds");
     tb_check(compared > 50, "stall: too few register samples while shifting");
   endtask
