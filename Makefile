@@ -89,6 +89,7 @@ help:
 	@echo "  pnr           layout of one lhs_eng from its synthesized netlist"
 	@echo "  grade         stuck-at grading of lhs_sched under engine patterns"
 	@echo "  model         the Murphi models of the link protocols"
+	@echo "  utilization   the utilization target over 200,000 central cycles (outside CI)"
 	@echo "  clean         remove $(BUILD_DIR)"
 	@echo "Builds: $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))"
 	@echo "Outputs go to BUILD_DIR ($(BUILD_DIR)). Tool commands are in tools/tools.mk."
@@ -152,6 +153,29 @@ grade:
 	  -p 'write_verilog -noexpr -noattr -nohex -nodec $(BUILD_DIR)/grade/lhs_sched_gates.v'
 	python3 dv/grade/lhs_sched_grade.py $(BUILD_DIR)/grade/lhs_sched_gates.v \
 	  --work $(BUILD_DIR)/grade --sim $(SIM) --check-rtl
+
+# ==============================================================================
+# Utilization target
+# ==============================================================================
+
+# The full 200,000-cycle window of the utilization target. The suite runs
+# the same test over 10,000 cycles. A run passes as make test judges it.
+UTIL_DIR = $(BUILD_DIR)/utilization
+
+.PHONY: utilization
+
+utilization:
+	@mkdir -p $(UTIL_DIR)
+	@$(SIM_SCRIPT) $(SIM) $(abspath $(UTIL_DIR)) $(abspath dv/targets/files.f) tb 1 \
+	  +TEST=utilization +WINDOW=200000 > $(UTIL_DIR)/run.log 2>&1; status=$$?; \
+	grep -e '^\[.*\] utilization' -e '^\[.*\] target utilization' $(UTIL_DIR)/run.log; \
+	if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(UTIL_DIR)/run.log && \
+	   ! grep -Eq '^(ERROR|FATAL)|^(\[[^]]*\] *)?%(Error|Fatal)' $(UTIL_DIR)/run.log; then \
+	  echo "PASS  utilization (log in $(UTIL_DIR)/run.log)"; \
+	else \
+	  grep -E '^(ERROR|FATAL)' $(UTIL_DIR)/run.log | head -20; \
+	  echo "FAIL  utilization (see $(UTIL_DIR)/run.log)"; false; \
+	fi
 
 # ==============================================================================
 # Protocol models
