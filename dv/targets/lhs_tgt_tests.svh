@@ -289,10 +289,10 @@ class lhs_tgt_test extends lhs_test_base;
   // Target: granted tokens average 85% of the budget
   // ===========================================================================
 
-  // Ten or more commands stay queued on idle partitions. Base costs are
-  // mixed and one partition's command is large enough to age under the
-  // programmed wait bound. HELD_TOTAL is read back to back, and every read
-  // is a sample.
+  // The command queue is topped up to ten commands on idle partitions
+  // between bursts of 16 samples. Base costs are mixed and one partition's
+  // command is large enough to age under the programmed wait bound.
+  // HELD_TOTAL is read back to back, and every read is a sample.
   //
   // A command waits from its push until its descriptor is requested on AR,
   // which follows its admission. Every waiting command is eligible: its
