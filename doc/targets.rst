@@ -14,8 +14,9 @@ The power targets of the requirements and the token cases of the second design
 review (findings 14 and 16 to 19) are measured on ``lhs_top`` with all 24
 engines, from the ports only. The tests (``dv/targets``) run in the top-level
 testbench ``tb`` itself, built with ``LHS_TARGETS`` defined so that it takes
-its tests from ``lhs_tgt_pkg``, and reuse its environment (``dv/top``): the APB, AXI, power controller and partition models,
-the reference model and the scoreboard. Every record in the ring is still
+its tests from ``lhs_tgt_pkg``, and reuse its environment (``dv/top``): the
+APB, AXI, power controller and partition models, the reference model and the
+scoreboard. Every record in the ring is still
 checked against the model, so each test also checks the sessions it runs. A
 test is chosen with ``+TEST=name``.
 
@@ -36,7 +37,42 @@ cost nothing. Prices use the programmed base cost and mode factor. Before the
 first capture pulse of a session the factor is ``max(factor(m), factor(PLAIN))``
 and afterwards ``factor(m)``, following TOK-2 and PAR-26.
 
-1.2 Time units
+1.2 Ramp at the ports
+---------------------
+
+The ramp rule (TOK-20) is a rolling one: the ramp amounts granted in any 256
+consecutive cycles of ``clk_i`` never exceed RAMP_STEP. The ramp is the only limit on how fast a
+session's rate rises (TOK-22). Two one-step raises taken in one gap between
+shift periods (a capture window with dead cycles, a stalled pattern boundary)
+are therefore allowed, and the divider then changes by two steps between
+consecutive periods. Between back-to-back periods it changes by one step at
+most.
+
+At the ports the rule is checked on the ramp cost, the sum over partitions of
+the price (TOK-1, TOK-2) of the divider each partition last shifted at. A
+partition keeps that price through a gap of up to 48 of its cycles, which
+covers a capture window with its dead and idle cycles and a stall shorter than
+the self-pause of PAR-22, because its rate then stands without a new grant. A
+longer gap is a pause, and the partition costs nothing until it shifts again
+under a resume grant. The ramp cost must not rise by more than RAMP_STEP within
+any span of 256 central cycles less the spread of the delay from grant to
+port.
+
+The specification states no link latency, so the spread is taken from the
+link crossing (6) and engine decode (2) terms of the cut-latency budget of the
+design, 8 partition cycles in all. At the slowest partition clock of the
+testbench (1,684 ps) the span is 256 central cycles (853,504 ps) less 13,472
+ps, that is 840,032 ps or 251.96 central cycles. Waiting
+for a rate point (up to one shift period, or a capture window) is not part of
+the spread.
+
+The check runs in every top-level test (``lhs_env``), 40 central cycles behind
+the simulation so that every divider is exact and every gap is known. It
+restarts after a commit, which reprices sessions without a grant, and after a
+central reset. ``stall_raise`` runs the same check once more at its end from
+the periods of its rate monitor.
+
+1.3 Time units
 --------------
 
 Latencies at the partition ports are counted in periods of the fastest
@@ -54,21 +90,21 @@ is at or below the new budget within 64 partition cycles.
 
 Twelve partitions run back-to-back sessions with chains of at most 8 cells, 16
 to 48 patterns, per-pattern reseeding and random toggle, mask and capture
-modes, so the down links carry seed traffic while the cuts are made. The level budgets are
-40, 180, 320, 460, 600, 740, 880 and 1,023 tokens. The lowest is below the
+modes, so the down links carry seed traffic while the cuts are made. The level
+budgets are 40, 180, 320, 460, 600, 740, 880 and 1,023 tokens. The lowest is below the
 divider-16 price of most partitions, so a cut to it pauses sessions. Each cut
 is requested at a level below the active cost of the moment, after waiting for
 a capture window to start on a running partition and then 0 to 8 of its
 cycles. Because the power controller model runs on its own clock, the request
 rises a few cycles later. The test prints how many cuts fell at each offset,
-which was 2 to 11 cycles into the window over both seeds. A rise back to 1,023
+which was 3 to 13 cycles into the window over both seeds. A rise back to 1,023
 tokens follows any cut below 400 tokens.
 
-The active cost is evaluated every 1,660 ps. For each cut,
-the latency is the time from the rise of ``pwr_req_i`` to the end of the last
-interval in which the active cost exceeds the new budget, up to the next
-request. The test fails if any latency exceeds 64 cycles or if fewer than half
-of the cuts found the active cost above the new budget.
+The active cost is evaluated every 1,660 ps. For each cut, the latency is the
+time from the rise of ``pwr_req_i`` to the end of the last interval in which the
+active cost exceeds the new budget, up to the next request. The test fails if
+any latency exceeds 64 cycles or if fewer than half of the cuts found the
+active cost above the new budget.
 
 2.2 Utilization
 ---------------
@@ -79,15 +115,30 @@ tokens average at least 85% of the budget over 200,000 central cycles.
 The budget is 1,023 tokens with no cut. Base costs are 20, 45, 70, 100, 140,
 180, 220 and 250 (partition ``p`` takes entry ``p mod 8``), toggle modes are
 random, target dividers are 4 to 8, chains have 12 to 40 cells and sessions 6
-to 16 patterns. WAIT_BOUND is 3,000 cycles, and the
-largest command (partition 7, base 250, divider 4) waits long enough to age.
-The test keeps at least nine commands queued on partitions with no session
-pushed or running, so no queued command is blocked by its partition or a
-conflict group. HELD_TOTAL is read back to back over APB, and every read is a
-sample. The average is taken over the samples with six or more commands waiting,
-after a warm-up of 10,000 cycles. The test fails if fewer than 90% of the
-samples had six or more commands waiting or if no command waited past
-WAIT_BOUND.
+to 16 patterns. WAIT_BOUND is 3,000 cycles, and the largest command (partition
+7, base 250, divider 4) waits long enough to age. The test tops the command
+queue up to ten entries, each on a partition with no session pushed or
+running, and reads HELD_TOTAL back to back. Every read is a sample, and the
+figure is the average over every sample of the window, after a warm-up of
+10,000 cycles.
+
+A command is counted as waiting from its push until its descriptor is
+requested on AR, which follows its admission. Every such command is eligible,
+because its partition has no other session, no conflict group is programmed and
+its start cost fits RAMP_STEP and the budget. The count can include a command
+in the few cycles between its admission and its descriptor request, so it
+is an upper bound during those cycles. The test fails if any sample of the
+window has fewer than six commands waiting.
+
+The workload of design-review finding DR10 is checked as well. The test fails
+unless all eight base costs are admitted within the window, a command waits at
+least 100 cycles past WAIT_BOUND, and in some sample the oldest waiting command
+does not fit the headroom (1,023 less the sampled HELD_TOTAL) while a younger
+one does.
+
+The suite runs a 10,000-cycle window (``targets_utilization``). ``make
+utilization`` runs the full 200,000-cycle window, prints the figure against
+0.85 and fails below it or on any other failed check.
 
 3 Token cases
 =============
@@ -105,26 +156,24 @@ Test                Finding  Case and checks
                              divider 4. The current step of a first shift is its
                              price, and that of a faster period is the price
                              difference. The sum over any 256-cycle window must not
-                             exceed RAMP_STEP (the case), and every first period must
-                             be at divider 16 (PAR-24, TOK-22). Each start costs more
-                             than half of RAMP_STEP, so one start grant fits in a
-                             fixed window (TOK-20), and the first and third of any
-                             three starts must be at least 128 cycles apart at the
-                             ports
-``ramp_window``     14       The rule as TOK-20 states it. The ten partitions of
-                             ``ramp_release`` hold back their acknowledge for 1,000 to
-                             3,000 central cycles, then answer 3 partition cycles apart.
-                             There is no cut and no reseeding, so no session pauses and
-                             the ramp amounts are start grants (the first period, at its
-                             price) and raises (the price difference of a faster period),
-                             summed in fixed 256-cycle windows of ``clk_i``. TOK-20
-                             aligns the windows to cycle 0, but the ports show a grant
+                             exceed RAMP_STEP (the case, TOK-20), and every first
+                             period must be at divider 16 (PAR-24, TOK-22). Each start
+                             costs more than half of RAMP_STEP, so the first and third
+                             of any three starts must be at least 128 cycles apart at
+                             the ports
+``ramp_window``     14       The fixed-window form of TOK-20, which the rolling rule
+                             implies. The ten partitions of ``ramp_release`` hold back
+                             their acknowledge for 1,000 to 3,000 central cycles, then
+                             answer 3 partition cycles apart. There is no cut and no
+                             reseeding, so no session pauses and the ramp amounts are
+                             start grants (the first period, at its price) and raises
+                             (the price difference of a faster period), summed in fixed
+                             256-cycle windows of ``clk_i``. The ports show a grant
                              after a delay that the specification does not fix, so the
-                             test requires one alignment of fixed windows to hold for the
-                             whole run, with no window above RAMP_STEP, and reports the
-                             least delay for which the TOK-20 alignment holds. Every
-                             first period must be at divider 16, so no raise comes before
-                             a session's first shift (TOK-22, PAR-24)
+                             test requires one alignment of fixed windows to hold for
+                             the whole run, with no window above RAMP_STEP. Every first
+                             period must be at divider 16, so no raise comes before a
+                             session's first shift (TOK-22, PAR-24)
 ``flush_price``     16       A weight-1/4 session (base 48, divider 16) with the flush
                              and 150-cell chains runs alone. HELD_TOTAL must read the
                              plain price (48) from the first shift to the first capture,
@@ -134,11 +183,16 @@ Test                Finding  Case and checks
                              reseeding and target divider 4 reads its seeds through a
                              slow AXI memory (latency 200 to 900 cycles, 95% gaps on R).
                              HELD_TOTAL must never be below the price of the divider at
-                             the ports (TOK-4). A gap between periods longer than 48
-                             cycles is a stall. HELD_TOTAL must fall below the price of
-                             the last divider during it (PAR-22, UP_STALL), and the next
-                             period must be at divider 16 (TOK-4). Every other divider
-                             change must be at most one step faster (TOK-22)
+                             the ports (TOK-4), so every raise was paid. A gap between
+                             periods longer than 48 cycles is a stall. HELD_TOTAL must
+                             fall below the price of the last divider during it (PAR-22,
+                             UP_STALL), and the next period must be at divider 16
+                             (TOK-4). Between back-to-back periods the divider may fall
+                             by one step at most (TOK-22). Across a shorter gap it may
+                             fall by several steps, and the ramp cost must stay within
+                             the rolling ramp (section 1.2)
+``stall_ramp``      17       ``stall_raise`` with RAMP_STEP 50, so the ramp limits the
+                             raises, resumes and starts (the start costs 40)
 ``resume_bound``    18       Budget 150, RAMP_STEP 60 and WAIT_BOUND 2,000. Sessions of
                              base 45, 45 and 60 run at divider 16, and a cut to 100
                              pauses the newest. Commands of base 10 keep arriving. The
@@ -156,73 +210,70 @@ Test                Finding  Case and checks
 4 Results
 =========
 
-The following table gives the figures measured on the design as it stands. The
-tests are registered in ``dv/targets/tests.list`` under the names
-``targets_<test>`` and run with ``make test`` (``make test TESTS=targets_`` runs
-them alone).
+The following table gives the figures measured on the design as it stands, with
+the fixed-window ramp allowance in the token manager. The tests are registered
+in ``dv/targets/tests.list`` under the names ``targets_<test>`` and run with
+``make test`` (``make test TESTS=targets_`` runs them alone). The
+200,000-cycle utilization figure was measured by ``make utilization``.
 
 ==================  =====  ====================================================  ======
 Test                Seed   Figure                                                Result
 ==================  =====  ====================================================  ======
-``cut_latency``     1      Worst 39.0 partition cycles over 14 cuts, all 14      pass
+``cut_latency``     1      Worst 36.4 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``cut_latency``     2      Worst 41.6 partition cycles over 14 cuts, all 14      pass
-                           above the new budget at the request (limit 64)
-``utilization``     1      0.981 of the budget over a 10,000-cycle window in     pass
-                           the suite (longest wait 3,309 cycles). 0.9735 over
-                           200,000 cycles (56,579 samples, longest wait 4,821
-                           cycles counted from the start of traffic), run with
-                           ``+WINDOW=200000``
-``ramp_release``    1      170 tokens of current step in one 256-cycle window    fail
-                           at the ports (RAMP_STEP 100). Every first period
-                           at divider 16, and no three starts within 128 cycles
-``ramp_window``     1      10 starts and 70 raises. 102 of the 256 alignments    pass
-                           of fixed windows hold, the largest sum at best 100
-                           (RAMP_STEP 100). The TOK-20 alignment holds with
-                           no delay from grant to port
-``ramp_window``     2      10 starts and 63 raises. 25 of the 256 alignments     pass
-                           hold, the largest sum at best 100. The TOK-20
-                           alignment holds with no delay from grant to port
-``flush_price``     1      809 samples at 48 before the first capture, 1,564     pass
+``cut_latency``     2      Worst 38.1 partition cycles over 14 cuts, 13 above    pass
+                           the new budget at the request (limit 64)
+``utilization``     1      0.9829 of the budget over a 10,000-cycle window,      pass
+                           6 to 10 commands waiting, 3 aged (longest wait
+                           3,207 cycles), all 8 base costs admitted
+``utilization``     1      0.9705 over 200,000 cycles (``make utilization``,     pass
+                           56,608 samples), 6 to 10 commands waiting, 122
+                           aged (longest wait 5,334 cycles), all 8 base costs
+                           admitted, 10,623 samples with the oldest command
+                           not fitting and a younger one fitting
+``ramp_release``    1      180 tokens of current step in one 256-cycle window    fail
+                           at the ports, a ramp cost rise of 139 (RAMP_STEP
+                           100). Every first period at divider 16, and no
+                           three starts within 128 cycles
+``ramp_window``     1      10 starts and 69 raises. 30 of the 256 alignments     fail
+                           of fixed windows hold, but the ramp cost rises by
+                           156 within 251.96 cycles (RAMP_STEP 100)
+``ramp_window``     2      10 starts and 65 raises. No alignment holds (best     fail
+                           sum 101), ramp cost rise of 132 (RAMP_STEP 100)
+``flush_price``     1      810 samples at 48 before the first capture, 1,562     pass
                            at 18 after it
-``stall_raise``     1      6 returns after a stall, 2 of them at divider 15.     fail
-                           HELD_TOTAL fell in every stall and covered the
-                           port rate in every sample
-``stall_raise``     2      9 returns after a stall. One stall of 477 cycles      fail
-                           with HELD_TOTAL at 160 throughout, then shifting
-                           at divider 4
-``resume_bound``    1      Resumed 6,380 cycles after the cut (bound 9,360)      pass
-``resume_bound``    2      Resumed 6,347 cycles after the cut (bound 9,323)      pass
-``aged_cgroup``     1      Admitted 4,523 cycles after the push (WAIT_BOUND      pass
-                           3,000, bound 8,878)
+``stall_raise``     1      16 returns after a stall, all at divider 16, 57       pass
+                           changes of two or more steps across a gap, ramp
+                           cost rise 160 (RAMP_STEP 1,023)
+``stall_raise``     2      13 returns after a stall, 1 change of two or more     pass
+                           steps across a gap, ramp cost rise 160
+``stall_ramp``      1      Ramp cost rise of 70 within 251.96 cycles             fail
+                           (RAMP_STEP 50)
+``stall_ramp``      2      Ramp cost rise of 70 (RAMP_STEP 50)                   fail
+``resume_bound``    1      Resumed 6,327 cycles after the cut (bound 9,302).     fail
+                           Ramp cost rise of 90 at the first two starts
+                           (RAMP_STEP 60)
+``resume_bound``    2      Resumed 6,368 cycles after the cut (bound 9,347).     fail
+                           Ramp cost rise of 90 (RAMP_STEP 60)
+``aged_cgroup``     1      Admitted 4,425 cycles after the push (WAIT_BOUND      pass
+                           3,000, bound 8,888)
 ==================  =====  ====================================================  ======
 
-The 200,000-cycle utilization run took 7 minutes on a loaded machine, so the
-suite runs a 10,000-cycle window and the full length is run by hand.
+The 200,000-cycle run takes about 3 minutes, so the suite runs a
+10,000-cycle window.
 
 4.1 Open cases
 --------------
 
-In ``ramp_release`` the 170 tokens are two starts 50 cycles apart and the raises
-that followed them. TOK-20 limits the ramp amounts granted in each fixed window,
-so two start grants on either side of a window boundary reach the ports close
-together, and a sliding window at the ports can hold up to twice RAMP_STEP. The
-test found no three starts within 128 cycles. Shifting these steps back by any
-one delay from 0 to 60 cycles and counting windows from the release of
-``rst_ni`` puts 101 to 170 tokens in one fixed window, but a raise waits up to
-one shift period for its boundary while a start does not, so the delays differ
-and the ports do not settle whether TOK-20 holds. The case as stated uses any
-256-cycle window. ``ramp_window`` checks fixed windows, as TOK-20 states the
-rule, and passes.
+Every failure in the table is a ramp cost rise above RAMP_STEP in less than
+256 cycles. The token manager reloads its ramp allowance at fixed 256-cycle
+boundaries, so grants on either side of a boundary can reach up to twice
+RAMP_STEP within a few cycles. The same check fails ``top_ramp`` (a rise of 51
+with RAMP_STEP 30) and ``top_unfundable`` (203 with RAMP_STEP 150). These
+tests are expected to pass once the token manager keeps the ramp amounts of
+any 256 consecutive cycles within RAMP_STEP.
 
-In ``stall_raise`` with seed 1, HELD_TOTAL cycled through 0, 40 (a resume grant
-at divider 16) and 45 (a raise to 15) about every 20 cycles during each stall,
-so the engine paused itself, resumed and took the raise at the stalled pattern
-boundary (PAR-19). Where the seed then arrived, shifting returned at divider 15
-with the raise paid for. The case requires divider 16 on return.
-
-In ``stall_raise`` with seed 2, the engine stopped shifting after a period at
-divider 7 while its raises to divider 4 were granted. It did not shift for 477
-cycles, HELD_TOTAL stayed at the divider-4 price of 160 with no UP_STALL, and it
-then shifted at divider 4. PAR-22 requires a pause after ``d + 2`` cycles of
-stall, and TOK-4 a return at divider 16 through the grant path.
+In ``ramp_window`` with seed 2 no single alignment of fixed windows holds for
+the whole run. The delay from grant to port includes the wait for a rate point,
+which differs between a start and a raise, so the fixed-window form is not
+decided at the ports when the sums come within a token of RAMP_STEP.
