@@ -5,3 +5,4 @@ lhs_tb_log_pkg.sv
 lhs_tb_if.sv
 lhs_tb_pkg.sv
 tb.sv
+../unit/tap/jtag_rbb.c

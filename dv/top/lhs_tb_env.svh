@@ -55,6 +55,7 @@ class lhs_env;
   int unsigned          ramp_min[3];
   int unsigned          pwr_acks;
   bit                   ack_timing_check;
+  bit                   ack_reset_strict;
   int unsigned          reg_token_checks;
 
   function new(virtual lhs_sys_if sys, virtual lhs_apb_if apb_vif, virtual lhs_axi_if axi_vif,
@@ -363,6 +364,10 @@ class lhs_env;
   // edge that samples the request (or its fall) as edge 0. A rise is
   // acknowledged at edge 3 and first sampled high at edge 4 (TOK-6). The
   // acknowledge falls at edge 2 and is first sampled low at edge 3 (TOK-8).
+  // RST-1: pwr_ack_o is low while rst_ni is low, checked from the fourth
+  // edge of a reset, or from the first with ack_reset_strict set. A request
+  // still high when the reset ends is a new request, and its timing is not
+  // counted from an edge before the internal reset is released.
   task pwr_timing();
     longint unsigned e_req;
     longint unsigned e_low;
@@ -370,44 +375,25 @@ class lhs_env;
     bit              ack_seen;
     bit              low_seen;
     bit              is_rise;
+    bit              after_reset;
     longint unsigned edge_n;
     int unsigned     rst_edges;
-    bit              ack_held;
     forever begin
       @(posedge sys.clk_i);
       edge_n++;
-      // RST-1: an acknowledge that is high when the central reset is
-      // asserted stays high until the request is seen low. Otherwise it is
-      // low by the third rising edge of the reset, so sampled low from the
-      // fourth on.
       if (sys.rst_n !== 1'b1) begin
         rst_edges++;
-        if (rst_edges == 1) begin
-          ack_held = (pwr.vif.ack === 1'b1) && ack_seen;
-          if (ack_seen && !low_seen && pwr.vif.ack !== 1'b1) begin
-            tb_error("RST-1: pwr_ack_o dropped by the central reset while the request is high");
-          end
+        if (ack_reset_strict || rst_edges >= 4) begin
+          tb_check(pwr.vif.ack === 1'b0,
+                   $sformatf("RST-1: pwr_ack_o not low at rising edge %0d of the central reset", rst_edges));
         end
-        if (!ack_held) begin
-          req_seen = 1'b0;
-          ack_seen = 1'b0;
-          low_seen = 1'b0;
-          if (rst_edges >= 4) begin
-            tb_check(pwr.vif.ack === 1'b0,
-                     $sformatf("RST-1: pwr_ack_o high at rising edge %0d of the central reset", rst_edges));
-          end
-          continue;
-        end
-      end else begin
-        rst_edges = 0;
+        req_seen    = 1'b0;
+        ack_seen    = 1'b0;
+        low_seen    = 1'b0;
+        after_reset = 1'b1;
+        continue;
       end
-      if (ack_held) begin
-        if (pwr.vif.req === 1'b1) begin
-          tb_check(pwr.vif.ack === 1'b1, "RST-1: pwr_ack_o fell across the central reset before the request fell");
-          continue;
-        end
-        ack_held = 1'b0;
-      end
+      rst_edges = 0;
       if (pwr.vif.req === 1'b1 && !req_seen) begin
         req_seen = 1'b1;
         e_req    = edge_n;
@@ -416,7 +402,7 @@ class lhs_env;
       if (pwr.vif.ack === 1'b1 && req_seen && !ack_seen) begin
         ack_seen = 1'b1;
         pwr_acks++;
-        if (is_rise && ack_timing_check) begin
+        if (is_rise && ack_timing_check && !after_reset) begin
           tb_check(edge_n - e_req == 4,
                    $sformatf("TOK-6: rise acknowledged %0d edges after the request was sampled, expected 4",
                              edge_n - e_req));
@@ -433,9 +419,13 @@ class lhs_env;
         tb_check(!ack_timing_check || edge_n - e_low == 3,
                  $sformatf("TOK-8: acknowledge fell %0d edges after the request fell, expected 3",
                            edge_n - e_low));
-        req_seen = 1'b0;
-        ack_seen = 1'b0;
-        low_seen = 1'b0;
+        req_seen    = 1'b0;
+        ack_seen    = 1'b0;
+        low_seen    = 1'b0;
+        after_reset = 1'b0;
+      end
+      if (pwr.vif.req === 1'b0 && !req_seen) begin
+        after_reset = 1'b0;
       end
     end
   endtask

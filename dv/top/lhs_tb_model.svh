@@ -35,7 +35,7 @@ class lhs_ref_model;
     logic [255:0] unload_mask;
     bit           have_resp;
     int unsigned  seed_index;
-    string        pulses;
+    logic [255:0] prev_in;
 
     len      = int'(s.chain_len);
     n_pat    = int'(s.pattern_count);
@@ -53,6 +53,8 @@ class lhs_ref_model;
     unload_mask    = '0;
     s.exp_loads.delete();
     s.exp_windows.delete();
+    s.exp_toggles        = 0;
+    s.exp_masked_unloads = 0;
     s.exp_x_leak   = 1'b0;
     s.exp_flush_pass  = !(s.flush && s.broken_chain >= 0);
     s.exp_flush_chain = s.exp_flush_pass ? 8'h0 : 8'(s.broken_chain);
@@ -73,6 +75,10 @@ class lhs_ref_model;
       for (int unsigned k = 0; k < len; k++) begin
         cells[len - 1 - k] = st.shift_input();
         xs[len - 1 - k]    = '0;
+        if (n != 0 || k != 0) begin
+          s.exp_toggles += $countones(cells[len - 1 - k] ^ prev_in);
+        end
+        prev_in = cells[len - 1 - k];
         if (have_resp) begin
           st.unload(resp[len - 1 - k], resp_x[len - 1 - k], unload_mask, s);
         end
@@ -103,6 +109,9 @@ class lhs_ref_model;
       resp_x      = xs;
       have_resp   = 1'b1;
       unload_mask = st.pattern_mask(s, n);
+      if (&unload_mask) begin
+        s.exp_masked_unloads++;
+      end
     end
 
     // Final unload
@@ -111,6 +120,7 @@ class lhs_ref_model;
     end
     pattern_unloaded(st, s, n_pat - 1, n_pat, win_size);
     s.exp_signature = st.misr;
+    s.exp_prpg      = st.prpg;
     s.exp_x_leak    = st.x_leak;
   endfunction
 

@@ -4,8 +4,15 @@
 // =============================================================================
 
 // ===========================================================================
-// Quiesce behaviour
+// Quiesce behaviour and pause landings
 // ===========================================================================
+
+typedef enum int {
+  PAUSE_SHIFT         = 0,
+  PAUSE_BEFORE_LAUNCH = 1,
+  PAUSE_BETWEEN_PAIRS = 2,
+  PAUSE_WINDOW_TAIL   = 3
+} lhs_pause_e;
 
 typedef enum int {
   QACK_NORMAL = 0,
@@ -91,10 +98,26 @@ class lhs_part_model;
   string               pulse_log[$];
   int unsigned         tail_log[$];
 
-  // Chain-input toggles between consecutive shifts of each group
+  // Chain-input toggles between consecutive shifts of each group. The
+  // first shift of each group in a session has no predecessor and is not
+  // counted.
   logic [15:0]         last_in[NUM_GROUPS];
+  bit                  first_in[NUM_GROUPS];
   longint unsigned     toggle_bits;
   longint unsigned     toggle_total;
+
+  // Pauses seen at the ports, by where they landed. A pause stretches a gap
+  // that is exact without one (PAR-12, PAR-14, PAR-15).
+  longint unsigned     last_active;
+  int unsigned         pause_flush;
+  int unsigned         pause_first_load;
+  int unsigned         pause_overlap;
+  int unsigned         pause_final_unload;
+  int unsigned         pause_before_launch;
+  int unsigned         pause_between_pairs;
+  int unsigned         pause_window_tail;
+  lhs_pause_e          last_pause_kind;
+  int unsigned         last_pause_window;
 
   // Sessions pushed for this partition, applied when their request rises
   lhs_session          sess_q[$];
@@ -238,9 +261,14 @@ class lhs_part_model;
       tb_error($sformatf("partition %0d: unknown scan or capture enable", part));
     end
 
+    if (any_shift || cap_full || cap_half) begin
+      last_active = cycle;
+    end
+
     // Window start and end
     if (!scan_en && prev_scan_en) begin
       close_period();
+      note_load_end();
       in_window    = 1'b1;
       last_pulse   = cycle;
       pulse_seq    = "";
@@ -251,6 +279,7 @@ class lhs_part_model;
       if (pulse_seq.len() != 0) begin
         pulse_log.push_back(pulse_seq);
         tail_log.push_back(int'(cycle - last_pulse));
+        note_window(pulse_seq, int'(cycle - last_pulse));
       end
       pulse_seq = "";
     end
@@ -261,6 +290,7 @@ class lhs_part_model;
       loading = 1'b1;
       if (vif.shift_en[0] === 1'b1) begin
         close_period();
+        note_shift_gap();
         shift_period = divider_bound($countones(vif.shift_en));
         in_period    = 1'b1;
         period_start = cycle;
@@ -282,9 +312,12 @@ class lhs_part_model;
             period_off[g] = int'(cycle - period_start);
           end
           shift_group(g, vif.chain_in[g*16+:16]);
-          toggle_bits  += $countones(last_in[g] ^ vif.chain_in[g*16+:16]);
-          toggle_total += 16;
-          last_in[g]    = vif.chain_in[g*16+:16];
+          if (!first_in[g]) begin
+            toggle_bits  += $countones(last_in[g] ^ vif.chain_in[g*16+:16]);
+            toggle_total += 16;
+          end
+          first_in[g] = 1'b0;
+          last_in[g]  = vif.chain_in[g*16+:16];
           shifts[g]++;
         end
       end
@@ -369,6 +402,9 @@ class lhs_part_model;
     broken_chain = (s.broken_chain >= 0) ? s.broken_chain : 0;
     target_div   = (s.target_div < DIV_MIN) ? DIV_MIN : s.target_div;
     first_period = 1'b1;
+    foreach (first_in[g]) begin
+      first_in[g] = 1'b1;
+    end
     load_q.delete();
     s.started      = 1'b1;
     s.base_shifts  = shifts[0];
@@ -443,6 +479,116 @@ class lhs_part_model;
     prev_end     = period_start + d;
     shift_period = d;
     periods++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pause landings
+  // ---------------------------------------------------------------------------
+
+  // Shift periods of the session before the one starting now, the flush
+  // excluded. Negative inside the flush.
+  function int session_periods();
+    int n = int'(shifts[0] - cur_sess.base_shifts);
+    if (cur_sess.flush) begin
+      n -= int'(cur_sess.chain_len) + 4;
+    end
+    return n;
+  endfunction
+
+  // Books a pause at the boundary before period m of the pattern loads
+  function void book_shift_pause(int m);
+    int l = int'(cur_sess.chain_len);
+    int p = int'(cur_sess.pattern_count);
+    last_pause_kind   = PAUSE_SHIFT;
+    last_pause_window = pulse_log.size();
+    if (m <= 0) begin
+      pause_flush++;
+    end else if (m <= l) begin
+      pause_first_load++;
+    end else if (m <= p * l) begin
+      pause_overlap++;
+    end else begin
+      pause_final_unload++;
+    end
+  endfunction
+
+  // Called at a new period of group 0, after the previous one is closed.
+  // Periods of one load follow without a gap, and the first load after the
+  // flush starts 3 cycles late (PAR-12, PAR-15).
+  function void note_shift_gap();
+    int m;
+    int want;
+    if (cur_sess == null || !shifting_run || !session_shifted()) begin
+      return;
+    end
+    m    = session_periods();
+    want = int'(shift_period) + ((cur_sess.flush && m == 0) ? 3 : 0);
+    if (int'(cycle - last_shift_cycle) > want) begin
+      book_shift_pause(m);
+    end
+  endfunction
+
+  function bit session_shifted();
+    return shifts[0] != cur_sess.base_shifts;
+  endfunction
+
+  // A window starts the cycle after the last period of a load ends
+  // (PAR-14). After the final unload the engine may hold scan enable while
+  // it waits for its last comparisons, which is no pause.
+  function void note_load_end();
+    int m;
+    if (cur_sess == null || !shifting_run || !session_shifted()) begin
+      return;
+    end
+    m = session_periods();
+    if (m > int'(cur_sess.pattern_count) * int'(cur_sess.chain_len)) begin
+      return;
+    end
+    if (int'(cycle - last_shift_cycle) > int'(shift_period)) begin
+      book_shift_pause(m);
+    end
+  endfunction
+
+  // A window is stretched before its first pulse, between its pairs or
+  // after its last pulse. Within a pair nothing may stretch, which the
+  // scoreboard checks.
+  function void note_window(string seen, int unsigned tail);
+    string letters;
+    int    gaps[$];
+    int    k;
+    int    stretched;
+    if (cur_sess == null) begin
+      return;
+    end
+    lhs_ref_model::capture_pulses(cur_sess.order, letters, gaps);
+    k         = 0;
+    stretched = 0;
+    for (int i = 0; i < letters.len() && k < seen.len(); i++) begin
+      int v = 0;
+      k++;
+      while (k < seen.len() && seen.substr(k, k) != ",") begin
+        v = v * 10 + (seen.getc(k) - "0");
+        k++;
+      end
+      k++;
+      if (gaps[i] < 0 && v > int'(cur_sess.dead_before)) begin
+        pause_before_launch++;
+        last_pause_kind = PAUSE_BEFORE_LAUNCH;
+        stretched++;
+      end else if (gaps[i] == 0 && v > 1) begin
+        pause_between_pairs++;
+        last_pause_kind = PAUSE_BETWEEN_PAIRS;
+        stretched++;
+      end
+    end
+    if (stretched == 0 && int'(tail) > int'(cur_sess.dead_after) + 5) begin
+      pause_window_tail++;
+      last_pause_kind = PAUSE_WINDOW_TAIL;
+      stretched++;
+    end
+    if (stretched != 0) begin
+      last_pause_window = pulse_log.size() - 1;
+    end
   endfunction
 
   // Edges of the sequencing outputs, as sampled

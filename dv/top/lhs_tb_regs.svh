@@ -44,6 +44,7 @@ localparam logic [11:0] R_TRIG_DROPPED  = 12'h05c;
 localparam logic [11:0] R_TEMPLATE_CMD  = 12'h200;
 localparam logic [11:0] R_TEMPLATE_ADDR = 12'h280;
 localparam logic [11:0] R_PART_STATUS   = 12'h300;
+localparam logic [11:0] R_PART_TOKENS   = 12'h380;
 localparam logic [11:0] R_PERIOD        = 12'h400;
 localparam logic [11:0] R_IN_FORCE      = 12'h600;
 

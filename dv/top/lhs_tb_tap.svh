@@ -76,3 +76,20 @@ class lhs_tap_driver;
   endtask
 
 endclass
+
+// ===========================================================================
+// Remote bitbang link
+// ===========================================================================
+
+// A test asks the testbench top for a loopback port, starts OpenOCD on it
+// and then hands TCK, TMS, TDI and TRST over to the debugger until it quits.
+// The server lives in tb.sv, so the DPI-C functions stay out of this package.
+class lhs_rbb_link;
+  static bit open_req;
+  static bit listening;
+  static int port;
+  static bit serve_req;
+  static bit done;
+  static bit connected;
+  static int commands;
+endclass

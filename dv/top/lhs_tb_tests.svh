@@ -14,6 +14,7 @@ typedef class lhs_test_model;
 typedef class lhs_test_feature;
 typedef class lhs_test_util;
 typedef class lhs_test_regs;
+typedef class lhs_test_corner;
 
 // ===========================================================================
 // Base
@@ -41,6 +42,7 @@ class lhs_test_base;
     lhs_test_feature      t_feat;
     lhs_test_util         t_util;
     lhs_test_regs         t_regs;
+    lhs_test_corner       t_corner;
     case (name)
       "plain_smoke":    begin t_smoke  = new(env, name); return t_smoke;  end
       "plain_cases":    begin t_cases  = new(env, name); return t_cases;  end
@@ -76,6 +78,15 @@ class lhs_test_base;
       "reset_phases",
       "ramp",
       "cgroup":         begin t_feat   = new(env, name); return t_feat;   end
+      "all_masked",
+      "pause_launch",
+      "cut_oldest",
+      "pause_random",
+      "toggle_rate",
+      "openocd",
+      "tap_error",
+      "debug_prpg",
+      "reset_pwr_req":  begin t_corner = new(env, name); return t_corner; end
       default:          return null;
     endcase
   endfunction

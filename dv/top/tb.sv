@@ -41,9 +41,17 @@ module tb;
     forever #(CLK_HALF_PS) clk = ~clk;
   end
 
+  // TCK stops while a debugger drives it over remote bitbang
+  bit tck_remote;
+
   initial begin
     tck = 1'b0;
-    forever #(TCK_HALF_PS) tck = ~tck;
+    forever begin
+      #(TCK_HALF_PS);
+      if (!tck_remote) begin
+        tck = ~tck;
+      end
+    end
   end
 
   initial begin
@@ -213,6 +221,61 @@ module tb;
     .chain_in_o     (chain_in),
     .chain_out_i    (chain_out)
   );
+
+`ifndef LHS_TARGETS
+  // ===========================================================================
+  // Remote bitbang server
+  // ===========================================================================
+
+  import "DPI-C" function int rbb_open();
+  import "DPI-C" function int rbb_accept(int timeout_ms);
+  import "DPI-C" function int rbb_next(int timeout_ms);
+  import "DPI-C" function void rbb_send(int value);
+  import "DPI-C" function void rbb_close();
+
+  initial begin : p_rbb
+    int cmd;
+    forever begin
+      wait (lhs_rbb_link::open_req);
+      lhs_rbb_link::open_req  = 1'b0;
+      lhs_rbb_link::port      = rbb_open();
+      lhs_rbb_link::listening = 1'b1;
+      wait (lhs_rbb_link::serve_req);
+      lhs_rbb_link::serve_req = 1'b0;
+      lhs_rbb_link::commands  = 0;
+      lhs_rbb_link::connected = (lhs_rbb_link::port >= 0) && (rbb_accept(20000) == 0);
+      if (lhs_rbb_link::connected) begin
+        @(negedge tck);
+        tck_remote = 1'b1;
+        forever begin
+          cmd = rbb_next(20000);
+          if (cmd < 0 || cmd == "Q") begin
+            break;
+          end
+          lhs_rbb_link::commands++;
+          if (cmd >= "0" && cmd <= "7") begin
+            u_tap_if.tms = cmd[1];
+            u_tap_if.tdi = cmd[0];
+            tck          = cmd[2];
+            #(TCK_HALF_PS);
+          end else if (cmd == "R") begin
+            rbb_send(int'(u_tap_if.tdo === 1'b1));
+          end else if (cmd >= "r" && cmd <= "u") begin
+            u_tap_if.trst_n = !(cmd == "t" || cmd == "u");
+            #(TCK_HALF_PS);
+          end
+        end
+        tck             = 1'b0;
+        u_tap_if.trst_n = 1'b1;
+        u_tap_if.tms    = 1'b1;
+        tck_remote      = 1'b0;
+      end
+      rbb_close();
+      lhs_rbb_link::listening = 1'b0;
+      lhs_rbb_link::done      = 1'b1;
+    end
+  end
+`endif
 
   // ===========================================================================
   // Test
