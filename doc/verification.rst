@@ -36,7 +36,8 @@ Part                      Function
                           that shift on their group's enable while scan enable
                           is high and capture on either capture enable. Answers
                           quiesce requests after a random delay, never, or after
-                          the timeout
+                          the timeout. Counts chain-input toggles and books
+                          every pause by where it landed
 ``lhs_part_func``         Capture function and X sources of each partition,
                           shared by the partition models and the reference model
 ``lhs_ref_model``         Session model: stimulus, chain loads, capture,
@@ -121,9 +122,13 @@ TOK-20 (top_ramp)                 Cost at the ports at most four ramp steps abov
 TOK-6, TOK-8 (two tests)          Acknowledge of a rise first sampled high 4 edges after the request
                                   is first sampled high, and first sampled low 3 edges after the
                                   request is first sampled low
-RST-1                             ``pwr_ack_o`` high at a central reset stays high until the request
-                                  is seen low, and is otherwise sampled low from the fourth edge of
-                                  the reset
+RST-1                             ``pwr_ack_o`` sampled low from the fourth edge of a central reset,
+                                  and from the first in top_reset_pwr_req. A request still high when
+                                  the reset ends is timed as a new request
+PAR-12, PAR-14, PAR-15, PAR-20    A stretched gap between shift periods of one load, before the
+                                  first pulse of a window, between its pairs or after its last pulse
+                                  is booked as a pause, by the load, unload or window part it landed
+                                  in
 \-                                A watchdog of central cycles (``+WATCHDOG``)
 ================================  ===================================================================
 
@@ -195,7 +200,7 @@ top_multi_random        Twelve random sessions on distinct partitions under rand
                         RAS and queue traffic
 top_reset_central       Central reset with sessions live, ID read in the first cycle after   RST-1, RST-2, REG-2,
                         it (executed at the third edge), RREADY and BREADY low until the     REG-21, SES-17, SES-21,
-                        internal reset is released and high from the third edge, every      PAR-6, MEM-8, MEM-18
+                        internal reset is released and high from the third edge, every       PAR-6, MEM-8, MEM-18
                         register at its reset value, held and idle partitions, RELEASE,
                         then a new session on the partition
 top_reset_engine        Engine reset in mid-shift, sequencer outputs unchanged, record       RST-3, PAR-8, SES-16,
@@ -246,6 +251,46 @@ top_periodic            A periodic timer with a period shorter than its session,
                         record against the model
 top_unfundable          A command whose start cost exceeds the ramp step, aged, with six     TOK-14, TOK-15, REG-11
                         others that complete, then cancelled
+top_all_masked          Memory masks with two all-ones entries over X sources, a mask PRPG   DP-12, DP-13, DP-17,
+                        with an all-ones MASK_SEED, all-ones reseeded mask seeds, and a      all-masked corner case
+                        session masked in every unload. The model must count the intended
+                        all-masked unloads
+top_pause_launch        400 patterns of three cells at divider 16 with FULL_HALF windows.    PAR-19, PAR-20, pause on
+                        60 cuts to level 0, each timed from a load start and steered by      the launch pulse corner
+                        where the previous pause landed, so pauses arrive around the         case
+                        full-rate pair. Pauses taken after its capture pulse, and landings
+                        on both sides of it, are required
+top_cut_oldest          Four sessions, a cut below the divider-16 price of the oldest. No    TOK-7, TOK-17, TOK-25,
+                        partition shifts or captures at the acknowledge, HELD_TOTAL read     cut below one session's
+                        above the budget before it and within it after, the oldest paused    slowest cost corner case
+                        with no tokens while a younger one that fits resumes, a pause seen
+                        at every partition, every session passes once the budget returns
+top_pause_random        Sixteen rounds of eight random sessions under repeated cuts, some    PAR-20, signature
+                        aimed at the end of a load. Pauses counted in the first load,        invariant
+                        overlapped loads and unloads, the final unload, windows and the
+                        flush. The first load, the final unload and windows must each
+                        take one
+top_toggle_rate         Chain length 64, eight patterns, every toggle mode with and          DP-5, DP-7, low-toggle
+                        without reseeding, one session per partition. Toggles counted at     target
+                        the ports over the whole session equal the model's count, and
+                        weight 1/4 is at most 25 %
+top_openocd             OpenOCD over remote bitbang (``jtag_rbb.c`` of the TAP unit          TAP-1, TAP-7, TAP-8,
+                        testbench): IDCODE, CGROUP[0] written and read back through          TAP-12, TAP-13, section
+                        REG_ACCESS, engine 0's debug segment through SIB 0 after a           9.9
+                        session. Fails when OpenOCD is missing or does not connect
+top_tap_error           REG_ACCESS accesses that APB refuses (unmapped read and write,       TAP-8, REG-4, REG-20
+                        write to ID, push to a full queue), each followed by a normal
+                        access. ERROR set with VALID, clear after the next access and
+                        while it starts, refused accesses without effect
+top_debug_prpg          Debug segment after a plain session with and without reseeding.      Section 9.9, PAR-30
+                        PRPG field against the model's PRPG after the last load step, MISR
+                        against the signature
+top_reset_pwr_req       Central resets with the budget request held: before its              RST-1, RST-2, REG-2,
+                        acknowledge, acknowledged, raised in the reset, and a cut pending    TOK-5
+                        with a session live. ID read in the first cycle after each reset,
+                        acknowledge low at every edge of the reset and high within 12
+                        edges after it, BUDGET.LEVEL the held level, partition held, a new
+                        session afterwards
 ======================  ===================================================================  ==========================
 
 4 Cover points
@@ -277,14 +322,63 @@ x_mask_reseed       Mask mode crossed with reseeding                            
 ========
 
 Every test of section 3 was run in the simulator on the seeds of
-``dv/top/tests.list``, and every test passes. None is marked known there.
+``dv/top/tests.list``. Every test passes except three, which are marked known
+there because the design they ran on predates the rules they check. The
+following table gives the first failing case of each.
+
+==================  =================================  ==========================  ==========================
+Test                Stimulus                           Expected                    Seen
+==================  =================================  ==========================  ==========================
+top_tap_error       REG_ACCESS read of the unmapped    Bit 34 (ERROR) captured 1   ERROR 0. The same for an
+                    address 0x130, then a read of ID   with VALID                  unmapped write, a write
+                                                                                   to ID and a push to a
+                                                                                   full queue
+top_debug_prpg      Plain session on partition 2, 17   Bits 111:48 equal to the    0x2F9939558F88B276, chain
+                    cells, 5 patterns, divider 8,      model's PRPG after the      inputs 0 to 63 of the
+                    then its segment through SIB 2     last load step,             last load step
+                                                       0x83B9B07F8F70F859
+top_reset_pwr_req   Request for level 3 acknowledged   ``pwr_ack_o`` low at every  ``pwr_ack_o`` high through
+                    and held high, central reset of    edge of the reset, high     the reset and never
+                    8 cycles                           again after it, BUDGET      raised again, BUDGET
+                                                       level field 3               reads 0x03FF03FF (level 0)
+==================  =================================  ==========================  ==========================
+
+The other phases of top_reset_pwr_req (a request not yet acknowledged, one
+raised in the reset, a cut pending) pass. So do the capture of VALID, BUSY and
+the read data in top_tap_error and the MISR field in top_debug_prpg.
+
+The following table gives the chain-input toggle rates that top_toggle_rate
+measured at the partition ports over whole sessions of 64 cells and 8
+patterns. The port count equals the model's in every session. The rates lie
+below the expected rates of DP-7 because the inputs hold during the final
+unload.
+
+=============  =================  =================  =================  =================
+Toggle mode    Seed 1, reseed     Seed 1, reseed on  Seed 2, reseed     Seed 2, reseed on
+               off                                   off
+=============  =================  =================  =================  =================
+Plain          44.43 %            44.38 %            44.60 %            44.55 %
+Weight 1/2     23.14 %            23.01 %            21.94 %            22.25 %
+Weight 1/4     10.83 %            10.20 %            11.18 %            12.51 %
+Weight 1/8     6.24 %             4.75 %             5.15 %             5.20 %
+=============  =================  =================  =================  =================
+
+In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken
+after the capture pulse of the full-rate pair. The ports cannot tell a pause
+that reached the engine on the launch pulse from one that reached it on the
+capture pulse, because both are taken at the capture pulse (PAR-19). In
+top_pause_random 53 and 57 cuts paused sessions 42 and 34 times, and each of
+the first load, the final unload and the windows took at least four pauses.
+top_openocd ran with OpenOCD 0.12.0. The tests of this paragraph and the
+table above were run in the simulator only, not in Verilator.
 
 The utilization target was measured once over the full 200,000 central cycles
 (``+WINDOW=200000``, seed 1, with all 24 partitions): granted tokens averaged
 0.997 of the budget. The list runs a 20,000-cycle window, so that the test
 stays within the runner's default timeout with two runs in parallel on a loaded
-machine. There, top_utilization takes about two minutes and top_plain_long,
-top_commit and top_periodic up to a minute. The others take less.
+machine. There, top_utilization and top_pause_random take two to three
+minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch and
+top_cut_oldest up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
 There, the design assertion ``a_div_range`` of ``lhs_occ`` fails in an engine
