@@ -58,15 +58,25 @@ one FIFO meet only through ``link_fwd_t`` and ``link_bwd_t``.
 A reset of one domain must never change, between clock edges, a flop that the
 other domain samples. Besides its pointer, each half of a link FIFO sends its
 peer a control bundle (``link_ctrl_t``), produced by the shared module
-``lhs_link_resync``, with two 2-bit Gray request counters
-(stop and go), 2-bit echoes of the peer's stop and go, and the half's raw
-reset. Every field except the raw reset passes a two-flop synchronizer. The
-counters, the echoes and the pointer are reset only while both domains are in
-reset, so a reset of one domain alone never changes a flop that the other
-samples. The storage has no reset. The phase, the cycle count, the stopped
-flag and the synchronizers are reset by the half's own reset.
+``lhs_link_resync``, with two 2-bit Gray request counters (stop and go),
+2-bit echoes of the peer's stop and go, and two hold flags, pending and held.
+Every field passes a two-flop synchronizer. The counters, the echoes and the
+pointer are sampled by the peer, so they take no asynchronous reset and are
+cleared on the half's own clock. The storage has no reset. The phase, the
+cycle count, the stopped flag, the hold flags and the synchronizers are reset
+by the half's own reset.
 
-After its reset a half stays in SETTLE for three of its own cycles while its
+A reset sets the half's pending and held flags. A half holds while it or its
+peer is pending. It is then down, serves nothing and restarts in SETTLE. It
+clears its counters, echoes and pointer while it sees the peer held, which
+also ends its own pending, and from that clear on it shows itself held. A
+half therefore clears only while the peer ignores its copies, and leaves the
+hold only once both halves have cleared. The values that these flops take at
+power-up are never used. Every clear is taken on the clock, so no reset pulse
+of the two domains, however short or however close to the other, can leave a
+flop half cleared. A half whose peer's clock is stopped stays in the hold.
+
+After the hold a half stays in SETTLE for three of its own cycles while its
 synchronizers refill, and serves nothing. It then increments stop and waits in
 ASK_STOP until the peer's echo of stop matches, clears its own pointer,
 increments go and waits in ASK_GO for that echo. It holds for two cycles in
@@ -75,14 +85,9 @@ every cycle, stop before go. A new peer stop is echoed, clears the half's own
 pointer, sets the stopped flag and sends UP or HOLD back to HOLD. A new peer go
 is echoed and clears the stopped flag. The writer accepts writes and the reader
 presents data only in UP. A message in the FIFO when either side is reset is
-lost. It can still be delivered until the reader serves the stop that follows
-the reset, and never after that. The protocol was checked with the model
-``lhs_link_reset.m`` before this RTL was written.
-
-Note that the raw reset in the bundle crosses without a synchronizer. It only
-gates the asynchronous reset of the counters, echoes and pointers, which act
-when both domains are in reset, and the constraints treat it as an
-asynchronous reset path.
+lost. It can still be delivered until the reader sees the writer pending, and
+never after that. The protocol is checked with the model ``lhs_link_reset.m``,
+which covers every interleaving of the two clocks and of up to two resets.
 
 The partition sequencer ``lhs_iso`` is reset only by the partition power-on
 reset. Its inputs from the rest of the engine are one-hot levels whose reset

@@ -74,10 +74,10 @@ carries 2 fF.
 3 Link crossings
 ================
 
-Each link carries its FIFO storage, the Gray write and read pointers and the
-Gray-coded resynchronization requests between the central clock and one
-partition clock. The storage is read by the far side without a register, and
-the pointers and requests enter ``lhs_sync``.
+Each link carries its FIFO storage, the Gray write and read pointers, the
+Gray-coded resynchronization requests and the two reset hold flags of each
+half between the central clock and one partition clock. The storage is read
+by the far side without a register, and every other bit enters ``lhs_sync``.
 
 In the block files a link bundle is a group of ports. Its bits are timed
 against the block's own clock with the port delays of section 2, so the
@@ -116,14 +116,6 @@ The following table lists every timing exception and its reason.
      - ``lhs_top``
      - Bounds the link storage read and the skew of the Gray buses (section
        3).
-   * - ``set_false_path`` from the raw reset bit of each link bundle (bit 0 of
-       ``link_fwd_t`` and ``link_bwd_t``), and in ``lhs_top`` from the far
-       clock to the asynchronous pins
-     - all
-     - The far side's raw reset only joins the asynchronous clears of the
-       link request and pointer flops. It can release them only while this
-       side is still in reset, when they hold their value, so no edge of it
-       needs timing.
    * - ``set_false_path`` from ``rst_ni``, ``por_ni``, ``trst_ni`` and, at
        the top, ``part_rst_ni`` and ``part_por_ni``
      - all

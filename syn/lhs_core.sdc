@@ -15,18 +15,6 @@ set in_max_share  0.40
 set in_min_share  0.10
 set out_max_share 0.40
 set out_min_share 0.00
-set num_part      24
-set fwd_bits      300
-set bwd_bits      12
-
-# Port bits lo..hi of a packed port as a list of port objects
-proc port_bits {name lo hi} {
-  set names {}
-  for {set i $lo} {$i <= $hi} {incr i} {
-    lappend names "${name}\[$i\]"
-  }
-  return [get_ports $names]
-}
 
 # ==============================================================================
 # Clocks
@@ -79,25 +67,14 @@ set_output_delay -clock tck -min [expr {$out_min_share * $tck_period}] $tck_out
 
 # Each port holds one bundle per link, with bundle p in bits p * width to
 # p * width + width - 1. down_fwd_o and up_fwd_i are link_fwd_t bundles of
-# 300 bits, with the storage in bits 299 to 12, the Gray pointer in 11 to 9,
-# the requests in 8 to 1 and the raw reset in bit 0. down_bwd_i and up_bwd_o
-# are link_bwd_t bundles of 12 bits with the same low 12 bits.
+# 301 bits, with the storage in bits 300 to 13, the Gray pointer in 12 to 10,
+# the requests in 9 to 2 and the reset hold flags in 1 and 0. down_bwd_i and
+# up_bwd_o are link_bwd_t bundles of 13 bits with the same low 13 bits. Every
+# field but the storage enters lhs_sync on the far side.
 #
 # The bundles are timed against the central clock with the port delays
 # above. The engine reads the outputs against its own clock, which
 # lhs_eng.sdc and lhs_top.sdc cover.
-
-# The far side's raw reset only joins the asynchronous clears of the link
-# request and pointer flops. It can release them only while this side is
-# still in reset, when they hold their value, so no edge of it is timed.
-for {set p 0} {$p < $num_part} {incr p} {
-  set fwd_reset [expr {$p * $fwd_bits}]
-  set bwd_reset [expr {$p * $bwd_bits}]
-  set_false_path -from [port_bits up_fwd_i   $fwd_reset $fwd_reset]
-  set_false_path -from [port_bits down_bwd_i $bwd_reset $bwd_reset]
-  set_false_path -to   [port_bits down_fwd_o $fwd_reset $fwd_reset]
-  set_false_path -to   [port_bits up_bwd_o   $bwd_reset $bwd_reset]
-}
 
 # ==============================================================================
 # Resets

@@ -16,15 +16,6 @@ set in_min_share  0.10
 set out_max_share 0.40
 set out_min_share 0.00
 
-# Port bits lo..hi of a packed port as a list of port objects
-proc port_bits {name lo hi} {
-  set names {}
-  for {set i $lo} {$i <= $hi} {incr i} {
-    lappend names "${name}\[$i\]"
-  }
-  return [get_ports $names]
-}
-
 # ==============================================================================
 # Clocks
 # ==============================================================================
@@ -75,9 +66,10 @@ set_output_delay -clock tck -min [expr {$out_min_share * $tck_period}] $tck_out
 # ==============================================================================
 
 # down_fwd_i and up_fwd_o are link_fwd_t bundles, with the storage in bits
-# 299 to 12, the Gray pointer in 11 to 9, the requests in 8 to 1 and the
-# raw reset in bit 0. down_bwd_o and up_bwd_i are link_bwd_t bundles with the
-# same low 12 bits.
+# 300 to 13, the Gray pointer in 12 to 10, the requests in 9 to 2 and the
+# reset hold flags in 1 and 0. down_bwd_o and up_bwd_i are link_bwd_t bundles
+# with the same low 13 bits. Every field but the storage enters lhs_sync on
+# the far side.
 #
 # The link inputs come from the central clock but are timed against the
 # engine clock with the input delay above. The engine's share of each
@@ -85,14 +77,6 @@ set_output_delay -clock tck -min [expr {$out_min_share * $tck_period}] $tck_out
 # the writer and the wiring take, and lhs_top.sdc bounds the whole crossing.
 # The link outputs are register outputs and are timed the same way against
 # the engine clock, which is the faster of the two.
-
-# The far side's raw reset only joins the asynchronous clears of the link
-# request and pointer flops. It can release them only while this side is
-# still in reset, when they hold their value, so no edge of it is timed.
-set_false_path -from [port_bits down_fwd_i 0 0]
-set_false_path -from [port_bits up_bwd_i 0 0]
-set_false_path -to   [port_bits down_bwd_o 0 0]
-set_false_path -to   [port_bits up_fwd_o 0 0]
 
 # ==============================================================================
 # Resets

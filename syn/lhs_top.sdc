@@ -123,27 +123,16 @@ for {set p 0} {$p < $num_part} {incr p} {
 # The central clock and the partition clocks are asynchronous, but they are
 # kept out of set_clock_groups, because a clock group outranks set_max_delay
 # and would leave the link crossings untimed. Only the links cross between
-# them: the FIFO storage read by the far side, the Gray pointers and the
-# Gray-coded requests into lhs_sync. Every such path is held to one engine
-# period without clock latency, which is one destination period towards
-# the engine and keeps the skew of every Gray bus under one engine period
-# in both directions.
+# them: the FIFO storage read by the far side, the Gray pointers, the
+# Gray-coded requests and the reset hold flags into lhs_sync. Every such
+# path is held to one engine period without clock latency, which is one
+# destination period towards the engine and keeps the skew of every Gray bus
+# under one engine period in both directions.
 for {set p 0} {$p < $num_part} {incr p} {
   set_max_delay -ignore_clock_latency $part_period \
     -from [get_clocks clk] -to [get_clocks part_clk_$p]
   set_max_delay -ignore_clock_latency $part_period \
     -from [get_clocks part_clk_$p] -to [get_clocks clk]
-}
-
-# Each link half sends its domain reset to the far side, where it only joins
-# the asynchronous clears of the request and pointer flops. It can release
-# them only while the far side is still in reset, when they hold their
-# value, so no edge of it is timed against the far clock.
-for {set p 0} {$p < $num_part} {incr p} {
-  set_false_path -from [get_clocks clk] \
-    -to [all_registers -async_pins -clock part_clk_$p]
-  set_false_path -from [get_clocks part_clk_$p] \
-    -to [all_registers -async_pins -clock clk]
 }
 
 # ==============================================================================

@@ -5,17 +5,30 @@
 --
 -- Writer and reader tick in any interleaving, so every clock ratio is covered.
 -- Every crossing signal passes two flops of the receiving side. Either side
--- can be reset at any time. A reset clears a side's control state and its
--- synchronizers at once, but not its pointer, its request counter or its echo
--- of the peer's counter; those survive a reset of one side alone.
+-- can enter or leave reset at any time, and a side in reset does not tick.
+-- A reset clears a side's control state and its synchronizers at once. The
+-- side's pointer, request counters and echoes are sampled by the peer and
+-- take no reset. They start undefined at power-up, and the model stops on any
+-- read of an undefined value, so nothing may depend on them before a clear.
 --
--- A side that was reset asks twice, on two counters. A stop request makes the
+-- A reset marks its side pending and held. A half that sees itself or its
+-- peer pending holds: it is down, serves nothing and restarts in SETTLE. It
+-- clears its pointer, counters and echoes, on its own clock, only while it
+-- sees the peer held, and marks itself held from that clear on. A pending
+-- half stops pending at its clear. A half leaves the hold once neither side
+-- is pending.
+--
+-- After the hold a side asks twice, on two counters. A stop request makes the
 -- peer stop and clear its pointer. The side then clears its own pointer and
 -- sends a go request, so the peer knows that the cleared pointer is on its
 -- way. A stopped side stays down until it has served a go. A side trusts the
 -- peer's pointer only two ticks after the last request it served or saw
 -- answered, which covers a pointer that is resolved one tick later than the
 -- counter that followed it.
+--
+-- Left out: the message payload (a sequence number stands for it) and the
+-- depth of the design's FIFO, 4, cut to 2 so that the model ends within a
+-- minute. At most two resets are taken per path.
 
 const
   DEPTH  : 2;
@@ -36,6 +49,9 @@ type
   end;
 
   side_t : record
+    rst       : boolean;
+    pending   : boolean;
+    held      : boolean;
     phase     : phase_t;
     count     : 0 .. 2;
     stopped   : boolean;
@@ -44,6 +60,8 @@ type
     echo_stop : req_t;
     echo_go   : req_t;
     ptr       : ptr_t;
+    pend_s1, pend_s2 : boolean;   -- the peer's flags
+    held_s1, held_s2 : boolean;
     stop_s1, stop_s2 : req_t;     -- the peer's counters
     go_s1,   go_s2   : req_t;
     es_s1,   es_s2   : req_t;     -- the peer's echoes of this side's counters
@@ -59,9 +77,15 @@ var
   rseq   : seq_t;
   resets : 0 .. RESETS;
 
+-- -----------------------------------------------------------------------------
+-- Helpers
+-- -----------------------------------------------------------------------------
+
 procedure reset_side(var s : side_t);
 begin
+  s.rst := true; s.pending := true; s.held := true;
   s.phase := SETTLE; s.count := 0; s.stopped := false;
+  s.pend_s1 := false; s.pend_s2 := false; s.held_s1 := false; s.held_s2 := false;
   s.stop_s1 := 0; s.stop_s2 := 0; s.go_s1 := 0; s.go_s2 := 0;
   s.es_s1 := 0; s.es_s2 := 0; s.eg_s1 := 0; s.eg_s2 := 0;
   s.ptr_s1 := 0; s.ptr_s2 := 0;
@@ -74,53 +98,90 @@ begin
   end;
 end;
 
--- One tick of a side, shared by writer and reader. Returns with the side's
--- synchronizers advanced. is_writer marks pointer clears for the ghost state.
+-- A synchronizer stage copies an undefined value as undefined
+procedure copy_req(var d : req_t; var s : req_t);
+begin
+  if isundefined(s) then
+    undefine d;
+  else
+    d := s;
+  endif;
+end;
+
+procedure copy_ptr(var d : ptr_t; var s : ptr_t);
+begin
+  if isundefined(s) then
+    undefine d;
+  else
+    d := s;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
+-- One tick of a side, shared by writer and reader
+-- -----------------------------------------------------------------------------
+
+-- Returns with the side's synchronizers advanced. is_writer marks pointer
+-- clears for the ghost state.
 procedure tick(var s : side_t; var peer : side_t; is_writer : boolean);
 var cleared : boolean;
+var hold    : boolean;
 begin
   cleared := false;
+  hold    := s.pending | s.pend_s2;
 
-  -- serve the peer's requests, once the synchronizers hold fresh values
-  if s.phase != SETTLE then
-    if s.stop_s2 != s.echo_stop then
-      s.echo_stop := s.stop_s2;
-      s.stopped := true;
+  if hold then
+    -- hold, and clear while the peer is seen held
+    s.phase := SETTLE; s.count := 0; s.stopped := false;
+    if s.held_s2 then
+      s.stop := 0; s.go := 0; s.echo_stop := 0; s.echo_go := 0;
       s.ptr := 0; cleared := true;
-      if s.phase = UP then s.phase := HOLD; endif;
-      s.count := 0;
-    elsif s.go_s2 != s.echo_go then
-      s.echo_go := s.go_s2;
-      s.stopped := false;
-      s.count := 0;
+      s.pending := false; s.held := true;
     endif;
+  else
+    s.held := false;
+
+    -- serve the peer's requests, once the synchronizers hold fresh values
+    if s.phase != SETTLE then
+      if s.stop_s2 != s.echo_stop then
+        s.echo_stop := s.stop_s2;
+        s.stopped := true;
+        s.ptr := 0; cleared := true;
+        if s.phase = UP then s.phase := HOLD; endif;
+        s.count := 0;
+      elsif s.go_s2 != s.echo_go then
+        s.echo_go := s.go_s2;
+        s.stopped := false;
+        s.count := 0;
+      endif;
+    endif;
+
+    -- own resynchronization
+    switch s.phase
+    case SETTLE:
+      if s.count = 2 then
+        s.stop := (s.stop + 1) % NREQ; s.phase := ASK_STOP;
+      else
+        s.count := s.count + 1;
+      endif;
+    case ASK_STOP:
+      if s.es_s2 = s.stop then
+        s.ptr := 0; cleared := true;
+        s.go := (s.go + 1) % NREQ; s.phase := ASK_GO;
+      endif;
+    case ASK_GO:
+      if s.eg_s2 = s.go then
+        s.phase := HOLD; s.count := 0;
+      endif;
+    case HOLD:
+      if s.count < 2 then
+        s.count := s.count + 1;
+      elsif !s.stopped then
+        s.phase := UP;
+      endif;
+    case UP:
+    endswitch;
   endif;
-
-  -- own resynchronization
-  switch s.phase
-  case SETTLE:
-    if s.count = 2 then
-      s.stop := (s.stop + 1) % NREQ; s.phase := ASK_STOP;
-    else
-      s.count := s.count + 1;
-    endif;
-  case ASK_STOP:
-    if s.es_s2 = s.stop then
-      s.ptr := 0; cleared := true;
-      s.go := (s.go + 1) % NREQ; s.phase := ASK_GO;
-    endif;
-  case ASK_GO:
-    if s.eg_s2 = s.go then
-      s.phase := HOLD; s.count := 0;
-    endif;
-  case HOLD:
-    if s.count < 2 then
-      s.count := s.count + 1;
-    elsif !s.stopped then
-      s.phase := UP;
-    endif;
-  case UP:
-  endswitch;
 
   if cleared & is_writer then
     mark_stale(); wseq := 0;
@@ -129,18 +190,24 @@ begin
     rseq := 0;
   endif;
 
-  s.stop_s2 := s.stop_s1; s.stop_s1 := peer.stop;
-  s.go_s2   := s.go_s1;   s.go_s1   := peer.go;
-  s.es_s2   := s.es_s1;   s.es_s1   := peer.echo_stop;
-  s.eg_s2   := s.eg_s1;   s.eg_s1   := peer.echo_go;
-  s.ptr_s2  := s.ptr_s1;  s.ptr_s1  := peer.ptr;
+  s.pend_s2 := s.pend_s1; s.pend_s1 := peer.pending;
+  s.held_s2 := s.held_s1; s.held_s1 := peer.held;
+  copy_req(s.stop_s2, s.stop_s1); copy_req(s.stop_s1, peer.stop);
+  copy_req(s.go_s2,   s.go_s1);   copy_req(s.go_s1,   peer.go);
+  copy_req(s.es_s2,   s.es_s1);   copy_req(s.es_s1,   peer.echo_stop);
+  copy_req(s.eg_s2,   s.eg_s1);   copy_req(s.eg_s1,   peer.echo_go);
+  copy_ptr(s.ptr_s2,  s.ptr_s1);  copy_ptr(s.ptr_s1,  peer.ptr);
 end;
+
+-- -----------------------------------------------------------------------------
+-- Power-up: both sides in reset, with pointers, counters and echoes undefined
+-- -----------------------------------------------------------------------------
 
 startstate
 begin
   reset_side(w); reset_side(r);
-  w.stop := 0; w.go := 0; w.echo_stop := 0; w.echo_go := 0; w.ptr := 0;
-  r.stop := 0; r.go := 0; r.echo_stop := 0; r.echo_go := 0; r.ptr := 0;
+  undefine w.stop; undefine w.go; undefine w.echo_stop; undefine w.echo_go; undefine w.ptr;
+  undefine r.stop; undefine r.go; undefine r.echo_stop; undefine r.echo_go; undefine r.ptr;
   for i : 0 .. DEPTH - 1 do mem[i].seq := 0; mem[i].stale := true; end;
   wseq := 0; rseq := 0; resets := 0;
 end;
@@ -149,16 +216,28 @@ end;
 -- Resets
 -- -----------------------------------------------------------------------------
 
-rule "writer reset"
-  resets < RESETS
+rule "writer reset asserted"
+  !w.rst & resets < RESETS
 ==>
   reset_side(w); resets := resets + 1;
 end;
 
-rule "reader reset"
-  resets < RESETS
+rule "reader reset asserted"
+  !r.rst & resets < RESETS
 ==>
   reset_side(r); resets := resets + 1;
+end;
+
+rule "writer reset released"
+  w.rst
+==>
+  w.rst := false;
+end;
+
+rule "reader reset released"
+  r.rst
+==>
+  r.rst := false;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -166,13 +245,13 @@ end;
 -- -----------------------------------------------------------------------------
 
 rule "writer tick, idle"
-  true
+  !w.rst
 ==>
   tick(w, r, true);
 end;
 
 rule "writer tick, write"
-  w.phase = UP & (w.ptr + PTRS - w.ptr_s2) % PTRS < DEPTH
+  !w.rst & w.phase = UP & (w.ptr + PTRS - w.ptr_s2) % PTRS < DEPTH
 ==>
   mem[w.ptr % DEPTH].seq := wseq;
   mem[w.ptr % DEPTH].stale := false;
@@ -182,13 +261,13 @@ rule "writer tick, write"
 end;
 
 rule "reader tick, idle"
-  true
+  !r.rst
 ==>
   tick(r, w, false);
 end;
 
 rule "reader tick, read"
-  r.phase = UP & r.ptr_s2 != r.ptr
+  !r.rst & r.phase = UP & r.ptr_s2 != r.ptr
 ==>
   assert !mem[r.ptr % DEPTH].stale "a slot not written since the clear was read";
   assert mem[r.ptr % DEPTH].seq = rseq "message lost, duplicated or reordered";

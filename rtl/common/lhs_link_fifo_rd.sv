@@ -45,7 +45,6 @@ module lhs_link_fifo_rd
   // Resynchronization
   // ===========================================================================
 
-  logic both_rst_n;
   logic ptr_clear;
 
   lhs_link_resync u_resync (
@@ -53,7 +52,6 @@ module lhs_link_fifo_rd
     .rst_ni      (rst_ni),
     .peer_ctrl_i (fwd_i.ctrl),
     .ctrl_o      (bwd_o.ctrl),
-    .both_rst_no (both_rst_n),
     .ptr_clear_o (ptr_clear),
     .link_up_o   (link_up_o)
   );
@@ -101,12 +99,10 @@ module lhs_link_fifo_rd
     end
   end
 
-  always_ff @(posedge clk_i or negedge both_rst_n) begin
-    if (!both_rst_n) begin
-      rptr_gray_q <= '0;
-    end else begin
-      rptr_gray_q <= rptr_gray_d;
-    end
+  // Sampled by the peer, so cleared on the clock by the resynchronization
+  // only, never by a reset of this domain (see lhs_link_resync)
+  always_ff @(posedge clk_i) begin
+    rptr_gray_q <= rptr_gray_d;
   end
 
   // ===========================================================================
@@ -145,7 +141,8 @@ module lhs_link_fifo_rd
   `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
               rptr_bin == $past(rptr_bin) + LINK_PTR_W'($past(pop)), clk_i, rst_ni)
   `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |->
-              rptr_gray_q == $past(rptr_gray_q) || rptr_gray_q == '0, clk_i, rst_ni)
+              rptr_gray_q == $past(rptr_gray_q) || rptr_gray_q == '0 || $isunknown($past(rptr_gray_q)),
+              clk_i, rst_ni)
 
   `LHS_COVER(backpressure_seen, rd_valid_o && !rd_ready_i, clk_i, rst_ni)
 

@@ -45,7 +45,6 @@ module lhs_link_fifo_wr
   // Resynchronization
   // ===========================================================================
 
-  logic both_rst_n;
   logic ptr_clear;
 
   lhs_link_resync u_resync (
@@ -53,7 +52,6 @@ module lhs_link_fifo_wr
     .rst_ni      (rst_ni),
     .peer_ctrl_i (bwd_i.ctrl),
     .ctrl_o      (fwd_o.ctrl),
-    .both_rst_no (both_rst_n),
     .ptr_clear_o (ptr_clear),
     .link_up_o   (link_up_o)
   );
@@ -102,12 +100,10 @@ module lhs_link_fifo_wr
     end
   end
 
-  always_ff @(posedge clk_i or negedge both_rst_n) begin
-    if (!both_rst_n) begin
-      wptr_gray_q <= '0;
-    end else begin
-      wptr_gray_q <= wptr_gray_d;
-    end
+  // Sampled by the peer, so cleared on the clock by the resynchronization
+  // only, never by a reset of this domain (see lhs_link_resync)
+  always_ff @(posedge clk_i) begin
+    wptr_gray_q <= wptr_gray_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -152,7 +148,8 @@ module lhs_link_fifo_wr
   `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
               wptr_bin == $past(wptr_bin) + LINK_PTR_W'($past(push)), clk_i, rst_ni)
   `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |->
-              wptr_gray_q == $past(wptr_gray_q) || wptr_gray_q == '0, clk_i, rst_ni)
+              wptr_gray_q == $past(wptr_gray_q) || wptr_gray_q == '0 || $isunknown($past(wptr_gray_q)),
+              clk_i, rst_ni)
 
   `LHS_COVER(full_seen, link_up_o && !wr_ready_o, clk_i, rst_ni)
 

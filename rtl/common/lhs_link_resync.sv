@@ -14,7 +14,6 @@ module lhs_link_resync
   input  link_ctrl_t peer_ctrl_i,
   output link_ctrl_t ctrl_o,
 
-  output logic       both_rst_no,
   output logic       ptr_clear_o,
   output logic       link_up_o
 );
@@ -41,21 +40,6 @@ module lhs_link_resync
   endfunction
 
   // ===========================================================================
-  // Resets
-  // ===========================================================================
-
-  // The request counters, their echoes and the half's pointer are reset only
-  // while both domains are in reset. A reset of one domain alone must never
-  // change, between clock edges, a flop that the peer samples, and a reset
-  // seen only while both are in reset cannot, because the peer's
-  // synchronizers are then held in reset as well. These flops hold their
-  // value while rst_ni is low, so the peer may end the joint reset at any
-  // time without a recovery check against this clock.
-  logic both_rst_n;
-
-  assign both_rst_n = rst_ni | peer_ctrl_i.rst_n;
-
-  // ===========================================================================
   // Peer state seen in this domain
   // ===========================================================================
 
@@ -63,16 +47,49 @@ module lhs_link_resync
   logic [REQ_W-1:0]      peer_go;
   logic [REQ_W-1:0]      peer_echo_stop;
   logic [REQ_W-1:0]      peer_echo_go;
+  logic                  peer_pending;
+  logic                  peer_held;
 
   lhs_sync #(
-    .WIDTH       (4 * REQ_W),
+    .WIDTH       (4 * REQ_W + 2),
     .RESET_VALUE ('0)
   ) u_ctrl_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .d_i    ({peer_ctrl_i.stop, peer_ctrl_i.go, peer_ctrl_i.echo_stop, peer_ctrl_i.echo_go}),
-    .q_o    ({peer_stop, peer_go, peer_echo_stop, peer_echo_go})
+    .d_i    ({peer_ctrl_i.stop, peer_ctrl_i.go, peer_ctrl_i.echo_stop, peer_ctrl_i.echo_go,
+              peer_ctrl_i.pending, peer_ctrl_i.held}),
+    .q_o    ({peer_stop, peer_go, peer_echo_stop, peer_echo_go, peer_pending, peer_held})
   );
+
+  // ===========================================================================
+  // Hold and clear
+  // ===========================================================================
+
+  // A reset of either side holds both halves down until each has cleared its
+  // requests, echoes and pointer. pending_q marks this half's own reset until
+  // its clear, and held_q tells the peer that this half is down and has
+  // cleared, or is still in reset. A half clears only while it sees the peer
+  // held, so the peer never uses a copy taken while the values change, and a
+  // half leaves the hold only once neither side is pending.
+  logic pending_q;
+  logic held_q;
+  logic hold;
+  logic clear;
+
+  assign hold  = pending_q || peer_pending;
+  assign clear = hold && peer_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b1;
+      held_q    <= 1'b1;
+    end else begin
+      if (clear) begin
+        pending_q <= 1'b0;
+      end
+      held_q <= hold && (clear || held_q);
+    end
+  end
 
   // ===========================================================================
   // Resynchronization
@@ -97,8 +114,8 @@ module lhs_link_resync
   logic               ptr_clear;
 
   // The synchronizers refill during SETTLE, so no request is served there
-  assign serve_stop = (phase_q != PHASE_SETTLE) && (peer_stop != echo_stop_q);
-  assign serve_go   = (phase_q != PHASE_SETTLE) && !serve_stop && (peer_go != echo_go_q);
+  assign serve_stop = !hold && (phase_q != PHASE_SETTLE) && (peer_stop != echo_stop_q);
+  assign serve_go   = !hold && (phase_q != PHASE_SETTLE) && !serve_stop && (peer_go != echo_go_q);
 
   always_comb begin
     phase_d     = phase_q;
@@ -162,6 +179,18 @@ module lhs_link_resync
         phase_d = PHASE_SETTLE;
       end
     endcase
+
+    // A hold restarts the resynchronization and keeps every request
+    if (hold) begin
+      phase_d     = PHASE_SETTLE;
+      count_d     = '0;
+      stopped_d   = 1'b0;
+      stop_d      = stop_q;
+      go_d        = go_q;
+      echo_stop_d = echo_stop_q;
+      echo_go_d   = echo_go_q;
+      ptr_clear   = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,8 +205,12 @@ module lhs_link_resync
     end
   end
 
-  always_ff @(posedge clk_i or negedge both_rst_n) begin
-    if (!both_rst_n) begin
+  // The peer samples these flops, so a reset of this domain alone must not
+  // change them between clock edges. They take no asynchronous reset and are
+  // cleared on the clock while both halves are held, also after power-up,
+  // before any of them is used.
+  always_ff @(posedge clk_i) begin
+    if (clear) begin
       stop_q      <= '0;
       go_q        <= '0;
       echo_stop_q <= '0;
@@ -192,8 +225,7 @@ module lhs_link_resync
 
   assign link_up_o = (phase_q == PHASE_UP);
 
-  assign both_rst_no = both_rst_n;
-  assign ptr_clear_o = ptr_clear;
+  assign ptr_clear_o = ptr_clear || clear;
 
   // ===========================================================================
   // Crossing outputs
@@ -203,7 +235,8 @@ module lhs_link_resync
   assign ctrl_o.go        = go_q;
   assign ctrl_o.echo_stop = echo_stop_q;
   assign ctrl_o.echo_go   = echo_go_q;
-  assign ctrl_o.rst_n     = rst_ni;
+  assign ctrl_o.pending   = pending_q;
+  assign ctrl_o.held      = held_q;
 
   // ===========================================================================
   // Assertions
@@ -225,21 +258,27 @@ module lhs_link_resync
 
   `LHS_ASSERT(up_only_when_released, link_up_o |-> !stopped_q, clk_i, rst_ni)
 
+  // Hold and clear
+  `LHS_ASSERT(down_while_held, hold |=> !link_up_o, clk_i, rst_ni)
+  `LHS_ASSERT(known_once_cleared, !pending_q |-> !$isunknown({stop_q, go_q, echo_stop_q,
+              echo_go_q}), clk_i, rst_ni)
+
   // Requests and echoes
-  `LHS_ASSERT(stop_gray_step, !past_valid_q ||
+  `LHS_ASSERT(stop_gray_step, !past_valid_q || $past(clear) || $past(pending_q) ||
               $countones(stop_q ^ $past(stop_q)) <= 1, clk_i, rst_ni)
-  `LHS_ASSERT(go_gray_step, !past_valid_q ||
+  `LHS_ASSERT(go_gray_step, !past_valid_q || $past(clear) || $past(pending_q) ||
               $countones(go_q ^ $past(go_q)) <= 1, clk_i, rst_ni)
-  `LHS_ASSERT(stop_raised_after_settle, past_valid_q && stop_q != $past(stop_q) |->
-              $past(phase_q) == PHASE_SETTLE, clk_i, rst_ni)
-  `LHS_ASSERT(go_raised_after_stop, past_valid_q && go_q != $past(go_q) |->
-              $past(phase_q) == PHASE_ASK_STOP, clk_i, rst_ni)
-  `LHS_ASSERT(echo_stop_follows_peer, past_valid_q && echo_stop_q != $past(echo_stop_q) |->
-              echo_stop_q == $past(peer_stop), clk_i, rst_ni)
-  `LHS_ASSERT(echo_go_follows_peer, past_valid_q && echo_go_q != $past(echo_go_q) |->
-              echo_go_q == $past(peer_go), clk_i, rst_ni)
+  `LHS_ASSERT(stop_raised_after_settle, past_valid_q && !$past(clear) && !$past(pending_q) &&
+              stop_q != $past(stop_q) |-> $past(phase_q) == PHASE_SETTLE, clk_i, rst_ni)
+  `LHS_ASSERT(go_raised_after_stop, past_valid_q && !$past(clear) && !$past(pending_q) &&
+              go_q != $past(go_q) |-> $past(phase_q) == PHASE_ASK_STOP, clk_i, rst_ni)
+  `LHS_ASSERT(echo_stop_follows_peer, past_valid_q && !$past(clear) && !$past(pending_q) &&
+              echo_stop_q != $past(echo_stop_q) |-> echo_stop_q == $past(peer_stop), clk_i, rst_ni)
+  `LHS_ASSERT(echo_go_follows_peer, past_valid_q && !$past(clear) && !$past(pending_q) &&
+              echo_go_q != $past(echo_go_q) |-> echo_go_q == $past(peer_go), clk_i, rst_ni)
 
   `LHS_COVER(stop_served_in_up, link_up_o && serve_stop, clk_i, rst_ni)
+  `LHS_COVER(held_by_peer, hold && !pending_q, clk_i, rst_ni)
   `LHS_COVER(stop_served_while_asking, serve_stop &&
              (phase_q == PHASE_ASK_STOP || phase_q == PHASE_ASK_GO), clk_i, rst_ni)
 

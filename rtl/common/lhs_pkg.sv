@@ -341,15 +341,15 @@ package lhs_pkg;
   // Link crossing bundles
   // ===========================================================================
 
-  // Resynchronization requests and echoes, Gray coded. rst_n is the sending
-  // domain's raw reset and is used only as an asynchronous reset term by the
-  // receiving half, so it is the one field that passes no synchronizer.
+  // Resynchronization requests and echoes, Gray coded, and the reset hold
+  // flags of the sending half. Every field passes a synchronizer.
   typedef struct packed {
     logic [1:0] stop;
     logic [1:0] go;
     logic [1:0] echo_stop;
     logic [1:0] echo_go;
-    logic       rst_n;
+    logic       pending;
+    logic       held;
   } link_ctrl_t;
 
   typedef struct packed {

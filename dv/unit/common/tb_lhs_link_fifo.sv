@@ -86,9 +86,9 @@ module tb_lhs_link_fifo;
   // later than the others. Half of the pointer and request bit changes that
   // fall within 0.3 source periods before the next receiving edge are held
   // until just after that edge. The window is shorter than a source period,
-  // so a held change is never overtaken by the next one. The storage and
-  // the raw reset pass unchanged.
-  localparam int SKEW_W = LINK_PTR_W + 4 * $bits(fwd.ctrl.stop);
+  // so a held change is never overtaken by the next one. The storage
+  // passes unchanged.
+  localparam int SKEW_W = LINK_PTR_W + 4 * $bits(fwd.ctrl.stop) + 2;
 
   logic [SKEW_W-1:0] fwd_skew_in;
   logic [SKEW_W-1:0] fwd_skew_out;
@@ -107,17 +107,17 @@ module tb_lhs_link_fifo;
   end
 
   assign fwd_skew_in = {fwd.wptr_gray, fwd.ctrl.stop, fwd.ctrl.go, fwd.ctrl.echo_stop,
-                        fwd.ctrl.echo_go};
+                        fwd.ctrl.echo_go, fwd.ctrl.pending, fwd.ctrl.held};
   assign bwd_skew_in = {bwd.rptr_gray, bwd.ctrl.stop, bwd.ctrl.go, bwd.ctrl.echo_stop,
-                        bwd.ctrl.echo_go};
+                        bwd.ctrl.echo_go, bwd.ctrl.pending, bwd.ctrl.held};
 
   always_comb begin
     fwd_late = fwd;
     bwd_late = bwd;
     {fwd_late.wptr_gray, fwd_late.ctrl.stop, fwd_late.ctrl.go, fwd_late.ctrl.echo_stop,
-     fwd_late.ctrl.echo_go} = fwd_skew_out;
+     fwd_late.ctrl.echo_go, fwd_late.ctrl.pending, fwd_late.ctrl.held} = fwd_skew_out;
     {bwd_late.rptr_gray, bwd_late.ctrl.stop, bwd_late.ctrl.go, bwd_late.ctrl.echo_stop,
-     bwd_late.ctrl.echo_go} = bwd_skew_out;
+     bwd_late.ctrl.echo_go, bwd_late.ctrl.pending, bwd_late.ctrl.held} = bwd_skew_out;
   end
 
   // Time from now to the next edge of a running clock, or -1
@@ -520,6 +520,60 @@ module tb_lhs_link_fifo;
     rd_force = 1'b0;
   endtask
 
+  // One side leaves reset just after an edge of its clock, as its reset
+  // synchronizer would release it, and the other side enters reset in the
+  // same instant, one cycle of the leaving clock later, or one cycle earlier
+  // so that both are in reset for that cycle. Every clear must still be
+  // complete, so the link comes back up with nothing stale delivered.
+  int edge_cases[string];
+
+  task automatic set_reset(bit writer, logic value);
+    if (writer) begin
+      wr_rst_n = value;
+    end else begin
+      rd_rst_n = value;
+    end
+    if (value == 1'b0) begin
+      if (writer) wr_resets++;
+      else rd_resets++;
+      disruption_time.push_back($realtime);
+    end
+  endtask
+
+  task automatic reset_edges_meet(bit writer_leaves, int offset);
+    realtime period;
+    period   = 2.0 * (writer_leaves ? wr_half : rd_half);
+    wr_force = 1'b1;
+    rd_force = 1'b1;
+    count_phase(writer_leaves);
+    set_reset(writer_leaves, 1'b0);
+    repeat ($urandom_range(2, 6)) @(posedge wr_clk or posedge rd_clk);
+    if (writer_leaves) @(posedge wr_clk);
+    else @(posedge rd_clk);
+    #(0.01);
+    if (offset < 0) begin
+      set_reset(!writer_leaves, 1'b0);
+      #(period);
+      set_reset(writer_leaves, 1'b1);
+    end else if (offset == 0) begin
+      set_reset(writer_leaves, 1'b1);
+      set_reset(!writer_leaves, 1'b0);
+    end else begin
+      set_reset(writer_leaves, 1'b1);
+      #(period);
+      set_reset(!writer_leaves, 1'b0);
+    end
+    if (writer_leaves) repeat ($urandom_range(1, 4)) @(posedge rd_clk);
+    else repeat ($urandom_range(1, 4)) @(posedge wr_clk);
+    #(0.01);
+    set_reset(!writer_leaves, 1'b1);
+    wr_force = 1'b0;
+    rd_force = 1'b0;
+    edge_cases[$sformatf("%s leaves, %s", writer_leaves ? "writer" : "reader",
+                         (offset == 0) ? "same instant"
+                                       : (offset > 0) ? "one cycle later" : "one cycle earlier")]++;
+  endtask
+
   function automatic realtime slow_period();
     return 2.0 * ((wr_half > rd_half) ? wr_half : rd_half);
   endfunction
@@ -691,6 +745,19 @@ module tb_lhs_link_fifo;
     join
     wait_link_up();
 
+    // Directed: the reset edges of the two sides meet, at several ratios
+    for (int round = 0; round < 4; round++) begin
+      for (int leaves = 0; leaves < 2; leaves++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          pick_clocks();
+          wait_link_up();
+          repeat ($urandom_range(50, 200)) @(posedge wr_clk);
+          reset_edges_meet(1'(leaves), offset);
+        end
+      end
+    end
+    wait_link_up();
+
     for (int episode = 0; episode < episodes; episode++) begin
       pick_clocks();
       wr_percent = $urandom_range(20, 100);
@@ -746,10 +813,13 @@ module tb_lhs_link_fifo;
     foreach (phase_hits[key]) begin
       $display("  %s: %0d", key, phase_hits[key]);
     end
+    foreach (edge_cases[key]) begin
+      $display("  reset edges meet, %s: %0d", key, edge_cases[key]);
+    end
     if (delivered < 5000 || wr_resets < 20 || rd_resets < 20 || pulse_resets == 0 ||
         joint_resets == 0 || second_resets < 4 || stopped_resets == 0 || full_cycles == 0 ||
         stall_cycles == 0 || late_bits < 1000 || wr_max_ratio < 7.0 || rd_max_ratio < 7.0 ||
-        missing_phase_hits() != 0) begin
+        missing_phase_hits() != 0 || edge_cases.num() != 6) begin
       fail("too little traffic or too few resets to judge the test");
     end
     if (errors == 0) begin
