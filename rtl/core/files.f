@@ -1,5 +1,9 @@
 lhs_tap_pkg.sv
 lhs_cmd_queue.sv
+lhs_regs_pkg.sv
+lhs_regs_tables.sv
+lhs_regs_irq.sv
+lhs_regs_tmpl.sv
 lhs_regs.sv
 lhs_tap_ctrl.sv
 lhs_tap.sv

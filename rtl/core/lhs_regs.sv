@@ -7,6 +7,7 @@
 
 module lhs_regs
   import lhs_pkg::*;
+  import lhs_regs_pkg::*;
 (
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
@@ -66,166 +67,6 @@ module lhs_regs
   output logic                                     irq_o,
   output logic                                     fault_o
 );
-
-  // ===========================================================================
-  // Register map
-  // ===========================================================================
-
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID           = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION      = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL         = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS       = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS   = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE   = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_STATUS = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FAULT_ENABLE = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMD_ADDR     = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMD_PUSH     = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMD_CANCEL   = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_QUEUE_STATUS = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ABORT        = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RELEASE      = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HELD         = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE       = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUDGET       = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HELD_TOTAL   = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT       = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_WAIT_BOUND   = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RAMP_STEP    = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUDGET_CAP   = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TRIG_MERGED  = 12'h058;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TRIG_DROPPED = 12'h05C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_BUDGET = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BASE_COST    = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MODE_FACTOR  = 12'h0E0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CGROUP       = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE    = 12'h120;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RING_SIZE    = 12'h124;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RING_HEAD    = 12'h128;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RING_TAIL    = 12'h12C;
-
-  // Shadow tables at 0x050..0x0EF, in-force views at the same offsets + 0x600
-  localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_OFFSET = 12'h600;
-
-  // Word addresses
-  localparam logic [9:0] WORD_RAMP_STEP    = ADDR_RAMP_STEP[APB_ADDR_W-1:2];
-  localparam logic [9:0] WORD_BUDGET_CAP   = ADDR_BUDGET_CAP[APB_ADDR_W-1:2];
-  localparam logic [9:0] WORD_LEVEL_BUDGET = ADDR_LEVEL_BUDGET[APB_ADDR_W-1:2];
-  localparam logic [9:0] WORD_BASE_COST    = ADDR_BASE_COST[APB_ADDR_W-1:2];
-  localparam logic [9:0] WORD_MODE_FACTOR  = ADDR_MODE_FACTOR[APB_ADDR_W-1:2];
-  localparam logic [9:0] WORD_CGROUP       = ADDR_CGROUP[APB_ADDR_W-1:2];
-
-  // Word-address blocks of 32 words holding one register per partition
-  localparam logic [4:0] BLOCK_BASE_COST     = 5'h01;
-  localparam logic [4:0] BLOCK_TEMPLATE_CMD  = 5'h04;
-  localparam logic [4:0] BLOCK_TEMPLATE_ADDR = 5'h05;
-  localparam logic [4:0] BLOCK_PART_STATUS   = 5'h06;
-  localparam logic [4:0] BLOCK_PART_TOKENS   = 5'h07;
-  localparam logic [4:0] BLOCK_PERIOD        = 5'h08;
-
-  localparam logic [31:0] ID_VALUE      = 32'h4C48_5342;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-
-  // ===========================================================================
-  // Reset values
-  // ===========================================================================
-
-  localparam logic [BASE_W-1:0]   BASE_RESET       = 10'd64;
-  localparam logic [BUDGET_W-1:0] BUDGET_RESET     = 10'd1023;
-  localparam logic [WAIT_BOUND_W-1:0] WAIT_RESET   = 24'h10_0000;
-  localparam logic [DIV_W-1:0]    TEMPLATE_DIV_RESET = 5'd16;
-  localparam logic [3:0]          FAULT_EN_RESET   = 4'hF;
-
-  localparam int unsigned IRQ_W   = 8;
-  localparam int unsigned FAULT_W = 4;
-
-  function automatic lhs_tables_t tables_reset();
-    lhs_tables_t t;
-    for (int p = 0; p < NUM_PART; p++) begin
-      t.base[p] = BASE_RESET;
-    end
-    t.factor[TOGGLE_PLAIN] = 4'd8;
-    t.factor[TOGGLE_HALF]  = 4'd4;
-    t.factor[TOGGLE_QUART] = 4'd2;
-    t.factor[TOGGLE_EIGHT] = 4'd1;
-    for (int l = 0; l < NUM_LEVELS; l++) begin
-      t.level_budget[l] = BUDGET_RESET;
-    end
-    t.cap       = BUDGET_RESET;
-    t.ramp_step = BUDGET_RESET;
-    return t;
-  endfunction
-
-  // Byte-lane merge for writable fields
-  function automatic logic [31:0] lane_merge(input logic [31:0] old_value,
-                                             input logic [31:0] new_value,
-                                             input logic [31:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
-  // Reads one shadow-table register at offsets 0x050..0x0EF
-  function automatic logic [32:0] table_read(input lhs_tables_t t, input logic [9:0] word);
-    logic [32:0] result;
-    result = '0;
-    if (word == WORD_RAMP_STEP) begin
-      result = {1'b1, 22'd0, t.ramp_step};
-    end else if (word == WORD_BUDGET_CAP) begin
-      result = {1'b1, 22'd0, t.cap};
-    end else if (word[9:3] == WORD_LEVEL_BUDGET[9:3]) begin
-      result = {1'b1, 22'd0, t.level_budget[word[2:0]]};
-    end else if ((word[9:5] == BLOCK_BASE_COST) && (word[4:0] < 5'(NUM_PART))) begin
-      for (int p = 0; p < NUM_PART; p++) begin
-        if (word[4:0] == 5'(p)) begin
-          result = {1'b1, 22'd0, t.base[p]};
-        end
-      end
-    end else if (word[9:2] == WORD_MODE_FACTOR[9:2]) begin
-      result = {1'b1, 28'd0, t.factor[word[1:0]]};
-    end
-    return result;
-  endfunction
-
-  // Whether a word address holds one of the registers that table_read reads
-  function automatic logic table_hit(input logic [9:0] word);
-    return (word == WORD_RAMP_STEP) || (word == WORD_BUDGET_CAP)
-           || (word[9:3] == WORD_LEVEL_BUDGET[9:3])
-           || ((word[9:5] == BLOCK_BASE_COST) && (word[4:0] < 5'(NUM_PART)))
-           || (word[9:2] == WORD_MODE_FACTOR[9:2]);
-  endfunction
-
-  // Hit and writable flags of an address, as the read decode gives them
-  function automatic logic [1:0] map_flags(input logic [APB_ADDR_W-1:0] addr);
-    logic [1:0] flags;
-    logic [9:0] word;
-    logic       part_ok;
-    word    = addr[APB_ADDR_W-1:2];
-    part_ok = word[4:0] < 5'(NUM_PART);
-    flags   = 2'b00;
-    unique case (addr)
-      ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_QUEUE_STATUS, ADDR_HELD, ADDR_ACTIVE,
-      ADDR_BUDGET, ADDR_HELD_TOTAL, ADDR_TRIG_MERGED, ADDR_TRIG_DROPPED,
-      ADDR_RING_HEAD: flags = 2'b10;
-      ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_FAULT_STATUS, ADDR_FAULT_ENABLE,
-      ADDR_CMD_ADDR, ADDR_CMD_PUSH, ADDR_CMD_CANCEL, ADDR_ABORT, ADDR_RELEASE, ADDR_COMMIT,
-      ADDR_WAIT_BOUND, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_TAIL: flags = 2'b11;
-      default: begin
-        if (table_hit(word)) begin
-          flags = 2'b11;
-        end else if (table_hit(10'(word - 10'(ADDR_FORCE_OFFSET >> 2)))) begin
-          flags = 2'b10;
-        end else if (word[9:3] == WORD_CGROUP[9:3]) begin
-          flags = 2'b11;
-        end else if (((word[9:5] == BLOCK_TEMPLATE_CMD) || (word[9:5] == BLOCK_TEMPLATE_ADDR)
-                      || (word[9:5] == BLOCK_PERIOD)) && part_ok) begin
-          flags = 2'b11;
-        end else if (((word[9:5] == BLOCK_PART_STATUS) || (word[9:5] == BLOCK_PART_TOKENS))
-                     && part_ok) begin
-          flags = 2'b10;
-        end
-      end
-    endcase
-    return flags;
-  endfunction
 
   // ===========================================================================
   // Access port shared by APB and the TAP
@@ -315,21 +156,13 @@ module lhs_regs
   // Register state
   // ===========================================================================
 
-  lhs_cfg_t                         cfg_q;
-  lhs_tables_t                      shadow_q;
-  lhs_tables_t                      force_q;
-  logic                             commit_pending_q;
-  logic [IRQ_W-1:0]                 irq_status_q;
-  logic [IRQ_W-1:0]                 irq_enable_q;
-  logic [FAULT_W-1:0]               fault_status_q;
-  logic [FAULT_W-1:0]               fault_enable_q;
-  logic [AXI_ADDR_W-1:6]            cmd_addr_q;
-  logic [NUM_PART-1:0][1:0]         tmpl_mode_q;
-  logic [NUM_PART-1:0][DIV_W-1:0]   tmpl_div_q;
-  logic [NUM_PART-1:0][31:6]        tmpl_addr_q;
-  logic [NUM_PART-1:0][31:0]        period_q;
-  logic                             irq_q;
-  logic                             fault_q;
+  lhs_cfg_t              cfg_q;
+  logic [AXI_ADDR_W-1:6] cmd_addr_q;
+  logic                  commit_pending;
+  logic [IRQ_W-1:0]      irq_status;
+  logic [IRQ_W-1:0]      irq_enable;
+  logic [FAULT_W-1:0]    fault_status;
+  logic [FAULT_W-1:0]    fault_enable;
 
   // ===========================================================================
   // Queue
@@ -342,17 +175,11 @@ module lhs_regs
   logic                       queue_full;
   logic [QUEUE_IDX_W:0]       queue_count;
   logic [NUM_PART-1:0]        period_wr;
+  logic [NUM_PART-1:0][31:0]  period;
   lhs_cmd_t [NUM_PART-1:0]    template_cmd;
   logic [15:0]                trig_merged;
   logic [15:0]                trig_dropped;
   logic                       trig_drop;
-
-  for (genvar p = 0; p < NUM_PART; p++) begin : g_template
-    assign template_cmd[p].desc_addr  = {tmpl_addr_q[p], 6'd0};
-    assign template_cmd[p].target_div = tmpl_div_q[p];
-    assign template_cmd[p].mode       = toggle_mode_e'(tmpl_mode_q[p]);
-    assign template_cmd[p].part       = PART_W'(p);
-  end
 
   lhs_cmd_queue u_cmd_queue (
     .clk_i             (clk_i),
@@ -364,7 +191,7 @@ module lhs_regs
     .cancel_conflict_o (cancel_conflict),
     .full_o            (queue_full),
     .count_o           (queue_count),
-    .period_i          (period_q),
+    .period_i          (period),
     .period_wr_i       (period_wr),
     .template_i        (template_cmd),
     .merged_o          (trig_merged),
@@ -392,13 +219,11 @@ module lhs_regs
   logic [NUM_PART-1:0] active_mask;
   logic [4:0]  part_index;
   logic        part_index_ok;
-  logic [4:0]  dec_part;
   logic        dec_hit;
   logic        dec_writable;
 
   assign part_index    = acc_word[4:0];
   assign part_index_ok = part_index < 5'(NUM_PART);
-  assign dec_part      = dec_word[4:0];
   assign {dec_hit, dec_writable} = map_flags(dec_addr);
 
   // Per-partition read selects, written out so no index passes entry 23
@@ -409,36 +234,12 @@ module lhs_regs
   logic [31:0] part_tokens_read;
 
   always_comb begin
-    template_cmd_read  = '0;
-    template_addr_read = '0;
-    period_read        = '0;
-    part_status_read   = '0;
-    part_tokens_read   = '0;
+    part_status_read = '0;
+    part_tokens_read = '0;
     for (int p = 0; p < NUM_PART; p++) begin
       if (part_index == 5'(p)) begin
-        template_cmd_read  = {11'd0, tmpl_div_q[p], 6'd0, tmpl_mode_q[p], 8'd0};
-        template_addr_read = {tmpl_addr_q[p], 6'd0};
-        period_read        = period_q[p];
-        part_status_read   = 32'(part_status_i[p]);
-        part_tokens_read   = 32'(part_tokens_i[p]);
-      end
-    end
-  end
-
-  // The same selects at the staged address, for the byte-lane merges
-  logic [31:0] dec_template_cmd;
-  logic [31:0] dec_template_addr;
-  logic [31:0] dec_period;
-
-  always_comb begin
-    dec_template_cmd  = '0;
-    dec_template_addr = '0;
-    dec_period        = '0;
-    for (int p = 0; p < NUM_PART; p++) begin
-      if (dec_part == 5'(p)) begin
-        dec_template_cmd  = {11'd0, tmpl_div_q[p], 6'd0, tmpl_mode_q[p], 8'd0};
-        dec_template_addr = {tmpl_addr_q[p], 6'd0};
-        dec_period        = period_q[p];
+        part_status_read = 32'(part_status_i[p]);
+        part_tokens_read = 32'(part_tokens_i[p]);
       end
     end
   end
@@ -449,9 +250,6 @@ module lhs_regs
       active_mask[p] = part_status_i[p].row != ROW_IDLE;
     end
   end
-
-  assign shadow_read = table_read(shadow_q, acc_word);
-  assign force_read  = table_read(force_q, 10'(acc_word - 10'(ADDR_FORCE_OFFSET >> 2)));
 
   always_comb begin
     rd_hit      = 1'b1;
@@ -470,13 +268,13 @@ module lhs_regs
       ADDR_STATUS: begin
         rd_value    = {19'd0, queue_count, cfg_q.enable, queue_count == '0, queue_full,
                        tap_lock_i, pwr_status_i.grants_stopped, pwr_status_i.reserve_active,
-                       pwr_status_i.cut_active, commit_pending_q};
+                       pwr_status_i.cut_active, commit_pending};
         rd_writable = 1'b0;
       end
-      ADDR_IRQ_STATUS:   rd_value = {24'd0, irq_status_q};
-      ADDR_IRQ_ENABLE:   rd_value = {24'd0, irq_enable_q};
-      ADDR_FAULT_STATUS: rd_value = {28'd0, fault_status_q};
-      ADDR_FAULT_ENABLE: rd_value = {28'd0, fault_enable_q};
+      ADDR_IRQ_STATUS:   rd_value = {24'd0, irq_status};
+      ADDR_IRQ_ENABLE:   rd_value = {24'd0, irq_enable};
+      ADDR_FAULT_STATUS: rd_value = {28'd0, fault_status};
+      ADDR_FAULT_ENABLE: rd_value = {28'd0, fault_enable};
       ADDR_CMD_ADDR:     rd_value = {cmd_addr_q, 6'd0};
       ADDR_CMD_PUSH, ADDR_CMD_CANCEL, ADDR_ABORT, ADDR_RELEASE: rd_value = '0;
       ADDR_QUEUE_STATUS: begin
@@ -500,7 +298,7 @@ module lhs_regs
         rd_value    = {14'd0, pwr_status_i.held_total};
         rd_writable = 1'b0;
       end
-      ADDR_COMMIT:       rd_value = {31'd0, commit_pending_q};
+      ADDR_COMMIT:       rd_value = {31'd0, commit_pending};
       ADDR_WAIT_BOUND:   rd_value = {8'd0, cfg_q.wait_bound};
       ADDR_TRIG_MERGED: begin
         rd_value    = {16'd0, trig_merged};
@@ -554,9 +352,6 @@ module lhs_regs
   logic             part_bad;
   logic             template_bad;
   logic [DIV_W-1:0] push_div;
-  logic [DIV_W-1:0] template_div;
-  logic [31:0]      template_merged;
-  logic [31:0]      template_addr_merged;
   logic             wr_hit;
   logic             acc_err;
   logic             wr_err;
@@ -567,10 +362,6 @@ module lhs_regs
   assign push_bad        = queue_full || part_bad || (push_div < DIV_W'(DIV_MIN))
                            || (push_div > DIV_W'(DIV_MAX));
   assign cancel_bad      = part_bad || cancel_conflict;
-  assign template_merged = lane_merge(dec_template_cmd, acc_wdata, acc_mask);
-  assign template_addr_merged = lane_merge(dec_template_addr, acc_wdata, acc_mask);
-  assign template_div    = template_merged[20:16];
-  assign template_bad    = (template_div < DIV_W'(DIV_MIN)) || (template_div > DIV_W'(DIV_MAX));
 
   always_comb begin
     acc_err = !rd_hit || (acc_write && !rd_writable);
@@ -618,23 +409,14 @@ module lhs_regs
     push_cmd.part       = acc_wbits[PART_W-1:0];
   end
 
-  always_comb begin
-    for (int p = 0; p < NUM_PART; p++) begin
-      period_wr[p] = wr_ok && (dec_word[9:5] == BLOCK_PERIOD) && (dec_part == 5'(p));
-    end
-  end
-
   // ===========================================================================
   // Register writes
   // ===========================================================================
 
   logic [IRQ_W-1:0]   irq_set;
   logic [FAULT_W-1:0] fault_set;
-  logic [IRQ_W-1:0]   irq_clear;
-  logic [FAULT_W-1:0] fault_clear;
   logic               push_refused;
   logic               commit_write;
-  lhs_tables_t        shadow_d;
   lhs_cfg_t           cfg_d;
   logic [31:0]        ctrl_merged;
 
@@ -649,35 +431,9 @@ module lhs_regs
   assign fault_set = {events_i.invalid_state, events_i.link_down, events_i.engine_reset,
                       events_i.axi_error};
 
-  assign irq_clear   = (wr_ok && (dec_addr == ADDR_IRQ_STATUS)) ? acc_wbits[IRQ_W-1:0] : '0;
-  assign fault_clear = (wr_ok && (dec_addr == ADDR_FAULT_STATUS)) ? acc_wbits[FAULT_W-1:0] : '0;
-
   always_comb begin
-    shadow_d = shadow_q;
-    cfg_d    = cfg_q;
+    cfg_d = cfg_q;
     if (wr_ok) begin
-      if (dec_word == WORD_RAMP_STEP) begin
-        shadow_d.ramp_step = BUDGET_W'(lane_merge(32'(shadow_q.ramp_step), acc_wdata, acc_mask));
-      end
-      if (dec_word == WORD_BUDGET_CAP) begin
-        shadow_d.cap = BUDGET_W'(lane_merge(32'(shadow_q.cap), acc_wdata, acc_mask));
-      end
-      for (int l = 0; l < NUM_LEVELS; l++) begin
-        if (dec_word == WORD_LEVEL_BUDGET + 10'(l)) begin
-          shadow_d.level_budget[l] = BUDGET_W'(lane_merge(32'(shadow_q.level_budget[l]),
-                                                          acc_wdata, acc_mask));
-        end
-      end
-      for (int p = 0; p < NUM_PART; p++) begin
-        if (dec_word == WORD_BASE_COST + 10'(p)) begin
-          shadow_d.base[p] = BASE_W'(lane_merge(32'(shadow_q.base[p]), acc_wdata, acc_mask));
-        end
-      end
-      for (int m = 0; m < NUM_MODES; m++) begin
-        if (dec_word == WORD_MODE_FACTOR + 10'(m)) begin
-          shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), acc_wdata, acc_mask));
-        end
-      end
       for (int g = 0; g < NUM_CGROUPS; g++) begin
         if (dec_word == WORD_CGROUP + 10'(g)) begin
           cfg_d.cgroup[g] = NUM_PART'(lane_merge(32'(cfg_q.cgroup[g]), acc_wdata, acc_mask));
@@ -701,69 +457,70 @@ module lhs_regs
     if (!rst_ni) begin
       cfg_q            <= '0;
       cfg_q.wait_bound <= WAIT_RESET;
-      shadow_q         <= tables_reset();
-      force_q          <= tables_reset();
-      commit_pending_q <= 1'b0;
-      irq_status_q     <= '0;
-      irq_enable_q     <= '0;
-      fault_status_q   <= '0;
-      fault_enable_q   <= FAULT_EN_RESET;
       cmd_addr_q       <= '0;
-      irq_q            <= 1'b0;
-      fault_q          <= 1'b0;
     end else begin
-      cfg_q    <= cfg_d;
-      shadow_q <= shadow_d;
-
-      // The applying edge copies the shadow as it stood before that edge
-      if (commit_apply_i) begin
-        force_q <= shadow_q;
-      end
-      commit_pending_q <= (commit_pending_q && !commit_apply_i) || commit_write;
-
-      // Sticky status, where a set wins over a clear in the same cycle
-      irq_status_q   <= (irq_status_q & ~irq_clear) | irq_set;
-      fault_status_q <= (fault_status_q & ~fault_clear) | fault_set;
-
-      if (wr_ok && (dec_addr == ADDR_IRQ_ENABLE)) begin
-        irq_enable_q <= IRQ_W'(lane_merge(32'(irq_enable_q), acc_wdata, acc_mask));
-      end
-      if (wr_ok && (dec_addr == ADDR_FAULT_ENABLE)) begin
-        fault_enable_q <= FAULT_W'(lane_merge(32'(fault_enable_q), acc_wdata, acc_mask));
-      end
+      cfg_q <= cfg_d;
       if (wr_ok && (dec_addr == ADDR_CMD_ADDR)) begin
         cmd_addr_q <= 26'(lane_merge({cmd_addr_q, 6'd0}, acc_wdata, acc_mask) >> 6);
       end
-
-      irq_q   <= |(irq_status_q & irq_enable_q);
-      fault_q <= |(fault_status_q & fault_enable_q);
     end
   end
 
-  // Periodic templates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmpl_mode_q <= '0;
-      tmpl_div_q  <= {NUM_PART{TEMPLATE_DIV_RESET}};
-      tmpl_addr_q <= '0;
-      period_q    <= '0;
-    end else if (wr_ok) begin
-      for (int p = 0; p < NUM_PART; p++) begin
-        if (dec_part == 5'(p)) begin
-          if (dec_word[9:5] == BLOCK_TEMPLATE_CMD) begin
-            tmpl_mode_q[p] <= template_merged[9:8];
-            tmpl_div_q[p]  <= template_div;
-          end
-          if (dec_word[9:5] == BLOCK_TEMPLATE_ADDR) begin
-            tmpl_addr_q[p] <= template_addr_merged[31:6];
-          end
-          if (dec_word[9:5] == BLOCK_PERIOD) begin
-            period_q[p] <= lane_merge(dec_period, acc_wdata, acc_mask);
-          end
-        end
-      end
-    end
-  end
+  // Shadow tables and commit
+  lhs_regs_tables u_tables (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .wr_i             (wr_ok),
+    .wr_word_i        (dec_word),
+    .wr_data_i        (acc_wdata),
+    .wr_mask_i        (acc_mask),
+    .commit_write_i   (commit_write),
+    .commit_apply_i   (commit_apply_i),
+    .commit_pending_o (commit_pending),
+    .rd_word_i        (acc_word),
+    .shadow_read_o    (shadow_read),
+    .force_read_o     (force_read),
+    .shadow_o         (shadow_o),
+    .tables_o         (tables_o)
+  );
+
+  // Interrupt and fault causes
+  lhs_regs_irq u_irq (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .irq_set_i         (irq_set),
+    .fault_set_i       (fault_set),
+    .irq_status_wr_i   (wr_ok && (dec_addr == ADDR_IRQ_STATUS)),
+    .irq_enable_wr_i   (wr_ok && (dec_addr == ADDR_IRQ_ENABLE)),
+    .fault_status_wr_i (wr_ok && (dec_addr == ADDR_FAULT_STATUS)),
+    .fault_enable_wr_i (wr_ok && (dec_addr == ADDR_FAULT_ENABLE)),
+    .wr_data_i         (acc_wdata),
+    .wr_mask_i         (acc_mask),
+    .irq_status_o      (irq_status),
+    .irq_enable_o      (irq_enable),
+    .fault_status_o    (fault_status),
+    .fault_enable_o    (fault_enable),
+    .irq_o             (irq_o),
+    .fault_o           (fault_o)
+  );
+
+  // Periodic templates and periods
+  lhs_regs_tmpl u_tmpl (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .wr_i                 (wr_ok),
+    .wr_word_i            (dec_word),
+    .wr_data_i            (acc_wdata),
+    .wr_mask_i            (acc_mask),
+    .template_bad_o       (template_bad),
+    .rd_part_i            (part_index),
+    .template_cmd_read_o  (template_cmd_read),
+    .template_addr_read_o (template_addr_read),
+    .period_read_o        (period_read),
+    .template_cmd_o       (template_cmd),
+    .period_o             (period),
+    .period_wr_o          (period_wr)
+  );
 
   // ===========================================================================
   // Responses and pulses
@@ -831,15 +588,11 @@ module lhs_regs
   assign tap_err_o         = tap_err_q;
   assign tap_done_o        = tap_done_q;
   assign cfg_o             = cfg_q;
-  assign tables_o          = force_q;
-  assign shadow_o          = shadow_q;
-  assign commit_pending_o  = commit_pending_q;
+  assign commit_pending_o  = commit_pending;
   assign sw_abort_o        = sw_abort_q;
   assign sw_abort_part_o   = sw_abort_part_q;
   assign sw_release_o      = sw_release_q;
   assign sw_release_part_o = sw_release_part_q;
-  assign irq_o             = irq_q;
-  assign fault_o           = fault_q;
 
   // ===========================================================================
   // Assertions
@@ -854,11 +607,8 @@ module lhs_regs
   `LHS_ASSERT(a_decode_match, !(apb_exec || tap_exec)
               || ({dec_hit, dec_writable} == {rd_hit, rd_writable}), clk_i, rst_ni)
   `LHS_ASSERT(a_tap_one_request, !(tap_req_i && tap_pend_q), clk_i, rst_ni)
-  `LHS_ASSERT(a_commit_when_pending, !commit_apply_i || commit_pending_q, clk_i, rst_ni)
   `LHS_ASSERT(a_pready_pulse, !pready_q || !$past(pready_q), clk_i, rst_ni)
   `LHS_ASSERT(a_one_access, !(tap_exec && apb_exec), clk_i, rst_ni)
-  `LHS_COVER(c_set_and_clear, |(irq_set & irq_clear), clk_i, rst_ni)
-  `LHS_COVER(c_commit_and_write, commit_apply_i && wr_ok, clk_i, rst_ni)
   `LHS_COVER(c_tap_waits, tap_pend_q && apb_exec, clk_i, rst_ni)
   `LHS_ASSERT(a_sw_abort_part, !sw_abort_q || (sw_abort_part_q < PART_W'(NUM_PART)), clk_i, rst_ni)
   `LHS_ASSERT(a_sw_release_part, !sw_release_q || (sw_release_part_q < PART_W'(NUM_PART)), clk_i,
@@ -866,8 +616,7 @@ module lhs_regs
 
   // Unused inputs and bits
   logic unused_bits;
-  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:10], template_merged[31:21],
-                         template_merged[15:10], template_merged[7:0], ctrl_merged[31:1],
-                         template_addr_merged[5:0]};
+  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:10],
+                         acc_wbits[7:5], ctrl_merged[31:1]};
 
 endmodule
