@@ -23,8 +23,11 @@ separately.
 
    lhs_top
    +-- lhs_core                       clk_i, 300 MHz
-   |   +-- lhs_regs                   APB4 registers, shadow tables, status
+   |   +-- lhs_regs                   APB4 and TAP access, decode, status
    |   |   +-- lhs_cmd_queue          16 commands, age matrix, periodic timers
+   |   |   +-- lhs_regs_tmpl          periodic templates and periods
+   |   |   +-- lhs_regs_tables        shadow and in-force tables, commit
+   |   |   +-- lhs_regs_irq           interrupt and fault causes
    |   +-- lhs_tap                    TAP, register access, SIB chain (tck_i)
    |   +-- lhs_sched                  eligibility, aging, selection
    |   +-- lhs_pwr                    pricing, grants, ramp, cuts, budget handshake
