@@ -61,6 +61,12 @@ foreach library $libraries {
 # The platform's own list of cells that layout does not take
 set_dont_use [get_lib_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}]
 
+# A reporting run keeps the named units apart, so cells and registers can be
+# counted per unit. Its netlist is not the one laid out.
+if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_KEEP_UNITS)
+}
+
 set read_options [list -top $top]
 foreach folder [lsort -unique $includes] {
   lappend read_options -include $folder
