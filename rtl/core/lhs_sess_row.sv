@@ -456,6 +456,25 @@ module lhs_sess_row
     end
   end
 
+  // The row fills the tag and partition of a record itself, and the
+  // reserved fields are 0, so only the other fields of the engine's result
+  // words are kept.
+  localparam lhs_record_t RESULT_KEEP = '{
+    signature:   '1,
+    flush_chain: '1,
+    windows:     '1,
+    fail_window: '1,
+    stalls:      '1,
+    throttles:   '1,
+    cycles:      '1,
+    patterns:    '1,
+    flush_run:   1'b1,
+    flush_pass:  1'b1,
+    pass:        1'b1,
+    status:      status_e'('1),
+    default:     '0
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= ROW_IDLE;
@@ -508,7 +527,7 @@ module lhs_sess_row
       cfg_cnt_q      <= cfg_cnt_d;
       mask_cnt_q     <= mask_cnt_d;
       mask_beats_q   <= mask_beats_d;
-      result_q       <= result_d;
+      result_q       <= result_d & RESULT_KEEP;
       result_cnt_q   <= result_cnt_d;
       status_q       <= status_d;
       rec_loaded_q   <= rec_loaded_d;
