@@ -240,6 +240,7 @@ module lhs_sess
   // Credit forwarding
   // ===========================================================================
 
+  logic [NUM_PART-1:0] seed_pend;
   logic [NUM_PART-1:0] cred_req;
   logic [NUM_PART-1:0] cred_grant;
   logic [PART_W-1:0]   cred_idx;
@@ -248,7 +249,8 @@ module lhs_sess
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      cred_req[p] = (seed_cred[p] != '0) || (exp_cred[p] != '0);
+      seed_pend[p] = (seed_cred[p] != '0);
+      cred_req[p]  = seed_pend[p] || (exp_cred[p] != '0);
     end
   end
 
@@ -265,7 +267,7 @@ module lhs_sess
     .index_o (cred_idx)
   );
 
-  assign cred_seed = (seed_cred[cred_idx] != '0);
+  assign cred_seed = |(cred_grant & seed_pend);
   assign seed_take = (cred_valid && cred_seed) ? cred_grant : '0;
   assign exp_take  = (cred_valid && !cred_seed) ? cred_grant : '0;
 

@@ -322,8 +322,17 @@ module lhs_sess_row
     rec_loaded_d   = rec_loaded_q || rec_load_i;
     rec_accepted_d = rec_accepted_q || rec_accept_i;
     stop_pend_d    = stop_pend_q && !stop_take_i;
-    seed_cred_d    = (seed_take_i ? 16'd0 : seed_cred_q) + (up_seed_cred ? up_msg.payload[15:0] : 16'd0);
-    exp_cred_d     = (exp_take_i ? 16'd0 : exp_cred_q) + (up_exp_cred ? up_msg.payload[15:0] : 16'd0);
+    seed_cred_d    = up_seed_cred ? up_msg.payload[15:0] : 16'd0;
+    exp_cred_d     = up_exp_cred ? up_msg.payload[15:0] : 16'd0;
+
+    // A take clears the count. It selects after the add, so the credit
+    // arbitration stays off the adder.
+    if (!seed_take_i) begin
+      seed_cred_d = seed_cred_q + seed_cred_d;
+    end
+    if (!exp_take_i) begin
+      exp_cred_d = exp_cred_q + exp_cred_d;
+    end
 
     // Partition state from the engine, whatever the tag
     if (up_iso) begin
