@@ -86,7 +86,10 @@ help:
 	@echo "  elab-common   the same on each wrapper alone"
 	@echo "  mutants       the mutants of dv/mutants/mutants.csv in MUTANT_UNITS"
 	@echo "  synth         synthesis of lhs_eng, lhs_core and lhs_top at the ASAP7 slow corner"
-	@echo "  pnr           layout of one lhs_eng from its synthesized netlist"
+	@echo "  synth-units   cells and registers of each unit of lhs_core"
+	@echo "  pnr           layout and equivalence check of lhs_eng and lhs_core, then the"
+	@echo "                layout report check"
+	@echo "  gates         the synthesized netlists from X and in a top-level test"
 	@echo "  grade         stuck-at grading of lhs_sched under engine patterns"
 	@echo "  model         the Murphi models of the link protocols"
 	@echo "  clean         remove $(BUILD_DIR)"
@@ -126,19 +129,74 @@ mutants:
 	  --units '$(MUTANT_UNITS)'
 
 # ==============================================================================
-# Synthesis
+# Synthesis, layout and equivalence
 # ==============================================================================
 
-.PHONY: synth pnr
+SYNTH_BLOCKS  = lhs_eng lhs_core lhs_top
+PNR_BLOCKS    = lhs_eng lhs_core
+SYN_DIR       = $(BUILD_DIR)/syn
 
-synth:
-	@$(call SYNTH_BLOCK,lhs_eng,rtl/lhs_eng.f,syn/lhs_eng.sdc,$(BUILD_DIR)/syn/lhs_eng)
-	@$(call SYNTH_BLOCK,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(BUILD_DIR)/syn/lhs_core)
-	@$(call SYNTH_BLOCK,lhs_top,rtl/lhs_top.f,syn/lhs_top.sdc,$(BUILD_DIR)/syn/lhs_top)
+# Clock ports of each laid-out block, for the equivalence check
+CLOCKS_lhs_eng  = clk_i tck_i
+CLOCKS_lhs_core = clk_i tck_i
 
+.PHONY: synth pnr $(addprefix synth-,$(SYNTH_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS)) \
+        $(addprefix eq-,$(PNR_BLOCKS))
+.NOTPARALLEL: synth pnr
+
+synth: $(addprefix synth-,$(SYNTH_BLOCKS))
+
+$(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
+	@$(call SYNTH_BLOCK,$*,rtl/$*.f,syn/$*.sdc,$(SYN_DIR)/$*)
+
+# Cells and registers of each unit of the central controller
+CORE_UNITS = lhs_regs lhs_cmd_queue lhs_tap lhs_sched lhs_pwr lhs_sess lhs_sess_row \
+             lhs_sess_link lhs_sess_check lhs_dma lhs_dma_rd lhs_dma_buf lhs_dma_wr \
+             lhs_dma_stream lhs_log
+
+.PHONY: synth-units
+
+synth-units:
+	@$(call SYNTH_UNITS,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(SYN_DIR)/lhs_core_units,$(CORE_UNITS))
+
+# Each block is synthesized, laid out and checked for equivalence, then the
+# layout reports of both are read. A block that fails still lets the other
+# run, and the report check fails on every figure that is missing.
 pnr:
-	@$(call SYNTH_BLOCK,lhs_eng,rtl/lhs_eng.f,syn/lhs_eng.sdc,$(BUILD_DIR)/syn/lhs_eng)
-	$(call PNR_BLOCK,syn/lhs_eng/config.mk,$(BUILD_DIR)/syn/lhs_eng/lhs_eng.v,$(BUILD_DIR)/syn/pnr/lhs_eng)
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory synth-$$block pnr-$$block eq-$$block || status=1; \
+	done; \
+	python3 syn/check_layout.py $(SYN_DIR) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@$(call PNR_BLOCK,syn/$*/config.mk,$(SYN_DIR)/$*/$*.v,syn/$*.sdc,$(SYN_DIR)/pnr/$*,$*)
+
+$(addprefix eq-,$(PNR_BLOCKS)): eq-%:
+	@$(call EQ_BLOCK,$*,rtl/$*.f,$(SYN_DIR)/pnr/$*/results/asap7/$*/base/6_final.v,\
+	  $(SYN_DIR)/$*/stages,$(CLOCKS_$*),$(SYN_DIR)/eq/$*)
+
+# ==============================================================================
+# Gate-level simulation
+# ==============================================================================
+
+GATE_DIR = $(BUILD_DIR)/gates
+
+.PHONY: gates
+
+# The netlists of lhs_core and lhs_eng leave reset from X with every control
+# output known, then the top-level plain-mode test runs with lhs_core as its
+# synthesized netlist and the engines as RTL.
+gates: synth-lhs_eng synth-lhs_core
+	@status=0; \
+	echo "gate reset:"; \
+	$(call GATE_SIM,dv/gate/reset.f,$(SYN_DIR)/lhs_core/lhs_core.v $(SYN_DIR)/lhs_eng/lhs_eng.v,\
+	  tb_gate_reset,$(GATE_DIR)/reset,) || status=1; \
+	echo "gate plain smoke:"; \
+	$(call GATE_SIM,dv/gate/top_core.f,$(SYN_DIR)/lhs_core/lhs_core.v,tb,\
+	  $(GATE_DIR)/plain_smoke,+TEST=plain_smoke) || status=1; \
+	[ $$status -eq 0 ] && echo "gates passed" || { echo "gates FAILED"; exit 1; }
 
 # ==============================================================================
 # Fault grading

@@ -43,3 +43,14 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# The 24 link bundles give over 15,000 pins, more than every second track of
+# the core's edge holds, so pins may take every track.
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
+# ==============================================================================
+# Reports
+# ==============================================================================
+
+# Slack of each corner and the count of unrouted nets, for syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(LHS_SYN_DIR)/corner_report.tcl

@@ -48,3 +48,10 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# ==============================================================================
+# Reports
+# ==============================================================================
+
+# Slack of each corner and the count of unrouted nets, for syn/check_layout.py
+export POST_FINAL_REPORT_TCL = $(LHS_SYN_DIR)/corner_report.tcl

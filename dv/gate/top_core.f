@@ -1,0 +1,9 @@
+-F ../../rtl/common/files.f
+-F ../../rtl/eng/files.f
+-F ../../rtl/macros/files.f
+../../rtl/top/lhs_top.sv
++incdir+../top
+../top/lhs_tb_log_pkg.sv
+../top/lhs_tb_if.sv
+../top/lhs_tb_pkg.sv
+../top/tb.sv
