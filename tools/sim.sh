@@ -7,9 +7,16 @@
 # usage: sim.sh SIMULATOR WORKDIR FILELIST TOP SEED [PLUSARGS...]
 #   SIMULATOR  poppy, verilator, or default (poppy)
 # Runs in WORKDIR; the caller reads the exit code and the log on stdout.
+#
+# Environment, Verilator only:
+#   SIM_BUILD_DIR   build folder shared by every run of one testbench
+#   SIM_BUILD_ONLY  1 to build and stop
+#   SIM_COVERAGE    1 for line, branch and covergroup coverage, written to
+#                   WORKDIR/coverage.dat at the end of the run
 
 set -u
 
+here=$(cd "$(dirname "$0")" && pwd)
 simulator=$1
 workdir=$2
 filelist=$3
@@ -23,23 +30,44 @@ cd "$workdir" || exit 2
 
 case "$simulator" in
   poppy)
+    if [ "${SIM_BUILD_ONLY:-0}" = 1 ]; then
+      echo "poppy compiles at each run, nothing to build"
+      exit 0
+    fi
     exec poppy sim --timescale 1ns/1ps -F "$filelist" --top "$top" \
       --seed "$seed" +seed="$seed" "$@"
     ;;
   verilator)
-    # Runs of one testbench share SIM_BUILD_DIR when it is set. The lock
-    # lets the first run build while the others wait, then rebuild nothing.
+    # Every flop and memory starts from a random value drawn from the run's
+    # seed. --x-initial-edge lets the first fall of a reset that starts low
+    # reach the flops behind it, as the level-sensitive reset does in silicon.
     jobs=${SIM_BUILD_JOBS:-2}
-    objdir=${SIM_BUILD_DIR:-$workdir/obj}
+    objdir=$(realpath -m "${SIM_BUILD_DIR:-$workdir/obj}")
+    options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+             --timescale 1ns/1ps --x-assign unique --x-initial unique
+             --x-initial-edge)
+    if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+      options+=(--coverage-line --coverage-user "$here/cover_scope.vlt")
+    fi
     mkdir -p "$objdir"
-    if ! flock "$objdir/.lock" verilator --binary --timing --assert -Wno-fatal \
-        -Wno-lint -Wno-style --timescale 1ns/1ps -F "$filelist" \
+
+    # Runs of one testbench share SIM_BUILD_DIR. The lock lets the first run
+    # build while the others wait, then rebuild nothing.
+    if ! flock "$objdir/.lock" verilator "${options[@]}" -F "$filelist" \
         --top-module "$top" -Mdir "$objdir" -o sim -j "$jobs" > build.log 2>&1; then
       cat build.log
       echo "FATAL: the testbench did not build"
       exit 1
     fi
-    exec "$objdir/sim" +verilator+seed+"$seed" +seed="$seed" "$@"
+    if [ "${SIM_BUILD_ONLY:-0}" = 1 ]; then
+      tail -n 3 build.log
+      exit 0
+    fi
+    run_options=(+verilator+seed+"$seed" +verilator+rand+reset+2)
+    if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+      run_options+=(+verilator+coverage+file+coverage.dat)
+    fi
+    exec "$objdir/sim" "${run_options[@]}" +seed="$seed" "$@"
     ;;
   *)
     echo "FATAL: unknown simulator '$simulator' (poppy or verilator)"
