@@ -42,6 +42,8 @@ module lhs_sync #(
   end
 `endif
 
-  `LHS_ASSERT(output_follows_input, q_o === $past(stage_q[STAGES-2]), clk_i, rst_ni)
+  // Checked from the second edge on, because a synchronizer whose reset is
+  // tied off has no defined past at the first edge
+  `LHS_ASSERT(output_follows_input, 1'b1 |=> q_o === $past(stage_q[STAGES-2]), clk_i, rst_ni)
 
 endmodule
