@@ -84,6 +84,8 @@ help:
 	@echo "  elab          elaboration check of every shipped build: no latch but the"
 	@echo "                clock gate, no loop, no undriven or multiply driven net"
 	@echo "  elab-common   the same on each wrapper alone"
+	@echo "  coverage      every test under Verilator from random initial state, then line,"
+	@echo "                branch and cover-point figures against 90 % per module"
 	@echo "  mutants       the mutants of dv/mutants/mutants.csv in MUTANT_UNITS"
 	@echo "  synth         synthesis of lhs_eng, lhs_core and lhs_top at the ASAP7 slow corner"
 	@echo "  pnr           layout of one lhs_eng from its synthesized netlist"
@@ -111,6 +113,23 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ==============================================================================
+# Coverage
+# ==============================================================================
+
+# Each testbench is built once with coverage, and a run may take this long
+COVER_TIMEOUT ?= 1800
+
+.PHONY: coverage
+
+coverage:
+	@mkdir -p $(BUILD_DIR)/coverage && rm -f $(BUILD_DIR)/coverage/verilator/results.json
+	-python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) --timeout $(COVER_TIMEOUT) \
+	  --out $(BUILD_DIR)/coverage $(if $(SEED),--seed $(SEED)) '$(TESTS)'
+	@python3 dv/coverage/report.py $(BUILD_DIR)/coverage/verilator \
+	  --holes $(BUILD_DIR)/coverage/holes.txt > $(BUILD_DIR)/coverage/report.txt; \
+	  status=$$?; cat $(BUILD_DIR)/coverage/report.txt; exit $$status
 
 # ==============================================================================
 # Mutants

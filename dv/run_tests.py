@@ -18,10 +18,17 @@ arguments. Every seed is one run in its own folder.
 A run passes when it exits 0, prints "TEST PASSED" and prints no line that
 starts with ERROR or FATAL, or with %Error or %Fatal after an optional time
 stamp in brackets.
+
+A simulator that builds ahead of the run builds each testbench (FILELIST and
+TOP) once, and every run of that testbench uses the build. A testbench that
+does not build fails every one of its runs. With --coverage each run writes
+its coverage file into its folder, and results.json in the output folder lists
+every run with its outcome.
 """
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import subprocess
@@ -49,6 +56,10 @@ class Run:
     @property
     def label(self):
         return f"{self.name}.s{self.seed}"
+
+    @property
+    def bench(self):
+        return f"{Path(self.filelist).parent.as_posix().replace('/', '_')}.{self.top}"
 
 
 def parse_lists(seed_override):
@@ -91,9 +102,42 @@ def judge(returncode, log):
     return True, ""
 
 
-def execute(run, simulator, out_dir, timeout):
+def sim_env(out_dir, run, coverage):
+    env = dict(os.environ, SIM_BUILD_DIR=str(out_dir / "build" / run.bench))
+    if coverage:
+        env["SIM_COVERAGE"] = "1"
+    return env
+
+
+def build(bench_runs, simulator, out_dir, timeout, coverage):
+    """Build one testbench for all of its runs, or say why it failed."""
+    run = bench_runs[0]
+    work = out_dir / "build" / f"{run.bench}.log"
+    work.mkdir(parents=True, exist_ok=True)
+    filelist = ROOT / run.filelist
+    if not filelist.is_file():
+        return run.bench, False, f"missing file list {run.filelist}", 0.0
+    command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top, "1"]
+    env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_ONLY="1")
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+        log = result.stdout.decode(errors="replace")
+        ok = result.returncode == 0
+        reason = "" if ok else f"testbench did not build (see {work}/build.log)"
+    except subprocess.TimeoutExpired:
+        log = f"FATAL: build did not end after {timeout} s\n"
+        ok = False
+        reason = f"testbench build took over {timeout} s"
+    (work / "run.log").write_text(log)
+    return run.bench, ok, reason, time.monotonic() - start
+
+
+def execute(run, simulator, out_dir, timeout, coverage):
     work = out_dir / run.label
     work.mkdir(parents=True, exist_ok=True)
+    (work / "coverage.dat").unlink(missing_ok=True)
     if run.top.startswith("python:"):
         script = ROOT / run.top.split(":", 1)[1]
         command = [sys.executable, str(script)] + run.plusargs
@@ -104,7 +148,7 @@ def execute(run, simulator, out_dir, timeout):
             return run, False, f"missing file list {run.filelist}", 0.0
         command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top,
                    str(run.seed)] + run.plusargs
-        env = dict(os.environ, SIM_BUILD_DIR=str(out_dir / f"{run.name}.build"))
+        env = sim_env(out_dir, run, coverage)
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
@@ -119,6 +163,21 @@ def execute(run, simulator, out_dir, timeout):
     (work / "run.log").write_text(log)
     passed, reason = judge(code, log)
     return run, passed, reason, elapsed
+
+
+def report(run, ok, reason, elapsed, counts, results, out_dir):
+    if ok:
+        status = "PASS"
+    elif run.known:
+        status = "KNOWN"
+    else:
+        status = "FAIL"
+    counts[status] += 1
+    results.append({"name": run.name, "seed": run.seed, "status": status,
+                    "reason": reason, "seconds": round(elapsed, 1),
+                    "folder": str(out_dir / run.label)})
+    detail = f"  ({reason})" if reason else ""
+    print(f"{status:5} {run.label:32} {elapsed:6.1f} s{detail}", flush=True)
 
 
 def main():
@@ -136,6 +195,10 @@ def main():
                         help="folder for the run folders")
     parser.add_argument("--timeout", type=int, default=300,
                         help="seconds before a run counts as failed")
+    parser.add_argument("--build-timeout", type=int, default=1800,
+                        help="seconds before a testbench build counts as failed")
+    parser.add_argument("--coverage", action="store_true",
+                        help="collect coverage in every simulator run")
     args = parser.parse_args()
 
     runs, errors = parse_lists(args.seed)
@@ -149,29 +212,50 @@ def main():
         return 1
 
     out_dir = Path(args.out).resolve() / args.sim
-    passed = failed = known = 0
-    # Each simulator build may use two threads of its own
+    counts = {"PASS": 0, "FAIL": 0, "KNOWN": 0}
+    results = []
     workers = max(1, args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(execute, r, args.sim, out_dir, args.timeout) for r in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run, ok, reason, elapsed = future.result()
-            if ok:
-                status = "PASS"
-                passed += 1
-            elif run.known:
-                status = "KNOWN"
-                known += 1
-            else:
-                status = "FAIL"
-                failed += 1
-            detail = f"  ({reason})" if reason else ""
-            print(f"{status:5} {run.label:32} {elapsed:6.1f} s{detail}", flush=True)
 
-    failed += len(errors)
-    if known:
-        print(f"{known} known failures, not counted")
-    print(f"{passed} passed, {failed} failed")
+    # Each testbench is built once, the one with most runs first, and its
+    # runs start as soon as its build is done. Scripts need no build.
+    benches = {}
+    for run in runs:
+        key = "" if run.top.startswith("python:") else run.bench
+        benches.setdefault(key, []).append(run)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        pending = set()
+        for key, bench_runs in sorted(benches.items(), key=lambda kv: -len(kv[1])):
+            if key:
+                pending.add(pool.submit(build, bench_runs, args.sim, out_dir,
+                                        args.build_timeout, args.coverage))
+            else:
+                pending.update(pool.submit(execute, r, args.sim, out_dir, args.timeout,
+                                           args.coverage) for r in bench_runs)
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result[0], Run):
+                    report(*result, counts, results, out_dir)
+                    continue
+                bench, ok, reason, elapsed = result
+                print(f"{'BUILT' if ok else 'NOBLD':5} {bench:32} {elapsed:6.1f} s"
+                      f"{'  (' + reason + ')' if reason else ''}", flush=True)
+                for run in benches[bench]:
+                    if ok:
+                        pending.add(pool.submit(execute, run, args.sim, out_dir,
+                                                args.timeout, args.coverage))
+                    else:
+                        report(run, False, reason, 0.0, counts, results, out_dir)
+
+    failed = counts["FAIL"] + len(errors)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "results.json").write_text(json.dumps(
+        {"runs": results, "list_errors": errors}, indent=1) + "\n")
+    if counts["KNOWN"]:
+        print(f"{counts['KNOWN']} known failures, not counted")
+    print(f"{counts['PASS']} passed, {failed} failed")
     return 1 if failed else 0
 
 
