@@ -248,4 +248,6 @@ module tb;
     env.finish(name);
   end
 
+  `include "lhs_tb_cover.svh"
+
 endmodule

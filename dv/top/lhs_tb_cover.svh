@@ -1,0 +1,195 @@
+// =============================================================================
+// lhs_tb_cover.svh
+// Cover points on records, pauses, cuts and AXI errors
+// =============================================================================
+
+// Included in the body of module tb. Pause, cut and ring points look inside
+// the design, because the ports do not show where a pause lands.
+
+// =============================================================================
+// Records
+// =============================================================================
+
+covergroup cg_cover_record with function sample(status_e        status,
+                                                bit             ran,
+                                                capture_order_e order,
+                                                logic [2:0]     dead_before,
+                                                logic [2:0]     dead_after);
+  cp_record_status: coverpoint status {
+    bins pass        = {STATUS_PASS};
+    bins fail        = {STATUS_FAIL};
+    bins bad_desc    = {STATUS_BAD_DESCRIPTOR};
+    bins axi_error   = {STATUS_AXI_ERROR};
+    bins timeout     = {STATUS_QUIESCE_TIMEOUT};
+    bins sw_abort    = {STATUS_SOFTWARE_ABORT};
+    bins eng_reset   = {STATUS_ENGINE_RESET};
+    bins invalid     = {STATUS_INVALID_STATE};
+  }
+  cp_capture_order: coverpoint order iff (ran) {
+    bins full      = {CAPTURE_FULL};
+    bins half      = {CAPTURE_HALF};
+    bins full_half = {CAPTURE_FULL_HALF};
+    bins half_full = {CAPTURE_HALF_FULL};
+  }
+  cp_dead_before: coverpoint dead_before iff (ran) {
+    bins dead[] = {[0:7]};
+  }
+  cp_dead_after: coverpoint dead_after iff (ran) {
+    bins dead[] = {[0:7]};
+  }
+endgroup
+
+cg_cover_record cov_record = new();
+
+initial begin
+  int unsigned seen;
+  seen = 0;
+  forever begin
+    @(posedge clk);
+    if (env != null) begin
+      while (seen < env.sb.done.size()) begin
+        lhs_session s;
+        s = env.sb.done[seen];
+        cov_record.sample(s.seen_status,
+                          s.seen_status inside {STATUS_PASS, STATUS_FAIL},
+                          s.order, s.dead_before, s.dead_after);
+        seen++;
+      end
+    end
+  end
+end
+
+// =============================================================================
+// Pauses in the engines
+// =============================================================================
+
+// Where the engine stood when its rate in force turned to pause
+typedef enum int {
+  PAUSE_LOAD,
+  PAUSE_LOAD_UNLOAD,
+  PAUSE_UNLOAD,
+  PAUSE_CAPTURE,
+  PAUSE_BOUNDARY,
+  PAUSE_FLUSH
+} cover_pause_e;
+
+// Capture window held by a pause, lhs_occ's OCC_HOLD
+localparam logic [1:0] COVER_OCC_HOLD = 2'd3;
+
+covergroup cg_cover_pause with function sample(cover_pause_e point);
+  cp_pause_point: coverpoint point {
+    bins load        = {PAUSE_LOAD};
+    bins load_unload = {PAUSE_LOAD_UNLOAD};
+    bins unload      = {PAUSE_UNLOAD};
+    bins capture     = {PAUSE_CAPTURE};
+    bins boundary    = {PAUSE_BOUNDARY};
+  }
+endgroup
+
+cg_cover_pause cov_pause = new();
+
+for (genvar p = 0; p < NUM_PART; p++) begin : g_cover_pause
+  logic paused_q;
+
+  always @(posedge part_clk[p]) begin
+    logic         paused;
+    cover_pause_e point;
+
+    paused = u_dut.g_eng[p].u_eng.u_occ.rate_q.pause;
+    if (paused && (paused_q === 1'b0) && u_sys_if.part_rst_n[p]) begin
+      if (u_dut.g_eng[p].u_eng.u_occ.mode_q == COVER_OCC_HOLD) begin
+        point = PAUSE_CAPTURE;
+      end else if (!(u_dut.g_eng[p].u_eng.u_ctrl.op_valid_q &&
+                     !u_dut.g_eng[p].u_eng.u_ctrl.op_capture_q)) begin
+        point = PAUSE_BOUNDARY;
+      end else if (u_dut.g_eng[p].u_eng.u_ctrl.blk_flush_q) begin
+        point = PAUSE_FLUSH;
+      end else if (!u_dut.g_eng[p].u_eng.u_ctrl.blk_unload_q) begin
+        point = PAUSE_LOAD;
+      end else if (u_dut.g_eng[p].u_eng.u_ctrl.blk_load_q) begin
+        point = PAUSE_LOAD_UNLOAD;
+      end else begin
+        point = PAUSE_UNLOAD;
+      end
+      cov_pause.sample(point);
+    end
+    paused_q <= paused;
+  end
+end
+
+// =============================================================================
+// Budget cuts, record ring and AXI errors
+// =============================================================================
+
+typedef enum int {
+  CUT_THROTTLE,
+  CUT_PAUSE,
+  CUT_PAUSE_OLDEST
+} cover_cut_e;
+
+typedef enum int {
+  AXI_READ_SLVERR,
+  AXI_READ_DECERR,
+  AXI_WRITE_SLVERR,
+  AXI_WRITE_DECERR
+} cover_axi_e;
+
+covergroup cg_cover_cut with function sample(cover_cut_e action);
+  cp_cut_action: coverpoint action {
+    bins throttle     = {CUT_THROTTLE};
+    bins pause        = {CUT_PAUSE};
+    bins pause_oldest = {CUT_PAUSE_OLDEST};
+  }
+endgroup
+
+covergroup cg_cover_ring with function sample(bit full);
+  cp_ring_full: coverpoint full {
+    bins full = {1'b1};
+  }
+endgroup
+
+covergroup cg_cover_axi with function sample(cover_axi_e kind);
+  cp_axi_error: coverpoint kind {
+    bins read_slverr  = {AXI_READ_SLVERR};
+    bins read_decerr  = {AXI_READ_DECERR};
+    bins write_slverr = {AXI_WRITE_SLVERR};
+    bins write_decerr = {AXI_WRITE_DECERR};
+  }
+endgroup
+
+cg_cover_cut  cov_cut  = new();
+cg_cover_ring cov_ring = new();
+cg_cover_axi  cov_axi  = new();
+
+always @(posedge clk) begin
+  if (u_sys_if.rst_n === 1'b1) begin
+    // Cuts, counted per session sent a throttle or a pause
+    if (u_dut.u_core.u_pwr.cut) begin
+      for (int s = 0; s < NUM_PART; s++) begin
+        if (u_dut.u_core.u_pwr.send_throttle[s]) begin
+          cov_cut.sample(CUT_THROTTLE);
+        end
+        if (u_dut.u_core.u_pwr.send_pause[s]) begin
+          logic [NUM_PART-1:0] older;
+          for (int j = 0; j < NUM_PART; j++) begin
+            older[j] = u_dut.u_core.u_pwr.older_q[j][s] && u_dut.u_core.u_pwr.live_q[j];
+          end
+          cov_cut.sample((older == '0) ? CUT_PAUSE_OLDEST : CUT_PAUSE);
+        end
+      end
+    end
+
+    // A finished record held back by a full ring
+    if (u_dut.u_core.u_log.rec_valid_i && !u_dut.u_core.u_log.ring_room) begin
+      cov_ring.sample(1'b1);
+    end
+
+    // Error responses as the design accepts them
+    if (u_axi_if.rvalid && u_axi_if.rready && u_axi_if.rresp[1]) begin
+      cov_axi.sample(u_axi_if.rresp[0] ? AXI_READ_DECERR : AXI_READ_SLVERR);
+    end
+    if (u_axi_if.bvalid && u_axi_if.bready && u_axi_if.bresp[1]) begin
+      cov_axi.sample(u_axi_if.bresp[0] ? AXI_WRITE_DECERR : AXI_WRITE_SLVERR);
+    end
+  end
+end
