@@ -311,4 +311,6 @@ module tb;
     env.finish(name);
   end
 
+  `include "lhs_tb_cover.svh"
+
 endmodule
