@@ -166,13 +166,13 @@ always @(posedge clk) begin
     // Cuts, counted per session sent a throttle or a pause
     if (u_dut.u_core.u_pwr.cut) begin
       for (int s = 0; s < NUM_PART; s++) begin
-        if (u_dut.u_core.u_pwr.send_throttle[s]) begin
+        if (u_dut.u_core.u_pwr.u_sess.send_throttle[s]) begin
           cov_cut.sample(CUT_THROTTLE);
         end
-        if (u_dut.u_core.u_pwr.send_pause[s]) begin
+        if (u_dut.u_core.u_pwr.u_sess.send_pause[s]) begin
           logic [NUM_PART-1:0] older;
           for (int j = 0; j < NUM_PART; j++) begin
-            older[j] = u_dut.u_core.u_pwr.older_q[j][s] && u_dut.u_core.u_pwr.live_q[j];
+            older[j] = u_dut.u_core.u_pwr.u_sess.older_q[j][s] && u_dut.u_core.u_pwr.u_sess.live_q[j];
           end
           cov_cut.sample((older == '0) ? CUT_PAUSE_OLDEST : CUT_PAUSE);
         end
