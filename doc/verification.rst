@@ -367,8 +367,8 @@ In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken
 after the capture pulse of the full-rate pair. The ports cannot tell a pause
 that reached the engine on the launch pulse from one that reached it on the
 capture pulse, because both are taken at the capture pulse (PAR-19). In
-top_pause_random 53 and 57 cuts paused sessions 42 and 34 times, and each of
-the first load, the final unload and the windows took at least four pauses.
+top_pause_random 43 and 47 cuts paused sessions 42 and 46 times, and each of
+the first load, the final unload and the windows took at least three pauses.
 top_openocd ran with OpenOCD 0.12.0. The tests of this paragraph and the
 table above were run in the simulator only, not in Verilator.
 

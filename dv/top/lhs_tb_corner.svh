@@ -363,7 +363,7 @@ class lhs_test_corner extends lhs_test_base;
       waited++;
     end
     if (pm.cur_sess != null) begin
-      int lead = int'(pm.cur_sess.chain_len) * int'(pm.shift_period) - int'(tb_range(5, 40));
+      int lead = int'(pm.cur_sess.chain_len) * int'(pm.shift_period) - int'(tb_range(0, 30));
       repeat ((lead > 0) ? lead : 0) @(posedge pm.vif.clk_i);
     end
   endtask
@@ -392,8 +392,10 @@ class lhs_test_corner extends lhs_test_base;
           end
           if (tb_chance(40)) begin
             aim_at_window();
+            env.pwr.request(0);
+          end else begin
+            env.pwr.request(LEVEL_W'(tb_chance(70) ? 0 : tb_range(1, 2)));
           end
-          env.pwr.request(LEVEL_W'(tb_chance(70) ? 0 : tb_range(1, 2)));
           repeat (tb_range(10, 200)) @(posedge env.sys.clk_i);
           env.pwr.request(NUM_LEVELS - 1);
           cuts++;
