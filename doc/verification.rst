@@ -32,6 +32,9 @@ Part                      Function
                           acknowledge with raises and cuts
 ``lhs_ras_sink``          RAS report sink with random back-pressure
 ``lhs_tap_driver``        Bit-level TMS and TDI, TDO sampled on the rising edge
+``lhs_rbb_link``          Hands TCK, TMS, TDI and TRST to OpenOCD through a
+                          remote bitbang server in ``tb.sv``, built on the
+                          DPI-C socket functions of the TAP unit testbench
 ``lhs_part_model``        One per partition. 256 chains of the programmed length
                           that shift on their group's enable while scan enable
                           is high and capture on either capture enable. Answers
