@@ -92,10 +92,12 @@ module tb_lhs_hs_sync_dst;
     end
   end
 
-  // The acknowledge rises only on a request and carries the response
+  // The acknowledge rises only on a request and carries the response. The
+  // request is taken at the rising edge itself, because the source may drop
+  // it at once after seeing the acknowledge.
   always @(posedge ack) begin
-    #(0.01);
     check(req === 1'b1 && rst_n === 1'b1, "acknowledge raised without a request");
+    #(0.01);
     check(resp === level[0], "response not held with the acknowledge");
   end
 
