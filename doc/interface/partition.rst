@@ -348,9 +348,11 @@ PAR-31
 
 The debug segment is a 176-bit register in the ``tck_i`` domain. Capture-DR loads
 a snapshot of the engine state and Shift-DR shifts it out on ``dbg_tdo_o``, bit 0
-first. The snapshot is refreshed continuously through a four-phase handshake, so
-it is at most eight TCK cycles old when it is captured. The following table lists
-its fields.
+first. The snapshot is refreshed continuously through a four-phase handshake.
+With TCK at 50 MHz and the engine clock at 600 MHz it is at most 12 TCK cycles
+old when it is captured, and every capture holds one whole snapshot. After a TAP
+reset the segment reads as zero until the first snapshot has crossed. The
+following table lists its fields.
 
 =========  ====================================================================
 Bits       Field

@@ -34,9 +34,14 @@ module lhs_eng_dbg
   logic             src_done;
   logic             src_resp;
 
+  // TCK is about twelve times slower than the engine clock. The request stays
+  // low for 32 engine cycles after each transfer and for 64 after a reset, so
+  // the test clock side always sees it fall before the next one rises.
   lhs_hs_sync #(
-    .WIDTH      (WIDTH),
-    .RESP_WIDTH (1)
+    .WIDTH         (WIDTH),
+    .RESP_WIDTH    (1),
+    .SETTLE_CYCLES (64),
+    .GAP_CYCLES    (32)
   ) u_snapshot (
     .src_clk_i   (clk_i),
     .src_rst_ni  (rst_ni),
