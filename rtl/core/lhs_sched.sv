@@ -42,8 +42,10 @@ module lhs_sched
   output logic                                    unfundable_o
 );
 
-  localparam int unsigned SETTLE_W = 2;
-  localparam int unsigned PAIRS    = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
+  localparam int unsigned SETTLE_STAGES = 3;
+  localparam int unsigned WAIT_SEG_W    = 6;
+  localparam int unsigned WAIT_SEGS     = WAIT_BOUND_W / WAIT_SEG_W;
+  localparam int unsigned PAIRS         = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
 
   function automatic logic [QUEUE_DEPTH-1:0] oldest(
@@ -137,33 +139,27 @@ module lhs_sched
   end
 
   // ===========================================================================
-  // Entry age and readiness
+  // Entry readiness
   // ===========================================================================
 
   // An entry is ready once the price of its command has left the pipeline.
-  // The queue changes a command only together with q_alloc_i, so the count
-  // alone tells when the price is fresh.
-  logic [QUEUE_DEPTH-1:0][SETTLE_W-1:0]     settle_q;
-  logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_q;
-  logic [QUEUE_DEPTH-1:0]                   ready;
-  logic [QUEUE_DEPTH-1:0]                   aged;
+  // The queue changes a command only together with q_alloc_i, so the settle
+  // stages alone tell when the price is fresh.
+  logic [QUEUE_DEPTH-1:0][SETTLE_STAGES-1:0] settle_q;
+  logic [QUEUE_DEPTH-1:0]                    present;
+  logic [QUEUE_DEPTH-1:0]                    ready;
+
+  assign present = q_valid_i & ~q_alloc_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-      wait_q   <= '0;
     end else begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        if (q_alloc_i[e] || !q_valid_i[e]) begin
-          settle_q[e] <= '0;
-          wait_q[e]   <= '0;
-        end else begin
-          if (settle_q[e] != '1) begin
-            settle_q[e] <= settle_q[e] + SETTLE_W'(1);
-          end
-          if (wait_q[e] < cfg_i.wait_bound) begin
-            wait_q[e] <= wait_q[e] + WAIT_BOUND_W'(1);
-          end
+        settle_q[e][0] <= present[e];
+        for (int k = 1; k < SETTLE_STAGES; k++) begin
+          settle_q[e][k] <= present[e] && settle_q[e][k-1] &&
+                            ((k < SETTLE_STAGES - 1) || part_valid[e]);
         end
       end
     end
@@ -171,8 +167,69 @@ module lhs_sched
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      ready[e] = q_valid_i[e] && !q_alloc_i[e] && (settle_q[e] == '1) && part_valid[e];
-      aged[e]  = ready[e] && (wait_q[e] >= cfg_i.wait_bound);
+      ready[e] = present[e] && settle_q[e][SETTLE_STAGES-1];
+    end
+  end
+
+  // ===========================================================================
+  // Wait counters
+  // ===========================================================================
+
+  // Each counter keeps, per segment, the all-ones flag and the compare
+  // against WAIT_BOUND of its own value. Both are taken from the next value,
+  // so they always match wait_q. The carry and the compare then need no long
+  // chains, which random scan states would almost never sensitize.
+  logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_q;
+  logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_d;
+  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_ones_q;
+  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_above_q;
+  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_equal_q;
+  logic [QUEUE_DEPTH-1:0]                   aged;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      logic carry;
+      logic reached;
+
+      // Count at or above the bound, built up from the lowest segment
+      reached = 1'b1;
+      for (int s = 0; s < WAIT_SEGS; s++) begin
+        reached = wait_above_q[e][s] || (wait_equal_q[e][s] && reached);
+      end
+
+      carry = 1'b1;
+      for (int s = 0; s < WAIT_SEGS; s++) begin
+        wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W] = wait_q[e][s*WAIT_SEG_W +: WAIT_SEG_W] +
+                                                 WAIT_SEG_W'(carry);
+        carry = carry && wait_ones_q[e][s];
+      end
+      if (!present[e]) begin
+        wait_d[e] = '0;
+      end else if (reached) begin
+        wait_d[e] = wait_q[e];
+      end
+
+      aged[e] = ready[e] && reached;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= '0;
+      wait_ones_q  <= '0;
+      wait_above_q <= '0;
+      wait_equal_q <= '0;
+    end else begin
+      wait_q <= wait_d;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        for (int s = 0; s < WAIT_SEGS; s++) begin
+          wait_ones_q[e][s]  <= &wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W];
+          wait_above_q[e][s] <= wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W] >
+                                cfg_i.wait_bound[s*WAIT_SEG_W +: WAIT_SEG_W];
+          wait_equal_q[e][s] <= wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W] ==
+                                cfg_i.wait_bound[s*WAIT_SEG_W +: WAIT_SEG_W];
+        end
+      end
     end
   end
 
@@ -181,6 +238,10 @@ module lhs_sched
   // ===========================================================================
 
   logic [TOTAL_W-1:0]     room_after;
+  logic [QUEUE_DEPTH-1:0] ramp_ok;
+  logic [QUEUE_DEPTH-1:0] budget_ok;
+  logic [QUEUE_DEPTH-1:0] fits_now;
+  logic [QUEUE_DEPTH-1:0] fits_after;
   logic [QUEUE_DEPTH-1:0] fundable_d;
   logic [QUEUE_DEPTH-1:0] fits_d;
   logic [QUEUE_DEPTH-1:0] fundable_q;
@@ -193,14 +254,13 @@ module lhs_sched
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      logic fits_now;
-      logic fits_after;
-      fundable_d[e] = (cost[e] <= COST_W'(tables_i.ramp_step)) &&
-                      (cost[e] <= COST_W'(budget_in_force_i));
-      fits_now      = (TOTAL_W'(cost[e]) <= room_i);
-      fits_after    = (TOTAL_W'(cost[e]) <= room_after);
-      fits_d[e]     = offer_take_i ? fits_after : fits_now;
+      ramp_ok[e]    = (cost[e] <= COST_W'(tables_i.ramp_step));
+      budget_ok[e]  = (cost[e] <= COST_W'(budget_in_force_i));
+      fits_now[e]   = (TOTAL_W'(cost[e]) <= room_i);
+      fits_after[e] = (TOTAL_W'(cost[e]) <= room_after);
     end
+    fundable_d = ramp_ok & budget_ok;
+    fits_d     = offer_take_i ? fits_after : fits_now;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,11 +345,13 @@ module lhs_sched
   logic [QUEUE_DEPTH-1:0] blocker_q;
   logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] eligible_q;
+  logic [QUEUE_DEPTH-1:0] entry_idle;
+  logic [QUEUE_DEPTH-1:0] entry_free;
+  logic [QUEUE_DEPTH-1:0] aged_ahead;
+  logic [QUEUE_DEPTH-1:0] removed;
+  logic [QUEUE_DEPTH-1:0] in_flight;
   logic [QUEUE_DEPTH-1:0] eligible_free_d;
   logic [QUEUE_DEPTH-1:0] eligible_d;
-  logic [QUEUE_DEPTH-1:0] reserve_request;
-  logic [QUEUE_DEPTH-1:0] reserve_hot_d;
-  logic [QUEUE_DEPTH-1:0] reserve_hot_q;
   logic [QUEUE_IDX_W-1:0] offer_idx_q;
   logic                   select_valid;
   logic [QUEUE_IDX_W-1:0] select_idx;
@@ -301,38 +363,83 @@ module lhs_sched
   // masked by entry, first by the take itself and then by the removal.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      logic entry_free;
-      logic aged_ahead;
-      logic removed;
-      logic in_flight;
-      entry_free = |(free_q & part_hot[e]);
-      aged_ahead = 1'b0;
+      entry_idle[e] = |(row_idle_i & part_hot[e]);
+      entry_free[e] = |(free_q & part_hot[e]);
+      aged_ahead[e] = 1'b0;
       for (int f = 0; f < QUEUE_DEPTH; f++) begin
-        aged_ahead = aged_ahead | (blocker_q[f] & q_older_i[f][e] & conflict[e][f]);
+        aged_ahead[e] = aged_ahead[e] | (blocker_q[f] & q_older_i[f][e] & conflict[e][f]);
       end
-      removed    = q_remove_o && conflict[e][q_remove_idx_o];
-      in_flight  = (offer_take_i && conflict[e][offer_idx_q]) ||
-                   (select_valid && conflict[e][select_idx]);
-      eligible_free_d[e] = cfg_i.enable && ready[e] && entry_free && !aged_ahead && !removed;
-      eligible_d[e]      = eligible_free_d[e] && !in_flight;
+      removed[e]   = q_remove_o && conflict[e][q_remove_idx_o];
+      in_flight[e] = (offer_take_i && conflict[e][offer_idx_q]) ||
+                     (select_valid && conflict[e][select_idx]);
     end
-    reserve_request = eligible_free_d & aged_q & fundable_q;
-    reserve_hot_d   = oldest(reserve_request, q_older_i);
+    eligible_free_d = {QUEUE_DEPTH{cfg_i.enable}} & ready & entry_free & ~aged_ahead & ~removed;
+    eligible_d      = eligible_free_d & ~in_flight;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blocker_q     <= '0;
-      aged_q        <= '0;
-      eligible_q    <= '0;
-      reserve_hot_q <= '0;
+      blocker_q  <= '0;
+      aged_q     <= '0;
+      eligible_q <= '0;
     end else begin
-      for (int f = 0; f < QUEUE_DEPTH; f++) begin
-        blocker_q[f] <= aged[f] && fundable_d[f] && |(row_idle_i & part_hot[f]);
+      blocker_q  <= aged & fundable_d & entry_idle;
+      aged_q     <= aged;
+      eligible_q <= eligible_d;
+    end
+  end
+
+  // ===========================================================================
+  // Observation points
+  // ===========================================================================
+
+  // In test mode each entry folds the nets that sit behind wide AND terms of
+  // eligibility into one flop, so a scan capture sees them directly. The
+  // flops stay at 0 in mission mode.
+  logic [QUEUE_DEPTH-1:0] observe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      observe_q <= '0;
+    end else begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        observe_q[e] <= test_en_i && ^{ramp_ok[e], budget_ok[e], fits_now[e], fits_after[e],
+                                       entry_idle[e], entry_free[e], aged_ahead[e], removed[e],
+                                       in_flight[e], ready[e]};
       end
-      aged_q        <= aged;
-      eligible_q    <= eligible_d;
-      reserve_hot_q <= reserve_hot_d;
+    end
+  end
+
+  // ===========================================================================
+  // Reservation
+  // ===========================================================================
+
+  // In test mode the observation flops also raise requests, so that the age
+  // order and the cost multiplexer see more than the rare aged entry
+  logic [QUEUE_DEPTH-1:0] reserve_request;
+  logic [QUEUE_DEPTH-1:0] reserve_hot;
+  logic [QUEUE_DEPTH-1:0] reserve_hot_q;
+  logic [COST_W-1:0]      reserve_cost;
+
+  always_comb begin
+    reserve_request = (eligible_free_d & aged_q & fundable_q) |
+                      ({QUEUE_DEPTH{test_en_i}} & observe_q);
+    reserve_hot     = oldest(reserve_request, q_older_i);
+    reserve_cost    = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      reserve_cost = reserve_cost | (reserve_hot[e] ? cost[e] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_hot_q   <= '0;
+      reserve_valid_o <= 1'b0;
+      reserve_cost_o  <= '0;
+    end else begin
+      reserve_hot_q   <= reserve_hot;
+      reserve_valid_o <= |reserve_hot;
+      reserve_cost_o  <= reserve_cost;
     end
   end
 
@@ -358,19 +465,16 @@ module lhs_sched
 
   lhs_cmd_t            select_cmd;
   logic [COST_W-1:0]   select_cost;
-  logic [COST_W-1:0]   reserve_cost;
   logic [NUM_PART-1:0] offer_part_hot;
 
   always_comb begin
-    select_idx   = '0;
-    select_cmd   = '0;
-    select_cost  = '0;
-    reserve_cost = '0;
+    select_idx  = '0;
+    select_cmd  = '0;
+    select_cost = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      select_idx   = select_idx | (select_hot[e] ? QUEUE_IDX_W'(e) : '0);
-      select_cmd   = select_cmd | (select_hot[e] ? q_cmd_i[e] : '0);
-      select_cost  = select_cost | (select_hot[e] ? cost[e] : '0);
-      reserve_cost = reserve_cost | (reserve_hot_d[e] ? cost[e] : '0);
+      select_idx  = select_idx | (select_hot[e] ? QUEUE_IDX_W'(e) : '0);
+      select_cmd  = select_cmd | (select_hot[e] ? q_cmd_i[e] : '0);
+      select_cost = select_cost | (select_hot[e] ? cost[e] : '0);
     end
     offer_part_hot = '0;
     for (int p = 0; p < NUM_PART; p++) begin
@@ -393,8 +497,6 @@ module lhs_sched
       offer_cmd_o      <= '0;
       offer_cost_o     <= '0;
       offer_reserved_o <= 1'b0;
-      reserve_valid_o  <= 1'b0;
-      reserve_cost_o   <= '0;
       q_remove_o       <= 1'b0;
       q_remove_idx_o   <= '0;
       pending_q        <= '0;
@@ -406,8 +508,6 @@ module lhs_sched
       offer_cmd_o      <= select_cmd;
       offer_cost_o     <= select_cost;
       offer_reserved_o <= reserve_valid_o;
-      reserve_valid_o  <= |reserve_request;
-      reserve_cost_o   <= reserve_cost;
 
       q_remove_o       <= offer_take_i;
       q_remove_idx_o   <= offer_idx_q;
@@ -431,7 +531,7 @@ module lhs_sched
   logic unused_fields;
 
   assign unused_fields = ^{cfg_i.ring_base, cfg_i.ring_size, cfg_i.ring_tail, tables_i.level_budget,
-                           tables_i.cap, cost_key, test_en_i};
+                           tables_i.cap, cost_key};
 
   // ===========================================================================
   // Assertions
@@ -501,8 +601,12 @@ module lhs_sched
   // offered in the next cycle
   logic [QUEUE_DEPTH-1:0] fitting;
   logic [QUEUE_DEPTH-1:0] older_than_pick;
+  lhs_cmd_t               picked_cmd;
+  logic [COST_W-1:0]      picked_cost;
 
   always_comb begin
+    picked_cmd  = q_cmd_i[select_idx];
+    picked_cost = cost[select_idx];
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       fitting[e]         = q_valid_i[e] && eligible_q[e] && afford_q[e] &&
                            (!reserve_valid_o || reserve_hot_q[e]);
@@ -519,8 +623,8 @@ module lhs_sched
               clk_i, rst_ni)
   `LHS_ASSERT(a_selection_offered,
               select_valid |=> offer_q && (offer_idx_q == $past(select_idx)) &&
-                               (offer_cmd_o == $past(q_cmd_i[select_idx])) &&
-                               (offer_cost_o == $past(cost[select_idx])),
+                               (offer_cmd_o == $past(picked_cmd)) &&
+                               (offer_cost_o == $past(picked_cost)),
               clk_i, rst_ni)
 `endif
 
