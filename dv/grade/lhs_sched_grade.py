@@ -14,10 +14,12 @@ import random
 import re
 import subprocess
 import sys
+import traceback
 from collections import Counter
 from pathlib import Path
 
 import numpy as np
+from kyupy import log as kyupy_log
 from kyupy import logic_sim, numba, techlib, verilog
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -32,9 +34,20 @@ PATTERNS = 8192
 FIRST_PASS = 512
 REPORT_AT = (512, 1024, 2048, 4096, 8192)
 CHECK_PATTERNS = 4
-NOT_SCANNED = ("clk_i", "rst_ni")
+# Inputs held for the whole test: the clock, the reset inactive and test mode on
+HELD = {"clk_i": 0, "rst_ni": 1, "test_en_i": 1}
 
 MODES = {0: "plain", 1: "weight 1/2", 2: "weight 1/4", 3: "weight 1/8"}
+
+TABLE_NAMES = ("PRPG_INJ_MASK", "PRPG_INJ_SRC", "WEIGHT_INJ_MASK", "WEIGHT_INJ_SRC",
+               "PS_TAP_A", "PS_TAP_B", "PS_TAP_C", "WEIGHT_TAP_A", "WEIGHT_TAP_B", "WEIGHT_TAP_C")
+
+# Node kinds of the netlist once the gates are resolved
+KNOWN_KINDS = {"input", "output", "__fork__", "__const0__", "__const1__",
+               "INV1", "AND2", "OR2", "XOR2", "MUX21", "DFF"}
+
+# Fields of each line kind that the dump testbench writes, all hexadecimal
+DUMP_FIELDS = {"S": 2, "C": 1, "M": 2, "K": 1, "P": 0}
 
 # Simple gates as Yosys writes them. The flop reset is held inactive in test,
 # so it is kept as an extra flop input that no pattern reaches.
@@ -51,10 +64,21 @@ $_DFF_PN1_ input(C,D,R) output(Q) Q=DFF(D,C,R)    ;
 failures = []
 
 
+class GradingError(Exception):
+    pass
+
+
 def check(condition, message):
     print(f"{'ok  ' if condition else 'FAIL'} {message}")
     if not condition:
         failures.append(message)
+
+
+def require(condition, message):
+    """A check that the rest of the grading depends on."""
+    check(condition, message)
+    if not condition:
+        raise GradingError(message)
 
 
 # -----------------------------------------------------------------------------
@@ -62,12 +86,15 @@ def check(condition, message):
 # -----------------------------------------------------------------------------
 
 def read_tables():
+    require(TABLES.is_file(), f"constant tables {TABLES} present")
     text = TABLES.read_text()
     tables = {}
     for name, value in re.findall(r"localparam logic \[\d+:0\]\s+(\w+)\s*=\s*\d+'h([0-9a-fA-F]+);", text):
         tables[name] = int(value, 16)
     for name, body in re.findall(r"localparam int unsigned (\w+) \[\d+\] = '\{([^}]*)\};", text):
         tables[name] = [int(v) for v in re.findall(r"\d+", body)]
+    missing = [name for name in TABLE_NAMES if name not in tables]
+    require(not missing, f"constant tables parsed ({', '.join(missing) or 'none'} missing)")
     return tables
 
 
@@ -129,7 +156,20 @@ def simulate(work, sim, name, plusargs):
     clean = not any(line.startswith(("ERROR", "FATAL", "%Error")) for line in text.splitlines())
     ok = result.returncode == 0 and clean and out.is_file()
     check(ok, f"stimulus simulation {name} ran (log {log})")
-    return [line.split() for line in out.read_text().splitlines() if line.strip()] if ok else []
+    return parse_dump(out) if ok else []
+
+
+def parse_dump(path):
+    lines = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields:
+            continue
+        parsed = (fields[0] in DUMP_FIELDS and len(fields) == 1 + DUMP_FIELDS[fields[0]] and
+                  all(re.fullmatch(r"[0-9a-fA-F]+", f) for f in fields[1:]))
+        require(parsed, f"line {number} of {path} parsed ({line.strip()[:40]})")
+        lines.append(fields)
+    return lines
 
 
 def to_int(bits):
@@ -144,7 +184,7 @@ def check_model(work, sim, tables, prpg_seed, weight_seed, length):
     states = [int(l[1], 16) for l in lines if l[0] == "S"]
     chains = [int(l[1], 16) for l in lines if l[0] == "C"]
     expected = plain.reshape(steps, NUM_CHAINS)
-    check(len(chains) == steps and
+    check(len(chains) == steps and len(states) == steps and
           all(states[t] == to_int(prpg[t]) for t in range(steps)) and
           all(chains[t] == to_int(expected[t]) for t in range(steps)),
           f"plain: {len(chains)} RTL chain inputs equal the model")
@@ -168,8 +208,23 @@ def check_model(work, sim, tables, prpg_seed, weight_seed, length):
 # -----------------------------------------------------------------------------
 
 def load_netlist(path):
-    circuit = verilog.load(str(path), tlib=GATES)
+    require(Path(path).is_file(), f"gate netlist {path} present")
+
+    # The reader skips cells it does not know and only warns, so every warning fails
+    warnings = []
+    warn = kyupy_log.warn
+    kyupy_log.warn = lambda message: (warnings.append(message), warn(message))
+    try:
+        circuit = verilog.load(str(path), tlib=GATES)
+    finally:
+        kyupy_log.warn = warn
+    require(not warnings, f"netlist read without warnings ({len(warnings)}{': ' + warnings[0] if warnings else ''})")
     circuit.resolve_tlib_cells(GATES)
+    unknown = sorted({n.kind for n in circuit.nodes} - KNOWN_KINDS)
+    require(not unknown, f"every netlist cell is a simple gate or flop ({', '.join(unknown) or 'none'} unknown)")
+    names = {n.name for n in circuit.io_nodes}
+    missing = [name for name in HELD if name not in names]
+    require(not missing, f"held inputs present ({', '.join(missing) or 'none'} missing)")
 
     # Named wires that nothing reads are left as forks without outputs. The
     # simulator's scheduler then never reaches the logic that drives them, so
@@ -318,7 +373,7 @@ def grade(args, tables, circuit, prpg_seed, weight_seed):
     faults, weights = collapse(circuit, full.ops)
     total = sum(weights)
 
-    scanned = [i for i, n in enumerate(circuit.s_nodes) if len(n.outs) > 0 and n.name not in NOT_SCANNED]
+    scanned = [i for i, n in enumerate(circuit.s_nodes) if len(n.outs) > 0 and n.name not in HELD]
     flops = sum(1 for i in scanned if i >= len(circuit.io_nodes))
     cells = len(scanned)
     length = -(-cells // NUM_CHAINS)
@@ -334,9 +389,9 @@ def grade(args, tables, circuit, prpg_seed, weight_seed):
         inputs, _ = chain_inputs(tables, prpg_seed, weight_seed, mode, PATTERNS, length)
         bits = scan_loads(inputs, cells, length)
         loads = {index: bits[k] for k, index in enumerate(scanned)}
-        for name in NOT_SCANNED:
+        for name, value in HELD.items():
             index = next(i for i, n in enumerate(circuit.s_nodes) if n.name == name)
-            loads[index] = np.full(PATTERNS, 1 if name == "rst_ni" else 0, dtype=np.uint8)
+            loads[index] = np.full(PATTERNS, value, dtype=np.uint8)
         first.good(loads)
         full.good(loads)
 
@@ -368,19 +423,23 @@ def grade(args, tables, circuit, prpg_seed, weight_seed):
     return results
 
 
-def main():
+def run():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", help="gate netlist written by synthesis")
     parser.add_argument("--work", default=".", help="folder for the stimulus simulations")
     parser.add_argument("--sim", default="default", help="simulator name passed to tools/sim.sh")
     parser.add_argument("--seed", type=int, default=1, help="draws the PRPG and weighting seeds")
-    parser.add_argument("--modes", type=int, nargs="+", default=[0, 1, 2, 3], help="toggle modes to grade")
+    parser.add_argument("--modes", type=int, nargs="+", default=[0, 1, 2, 3], choices=sorted(MODES),
+                        help="toggle modes to grade")
     parser.add_argument("--check-rtl", action="store_true", help="check the model against the RTL first")
     parser.add_argument("--hard", type=int, default=12, help="observation points listed per mode")
     args = parser.parse_args()
 
     args.work = str(Path(args.work).resolve())
     Path(args.work).mkdir(parents=True, exist_ok=True)
+    if args.check_rtl:
+        require(DUMP_LIST.is_file() and SIM_SCRIPT.is_file(),
+                f"stimulus testbench {DUMP_LIST} and {SIM_SCRIPT} present")
     rng = random.Random(args.seed)
     prpg_seed = rng.getrandbits(64) | 1
     weight_seed = rng.getrandbits(32) | 1
@@ -390,8 +449,11 @@ def main():
     circuit = load_netlist(args.netlist)
     results = grade(args, tables, circuit, prpg_seed, weight_seed)
 
-    plain = results.get(0, [None])[-1]
-    if plain is not None:
+    # The target needs every mode, so a partial run cannot pass
+    missing = [MODES[m] for m in MODES if m not in results]
+    check(not missing, f"every toggle mode graded ({', '.join(missing) or 'none'} missing)")
+    if 0 in results:
+        plain = results[0][-1]
         check(plain >= 90.0, f"plain mode: {plain:.2f}% stuck-at coverage after {PATTERNS} patterns, "
                              f"at least 90%")
         for mode in (1, 2, 3):
@@ -400,6 +462,20 @@ def main():
                 check(plain - coverage <= 3.0, f"{MODES[mode]}: {coverage:.2f}% ({coverage - plain:+.2f} "
                                                f"points against plain), at most 3 points lost")
 
+
+def main():
+    try:
+        run()
+    except GradingError:
+        pass
+    except SystemExit as exit_request:
+        if exit_request.code:
+            check(False, "command line parsed")
+        else:
+            raise
+    except BaseException as error:
+        traceback.print_exc()
+        check(False, f"grading ran to the end ({type(error).__name__}: {error})")
     print(f"{len(failures)} failed checks")
     return 1 if failures else 0
 
