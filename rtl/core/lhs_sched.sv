@@ -48,6 +48,10 @@ module lhs_sched
   localparam int unsigned PAIRS         = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
 
+  if (WAIT_SEGS * WAIT_SEG_W != WAIT_BOUND_W) begin : g_wait_segments
+    $error("WAIT_BOUND_W is not a whole number of wait counter segments");
+  end
+
   function automatic logic [QUEUE_DEPTH-1:0] oldest(
       input logic [QUEUE_DEPTH-1:0] request,
       input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older);
@@ -81,15 +85,32 @@ module lhs_sched
   // Entry decode
   // ===========================================================================
 
+  logic [QUEUE_DEPTH-1:0][PART_W-1:0]      part;
+  logic [QUEUE_DEPTH-1:0][1:0]             mode;
   logic [QUEUE_DEPTH-1:0][NUM_PART-1:0]    part_hot;
   logic [QUEUE_DEPTH-1:0][NUM_CGROUPS-1:0] entry_groups;
   logic [QUEUE_DEPTH-1:0]                  part_valid;
 
+  // In test mode every bit of the partition and mode fields is flipped by the
+  // same bit of another entry, a different one for each bit. Low-toggle scan
+  // loads hold neighboring cells equal, so without this the decoders would
+  // see little more than partitions 0 and 31.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      part_valid[e] = (q_cmd_i[e].part < PART_W'(NUM_PART));
+      for (int b = 0; b < PART_W; b++) begin
+        part[e][b] = q_cmd_i[e].part[b] ^ (test_en_i & q_cmd_i[(e + b + 1) % QUEUE_DEPTH].part[b]);
+      end
+      for (int b = 0; b < 2; b++) begin
+        mode[e][b] = q_cmd_i[e].mode[b] ^ (test_en_i & q_cmd_i[(e + b + 1) % QUEUE_DEPTH].mode[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      part_valid[e] = (part[e] < PART_W'(NUM_PART));
       for (int p = 0; p < NUM_PART; p++) begin
-        part_hot[e][p] = (q_cmd_i[e].part == PART_W'(p));
+        part_hot[e][p] = (part[e] == PART_W'(p));
       end
       for (int g = 0; g < NUM_CGROUPS; g++) begin
         entry_groups[e][g] = |(cfg_i.cgroup[g] & part_hot[e]);
@@ -120,7 +141,7 @@ module lhs_sched
     end
 
     // Priced with the plain factor when that is higher, for the flush
-    assign own    = tables_i.factor[q_cmd_i[e].mode];
+    assign own    = tables_i.factor[mode[e]];
     assign plain  = tables_i.factor[TOGGLE_PLAIN];
     assign factor = (own >= plain) ? own : plain;
 
@@ -237,30 +258,23 @@ module lhs_sched
   // Cost checks
   // ===========================================================================
 
-  logic [TOTAL_W-1:0]     room_after;
   logic [QUEUE_DEPTH-1:0] ramp_ok;
   logic [QUEUE_DEPTH-1:0] budget_ok;
-  logic [QUEUE_DEPTH-1:0] fits_now;
-  logic [QUEUE_DEPTH-1:0] fits_after;
+  logic [QUEUE_DEPTH-1:0] fits;
   logic [QUEUE_DEPTH-1:0] fundable_d;
-  logic [QUEUE_DEPTH-1:0] fits_d;
   logic [QUEUE_DEPTH-1:0] fundable_q;
   logic [QUEUE_DEPTH-1:0] afford_q;
 
-  // Compared against the room left once this cycle's admission is booked, so
-  // the next selection never sees tokens that were just granted. The take
-  // arrives late and only picks one of the two results.
-  assign room_after = (room_i > TOTAL_W'(offer_cost_o)) ? room_i - TOTAL_W'(offer_cost_o) : '0;
-
+  // The fit is a cycle older than the selection, so an offer made right after
+  // an admission can exceed the room. The token manager checks the room
+  // again and refuses it, which costs one offer cycle.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      ramp_ok[e]    = (cost[e] <= COST_W'(tables_i.ramp_step));
-      budget_ok[e]  = (cost[e] <= COST_W'(budget_in_force_i));
-      fits_now[e]   = (TOTAL_W'(cost[e]) <= room_i);
-      fits_after[e] = (TOTAL_W'(cost[e]) <= room_after);
+      ramp_ok[e]   = (cost[e] <= COST_W'(tables_i.ramp_step));
+      budget_ok[e] = (cost[e] <= COST_W'(budget_in_force_i));
+      fits[e]      = (TOTAL_W'(cost[e]) <= room_i);
     end
     fundable_d = ramp_ok & budget_ok;
-    fits_d     = offer_take_i ? fits_after : fits_now;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,7 +283,7 @@ module lhs_sched
       afford_q   <= '0;
     end else begin
       fundable_q <= fundable_d;
-      afford_q   <= fundable_d & fits_d;
+      afford_q   <= fundable_d & fits;
     end
   end
 
@@ -287,7 +301,7 @@ module lhs_sched
     end else begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         for (int f = e + 1; f < QUEUE_DEPTH; f++) begin
-          pair_q[pair_index(e, f)] <= (q_cmd_i[e].part == q_cmd_i[f].part) ||
+          pair_q[pair_index(e, f)] <= (part[e] == part[f]) ||
                                       ((entry_groups[e] & entry_groups[f]) != '0);
         end
       end
@@ -342,12 +356,14 @@ module lhs_sched
   // Eligibility
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0] blocker_q;
+  logic [QUEUE_DEPTH-1:0] observe_q;
+  logic [QUEUE_DEPTH-1:0] blocker;
+  logic [QUEUE_DEPTH-1:0] aged_ahead_d;
+  logic [QUEUE_DEPTH-1:0] aged_ahead_q;
   logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] eligible_q;
   logic [QUEUE_DEPTH-1:0] entry_idle;
   logic [QUEUE_DEPTH-1:0] entry_free;
-  logic [QUEUE_DEPTH-1:0] aged_ahead;
   logic [QUEUE_DEPTH-1:0] removed;
   logic [QUEUE_DEPTH-1:0] in_flight;
   logic [QUEUE_DEPTH-1:0] eligible_free_d;
@@ -356,36 +372,47 @@ module lhs_sched
   logic                   select_valid;
   logic [QUEUE_IDX_W-1:0] select_idx;
 
-  // free_q, blocker_q, aged_q and fundable_q all hold the state of the cycle
-  // before, so a reservation never sees a blocker one cycle later than the
-  // entries it blocks. An admission reaches free_q through pending_q two
+  // Age blocking is registered whole, so that one blocker leaving and another
+  // arriving in the same cycle leave no gap. In test mode the observation
+  // flops also act as blockers, which the rare aged entry alone would not.
+  always_comb begin
+    for (int f = 0; f < QUEUE_DEPTH; f++) begin
+      entry_idle[f] = |(row_idle_i & part_hot[f]);
+      blocker[f]    = (aged[f] && fundable_d[f] && entry_idle[f]) || (test_en_i && observe_q[f]);
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      aged_ahead_d[e] = 1'b0;
+      for (int f = 0; f < QUEUE_DEPTH; f++) begin
+        aged_ahead_d[e] = aged_ahead_d[e] | (blocker[f] & q_older_i[f][e] & conflict[e][f]);
+      end
+    end
+  end
+
+  // free_q, aged_ahead_q, aged_q and fundable_q all hold the state of the
+  // cycle before, so a reservation never sees a blocker one cycle later than
+  // the entries it blocks. An admission reaches free_q through pending_q two
   // cycles after its take, so until then the conflicts of the taken entry are
   // masked by entry, first by the take itself and then by the removal.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      entry_idle[e] = |(row_idle_i & part_hot[e]);
       entry_free[e] = |(free_q & part_hot[e]);
-      aged_ahead[e] = 1'b0;
-      for (int f = 0; f < QUEUE_DEPTH; f++) begin
-        aged_ahead[e] = aged_ahead[e] | (blocker_q[f] & q_older_i[f][e] & conflict[e][f]);
-      end
-      removed[e]   = q_remove_o && conflict[e][q_remove_idx_o];
-      in_flight[e] = (offer_take_i && conflict[e][offer_idx_q]) ||
-                     (select_valid && conflict[e][select_idx]);
+      removed[e]    = q_remove_o && conflict[e][q_remove_idx_o];
+      in_flight[e]  = (offer_take_i && conflict[e][offer_idx_q]) ||
+                      (select_valid && conflict[e][select_idx]);
     end
-    eligible_free_d = {QUEUE_DEPTH{cfg_i.enable}} & ready & entry_free & ~aged_ahead & ~removed;
+    eligible_free_d = {QUEUE_DEPTH{cfg_i.enable}} & ready & entry_free & ~aged_ahead_q & ~removed;
     eligible_d      = eligible_free_d & ~in_flight;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blocker_q  <= '0;
-      aged_q     <= '0;
-      eligible_q <= '0;
+      aged_ahead_q <= '0;
+      aged_q       <= '0;
+      eligible_q   <= '0;
     end else begin
-      blocker_q  <= aged & fundable_d & entry_idle;
-      aged_q     <= aged;
-      eligible_q <= eligible_d;
+      aged_ahead_q <= aged_ahead_d;
+      aged_q       <= aged;
+      eligible_q   <= eligible_d;
     end
   end
 
@@ -396,16 +423,14 @@ module lhs_sched
   // In test mode each entry folds the nets that sit behind wide AND terms of
   // eligibility into one flop, so a scan capture sees them directly. The
   // flops stay at 0 in mission mode.
-  logic [QUEUE_DEPTH-1:0] observe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       observe_q <= '0;
     end else begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        observe_q[e] <= test_en_i && ^{ramp_ok[e], budget_ok[e], fits_now[e], fits_after[e],
-                                       entry_idle[e], entry_free[e], aged_ahead[e], removed[e],
-                                       in_flight[e], ready[e]};
+        observe_q[e] <= test_en_i && ^{ramp_ok[e], budget_ok[e], fits[e], entry_idle[e],
+                                       entry_free[e], removed[e], in_flight[e], ready[e]};
       end
     end
   end

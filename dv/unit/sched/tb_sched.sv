@@ -136,6 +136,25 @@ module tb_sched;
     return c <= int'(tables.ramp_step) && c <= int'(budget);
   endfunction
 
+  // A budget change reaches the selection within 3 cycles (TOK-10), so an
+  // offer is checked against the budgets of the cycle just ended and the two
+  // before it
+  int budget_hist [3];
+
+  function automatic bit fundable_recently(int e);
+    int c;
+    c = start_cost(int'(q_cmd[e].part), int'(q_cmd[e].mode));
+    if (c > int'(tables.ramp_step)) begin
+      return 1'b0;
+    end
+    foreach (budget_hist[i]) begin
+      if (c <= budget_hist[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit settled(int e);
     return q_valid[e] && (cycle - alloc_cycle[e]) >= 5;
   endfunction
@@ -209,6 +228,9 @@ module tb_sched;
       last_offer_part = -1;
       take_hist[0]    = 1'b0;
       take_hist[1]    = 1'b0;
+      foreach (budget_hist[i]) begin
+        budget_hist[i] = int'(budget);
+      end
     end else begin
       automatic logic [QUEUE_DEPTH-1:0] valid_next = q_valid;
       automatic lhs_cmd_t [QUEUE_DEPTH-1:0] cmd_next = q_cmd;
@@ -222,6 +244,10 @@ module tb_sched;
 
       cycle <= cycle + 1;
       q_alloc <= '0;
+
+      budget_hist[2] = budget_hist[1];
+      budget_hist[1] = budget_hist[0];
+      budget_hist[0] = int'(budget);
 
 
       for (int p = 0; p < NUM_PART; p++) begin
@@ -311,7 +337,7 @@ module tb_sched;
           if (!partition_free(p)) begin
             fail($sformatf("offer for partition %0d whose partition or group is busy", p));
           end
-          if (!fundable(e)) begin
+          if (!fundable_recently(e)) begin
             fail($sformatf("unfundable entry %0d offered", e));
           end
           if (model_block_hist[0][e] && model_block_hist[1][e] && model_block_hist[2][e] &&
