@@ -24,25 +24,27 @@ Every flop is a scan cell. Its output is loaded by the pattern and its D input
 is captured after one functional clock. The data inputs of ``lhs_sched`` are
 scan cells as well, as the boundary cells of a wrapper would be, because in
 ``lhs_core`` they come from registers that are scanned in the same way. Every
-output is observed. The reset is held inactive, and the clock and reset nets
-are outside the fault model. The following table gives the netlist and the scan
-configuration.
+output is observed. The reset is held inactive and ``test_en_i`` is held at 1,
+as it is while the block is under logic BIST (section 3.3). The clock and reset
+nets are outside the fault model. The following table gives the netlist and the
+scan configuration.
 
 =========================  ========  =========================================
 Item                       Value     Note
 =========================  ========  =========================================
-Gates                      44,262    AND 19,822, OR 18,729, NOT 2,128,
-                                     XOR 3,295, MUX 288
-Flops                      1,359     all with asynchronous reset
-Input scan cells           1,706     every input but ``clk_i`` and ``rst_ni``
-Scan cells                 3,065
+Gates                      39,443    AND 19,746, OR 15,205, NOT 1,874,
+                                     XOR 2,293, MUX 325
+Flops                      1,401     all with asynchronous reset
+Input scan cells           1,706     every input but ``clk_i``, ``rst_ni``
+                                     and ``test_en_i``
+Scan cells                 3,107
 Chains                     256       all chain inputs of one engine
-Chain length               12        3,065 cells over 256 chains
+Chain length               13        3,107 cells over 256 chains
 Outputs observed           95
 =========================  ========  =========================================
 
 Cell ``k`` in netlist order (inputs in port order, then flops) is placed in
-chain ``k / 12`` at position ``k mod 12`` from the scan input.
+chain ``k / 13`` at position ``k mod 13`` from the scan input.
 
 1.2 Patterns
 ------------
@@ -50,7 +52,7 @@ chain ``k / 12`` at position ``k mod 12`` from the scan input.
 The patterns are the chain inputs of one session without reseeding, as the
 stimulus PRPG, phase shifter and low-toggle hold of the interface
 specification (section 10.2, Stimulus) produce them from the constant tables of
-``lhs_tables_pkg``. Pattern ``n`` takes the PRPG steps ``12n`` to ``12n + 11``,
+``lhs_tables_pkg``. Pattern ``n`` takes the PRPG steps ``13n`` to ``13n + 12``,
 and the weighting PRPG runs on across the loads. Grading uses PRPG seed
 ``91b7584a2265b1f5`` and weighting seed ``d8f16adf``, drawn from seed 1 of the
 script.
@@ -59,7 +61,7 @@ script.
 that ``lhs_stim`` produces. A Python model of the PRPG, phase shifter and hold
 generates them, and ``make grade`` first checks the model bit for bit against a
 simulation of ``lhs_stim`` in the simulator, through the datapath dump
-testbench of the GF(2) checks. The check covers 4 loads (48 steps) in each
+testbench of the GF(2) checks. The check covers 4 loads (52 steps) in each
 mode. In plain mode the RTL runs one unbroken session, and the PRPG states are
 compared as well. The dump testbench runs low-toggle mode only with reseeding,
 so there every load is reseeded with the model's own start state, which
@@ -74,9 +76,10 @@ modeled, so a fault counts as detected when any scan cell or output differs.
 
 The fault list holds stuck-at-0 and stuck-at-1 on every line of the netlist,
 stems and fanout branches alike. Tie lines and the clock and reset nets are left
-out. This gives 191,766 faults on 95,883 lines. Faults that are equivalent
-through a NOT, AND or OR gate are simulated once (110,408 classes), and
-coverage counts every fault of the full list.
+out, and the lines of ``test_en_i`` stay in. This gives 173,714 faults on
+86,857 lines. Faults that are equivalent through a NOT, AND or OR gate are
+simulated once (100,064 classes), and coverage counts every fault of the full
+list.
 
 Each fault is injected with kyupy's logic simulator on the fault's fanout cone,
 with all patterns in parallel. The first 512 patterns are run on every fault and
@@ -88,94 +91,148 @@ otherwise skip the logic that drives them.
 =========
 
 The following table gives the coverage measured by ``make grade`` after each
-number of patterns, and the requirement. The target is 90% in plain mode after
-8,192 patterns, and each low-toggle mode may lose at most 3 points against
-plain.
+number of patterns. The target is 90% in plain mode after 8,192 patterns, and
+each low-toggle mode may lose at most 3 points against plain.
 
 ============  ======  ======  ======  ======  ======  ========================
 Toggle mode   512     1,024   2,048   4,096   8,192   Requirement
 ============  ======  ======  ======  ======  ======  ========================
-Plain         70.95%  71.94%  72.70%  73.49%  74.22%  90% at 8,192 (missed)
-Weight 1/2    68.60%  71.80%  73.89%  75.65%  77.15%  at most 3 points below
+Plain         89.48%  92.12%  94.05%  95.27%  96.08%  90% at 8,192 (met)
+Weight 1/2    91.99%  94.60%  96.24%  97.30%  97.82%  at most 3 points below
                                                       plain (met)
-Weight 1/4    64.07%  68.39%  72.44%  76.29%  79.04%  as weight 1/2 (met)
-Weight 1/8    59.96%  64.50%  68.51%  71.95%  75.26%  as weight 1/2 (met)
+Weight 1/4    92.42%  95.39%  96.99%  97.94%  98.54%  as weight 1/2 (met)
+Weight 1/8    89.73%  93.65%  95.89%  97.15%  97.95%  as weight 1/2 (met)
 ============  ======  ======  ======  ======  ======  ========================
 
-The plain-mode target is missed by 15.8 points, and the curve is nearly flat
-past 512 patterns, so more patterns are unlikely to close the gap. Every low-toggle
-mode grades above plain after 8,192 patterns and loses nothing. A likely reason
-is that a held group gives neighboring cells the same value, which makes the
-wide equality compares of the scheduler match more often. At 512 patterns the
-low-toggle modes are still behind plain.
+Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.73,
+2.46 and 1.87 points for weights 1/2, 1/4 and 1/8.
 
-3 Random-pattern resistant logic
-================================
+3 Testability of the scheduler
+==============================
 
-``make grade`` lists, for the undetected faults of each mode, the scan cells
-and outputs in their fanout. In plain mode 38,126 of the 49,445 undetected
-faults have ``eligible_q`` in their fanout, and 17,000 to 21,000 each offer
-register (``offer_q``, ``offer_hot_q``, ``offer_idx_q``, ``offer_cmd_o``,
-``offer_cost_o``). Both sit behind terms that random scan states almost never
-make true. The following table gives the terms and their probability under
-uniformly random scan cells.
+Random scan states make every flop and input equally likely 0 or 1. Logic
+behind a wide AND term, a wide OR of dense terms, a long carry chain or the low
+bits of a wide compare is then almost never sensitized. The scheduler is built
+so that each such term is either a few flops wide or directly observed.
 
-======================  ==========================================  ============
-Term                    Condition                                   Probability
-======================  ==========================================  ============
-``cost_fresh[e]``       the 7-bit price key equals the entry's      1/128
-                        partition and mode
-``ready[e]``            valid, not just allocated, ``ready_q`` at   about 1/2,700
-                        3, ``cost_fresh``, partition below 24
-Partition free          row idle, not busy, and no busy partition   about 1/2,000
-                        in any of its conflict groups
-``eligible_d[e]``       enable, ``ready``, partition free, no aged  below 10^-6
-                        conflict, not removed
-``candidate[e]``        ``eligible_q``, ``ready``, cost fits        below 1/5,000
-======================  ==========================================  ============
+3.1 Registered terms
+--------------------
 
-The conflict groups block as the design review expected (DR13). With random
-group masks each partition is a member of about four groups, and with random
-busy bits every group is busy, so a partition is free only when it belongs to
-no group. The registered eligible bits do not help the selection side, because
-``candidate`` needs the combinational ``ready`` again, and ``ready`` is held
-down by the key compare. Over 8,192 patterns and 16 entries the eligibility
-AND term is expected to be true less than once, so its stuck-at-0 faults and the
-whole selection, oldest-first and offer multiplexer behind ``candidate`` remain
-untested.
+The following table lists the registers that split the selection path. Each
+holds the state of the cycle before. The take, and in the next cycle the
+removal, mask the conflicts of an admission by entry until it reaches
+``free_q`` through ``pending_q``, so no two commands of one partition or
+conflict group are offered in consecutive cycles.
 
-4 Suggested changes
+==================  ==========  ===============================================
+Register            Width       Holds
+==================  ==========  ===============================================
+``free_q``          24          Row idle and no partition of a shared conflict
+                                group active or pending, per partition
+``pair_q``          120         Two entries share the partition or a conflict
+                                group, upper triangle only
+``fundable_q``      16          Start cost within RAMP_STEP and the budget in
+                                force
+``afford_q``        16          Fundable and the start cost within the room
+``aged_ahead_q``    16          An older aged, fundable command of a shared
+                                group has an idle row
+``aged_q``          16          Entry aged
+``eligible_q``      16          Entry eligible apart from tokens and
+                                reservation, and not in flight
+``reserve_hot_q``   16          Entry that reserves
+``settle_q``        3 x 16      Price pipeline passed since the command was
+                                written
+``wait_ones_q``     4 x 16      Segment of the wait count all ones
+``wait_above_q``,   4 x 16      Segment of the wait count above, or equal
+``wait_equal_q``    each        to, the same segment of WAIT_BOUND
+==================  ==========  ===============================================
+
+A selection candidate is the AND of four flops and ``q_valid_i``. The wait
+counters are 24 bits wide in four segments of 6 bits. The carry into a segment
+and the compare against WAIT_BOUND combine the per-segment flags, which are
+taken from the next count, so they always match ``wait_q``. Timing at the ports
+is as before: a command written in cycle ``c`` is admitted in cycle ``c + 6``
+at the earliest, and a change of the session table, the ages or the budget
+reaches the selection within 2 cycles, of WAIT_BOUND or the conflict groups
+within 3.
+
+3.2 Test points
+---------------
+
+The following table lists the test points. Each is active only while
+``test_en_i`` is 1.
+
+====================  ===========  ============================================
+Point                 Kind         Effect in test mode
+====================  ===========  ============================================
+``observe_q``         Observation  One flop per entry captures the parity of
+                                   the cost compares (RAMP_STEP, budget, room),
+                                   the row idle and partition free selects, the
+                                   removal and in-flight masks and ``ready``
+Reservation request   Control      ``observe_q`` of an entry also raises its
+                                   reservation request
+Age blocker           Control      ``observe_q`` of an entry also makes it a
+                                   blocker of younger conflicting entries
+Field decorrelation   Control      Bit ``b`` of an entry's partition and mode
+                                   fields is XORed with bit ``b`` of entry
+                                   ``e + b + 1`` before decoding
+====================  ===========  ============================================
+
+The decorrelation serves the low-toggle modes. A held group gives neighboring
+cells of a chain the same value, so the 5-bit partition field of an entry is
+mostly 0 or 31, and the decoders, the base and group multiplexers and the
+conflict compares behind it are otherwise left untested.
+
+3.3 Test mode
+-------------
+
+Grading holds ``test_en_i`` at 1 in every pattern, as logic BIST of the central
+controller would. The observation flops are loaded and captured like every
+other flop, and their loaded values drive the control points. In mission mode
+``test_en_i`` is 0 (as it is in the timing constraints), the observation flops
+stay at 0 and every control point passes the mission value unchanged. The
+functional tests run with ``test_en_i`` at 0.
+
+4 Undetected faults
 ===================
 
-The following changes to ``lhs_sched`` would turn each blocking term into one
-or two scan cells. They are suggestions for its designer and have not been
-graded.
+``make grade`` lists, for the undetected faults of each mode, the scan cells
+and outputs in their fanout. In plain mode 6,804 faults are undetected, and a
+fault can reach several points. The following table gives the points reached
+by most of them.
 
-* Keep a per-entry ready flop instead of the combinational ``ready``. It can be
-  set once ``ready_q`` has reached 3 and the price key has matched, and cleared
-  on allocation or when the entry is not valid. Where every change of an entry's
-  command also pulses ``q_alloc_i``, ``cost_fresh`` adds nothing to
-  ``ready_q`` and can become an assertion.
-* Register the free state of each partition (24 flops), computed from
-  ``row_idle_i``, ``busy`` and the conflict groups, so that the group and busy
-  decode is tested through these flops. The registered state is one cycle old,
-  so the in-flight and pending masks must then cover an admission made in that
-  cycle.
-* Register ``unfundable`` and the ``cost <= room_i`` compare per entry, so that
-  ``candidate`` becomes an AND of five flops and the selection, oldest-first
-  and offer logic see random requests.
-* If the structure must stay, add control points that clear the conflict-group
-  inputs and force ``cost_fresh`` in test mode, or observation points on
-  ``eligible_d`` and ``select_hot``.
+===================  ======  ================================================
+Point                Faults  Logic in the fanin
+===================  ======  ================================================
+``observe_q``        4,499   Cost compares against RAMP_STEP, the budget in
+                             force and the room, row and partition selects
+``afford_q``         4,343   Cost compares against the room and the budget
+``free_q``           1,758   Conflict-group decode of busy partitions
+``aged_ahead_q``     1,168   Age-blocking terms
+``fundable_q``       1,071   Cost compares against RAMP_STEP and the budget
+===================  ======  ================================================
+
+In a magnitude compare of random values a low-order bit matters only when every
+higher bit matches, so the cost compares are expected to resist random
+patterns. The conflict-group decode ORs the busy state of 24 partitions, and
+random busy bits make that OR almost always true.
 
 5 Running the grading
 =====================
 
 ``make grade`` writes the netlist, the Yosys log and the stimulus simulations to
-``build/grade``, and exits with an error while a target is missed. The measured
-run took 18 minutes on a heavily loaded two-core machine. The script
-``dv/grade/lhs_sched_grade.py`` needs kyupy and NumPy. kyupy compiles its
-simulation kernel with numba when numba is installed, as it was for the
-measured run. The script also takes ``--modes`` to grade some modes only and
-``--seed`` to draw other PRPG and weighting seeds, and it lists the most
-frequent observation points of the undetected faults (``--hard``).
+``build/grade``. The measured run took 4 minutes on a shared machine. The
+script ``dv/grade/lhs_sched_grade.py`` needs kyupy and NumPy. kyupy compiles
+its simulation kernel with numba when numba is installed, as it was for the
+measured run.
+
+The script prints the coverage of each mode after each number of patterns,
+then one line per check, each starting with ``ok`` or ``FAIL``, and exits
+non-zero when any check fails. A missing netlist, constant table or
+testbench, a missing held input, a netlist cell that the reader skips, a line
+of a stimulus dump that does not parse, a failed stimulus simulation, a
+mismatch between model and RTL, a bad command line, any exception and a toggle
+mode left ungraded each end in a ``FAIL`` line. The script also takes
+``--modes`` to grade some modes only, which then fails the run, ``--seed`` to
+draw other PRPG and weighting seeds, and ``--hard`` to set how many
+observation points of the undetected faults are listed.
