@@ -362,11 +362,14 @@ module lhs_sched
   logic [QUEUE_DEPTH-1:0] aged_ahead_q;
   logic [QUEUE_DEPTH-1:0] aged_q;
   logic [QUEUE_DEPTH-1:0] eligible_q;
+  logic [QUEUE_DEPTH-1:0] unchosen_q;
   logic [QUEUE_DEPTH-1:0] entry_idle;
   logic [QUEUE_DEPTH-1:0] entry_free;
   logic [QUEUE_DEPTH-1:0] removed;
-  logic [QUEUE_DEPTH-1:0] in_flight;
+  logic [QUEUE_DEPTH-1:0] taken;
+  logic [QUEUE_DEPTH-1:0] chosen;
   logic [QUEUE_DEPTH-1:0] eligible_free_d;
+  logic [QUEUE_DEPTH-1:0] unchosen_d;
   logic [QUEUE_DEPTH-1:0] eligible_d;
   logic [QUEUE_IDX_W-1:0] offer_idx_q;
   logic                   select_valid;
@@ -392,16 +395,19 @@ module lhs_sched
   // cycle before, so a reservation never sees a blocker one cycle later than
   // the entries it blocks. An admission reaches free_q through pending_q two
   // cycles after its take, so until then the conflicts of the taken entry are
-  // masked by entry, first by the take itself and then by the removal.
+  // masked by entry, first by the take itself and then by the removal. The
+  // conflicts of the entry chosen in this cycle are masked as well, and kept
+  // apart in unchosen_q in case it is cancelled before its offer.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       entry_free[e] = |(free_q & part_hot[e]);
       removed[e]    = q_remove_o && conflict[e][q_remove_idx_o];
-      in_flight[e]  = (offer_take_i && conflict[e][offer_idx_q]) ||
-                      (select_valid && conflict[e][select_idx]);
+      taken[e]      = offer_take_i && conflict[e][offer_idx_q];
+      chosen[e]     = select_valid && conflict[e][select_idx];
     end
     eligible_free_d = {QUEUE_DEPTH{cfg_i.enable}} & ready & entry_free & ~aged_ahead_q & ~removed;
-    eligible_d      = eligible_free_d & ~in_flight;
+    unchosen_d      = eligible_free_d & ~taken;
+    eligible_d      = unchosen_d & ~chosen;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,10 +415,12 @@ module lhs_sched
       aged_ahead_q <= '0;
       aged_q       <= '0;
       eligible_q   <= '0;
+      unchosen_q   <= '0;
     end else begin
       aged_ahead_q <= aged_ahead_d;
       aged_q       <= aged;
       eligible_q   <= eligible_d;
+      unchosen_q   <= unchosen_d;
     end
   end
 
@@ -423,14 +431,13 @@ module lhs_sched
   // In test mode each entry folds the nets that sit behind wide AND terms of
   // eligibility into one flop, so a scan capture sees them directly. The
   // flops stay at 0 in mission mode.
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       observe_q <= '0;
     end else begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         observe_q[e] <= test_en_i && ^{ramp_ok[e], budget_ok[e], fits[e], entry_idle[e],
-                                       entry_free[e], removed[e], in_flight[e], ready[e]};
+                                       entry_free[e], removed[e], taken[e], chosen[e], ready[e]};
       end
     end
   end
@@ -472,12 +479,20 @@ module lhs_sched
   // Selection
   // ===========================================================================
 
+  // An entry chosen last cycle but cancelled before its offer no longer holds
+  // back its conflicts
+  logic                   offer_q;
+  logic                   offer_lost;
+  logic [QUEUE_DEPTH-1:0] selectable;
   logic [QUEUE_DEPTH-1:0] candidate;
   logic [QUEUE_DEPTH-1:0] select_hot;
 
+  assign offer_lost = offer_q && !offer_valid_o;
+  assign selectable = offer_lost ? unchosen_q : eligible_q;
+
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      candidate[e] = q_valid_i[e] && eligible_q[e] && afford_q[e] &&
+      candidate[e] = q_valid_i[e] && selectable[e] && afford_q[e] &&
                      (!reserve_valid_o || reserve_hot_q[e]);
     end
     select_hot   = oldest(candidate, q_older_i);
@@ -508,7 +523,6 @@ module lhs_sched
   end
 
   // A command cancelled or replaced in the cycle it was selected is not offered
-  logic                   offer_q;
   logic [QUEUE_DEPTH-1:0] flagged_q;
   logic [QUEUE_DEPTH-1:0] unfundable;
 
@@ -633,7 +647,7 @@ module lhs_sched
     picked_cmd  = q_cmd_i[select_idx];
     picked_cost = cost[select_idx];
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      fitting[e]         = q_valid_i[e] && eligible_q[e] && afford_q[e] &&
+      fitting[e]         = q_valid_i[e] && selectable[e] && afford_q[e] &&
                            (!reserve_valid_o || reserve_hot_q[e]);
       older_than_pick[e] = q_older_i[e][select_idx];
     end
