@@ -167,8 +167,10 @@ def parse_dump(path):
             continue
         parsed = (fields[0] in DUMP_FIELDS and len(fields) == 1 + DUMP_FIELDS[fields[0]] and
                   all(re.fullmatch(r"[0-9a-fA-F]+", f) for f in fields[1:]))
-        require(parsed, f"line {number} of {path} parsed ({line.strip()[:40]})")
+        if not parsed:
+            require(False, f"line {number} of {path} parsed ({line.strip()[:40]})")
         lines.append(fields)
+    check(True, f"{len(lines)} lines of {path} parsed")
     return lines
 
 
