@@ -32,14 +32,14 @@ scan configuration.
 =========================  ========  =========================================
 Item                       Value     Note
 =========================  ========  =========================================
-Gates                      39,443    AND 19,746, OR 15,205, NOT 1,874,
-                                     XOR 2,293, MUX 325
-Flops                      1,401     all with asynchronous reset
+Gates                      39,121    AND 19,556, OR 15,067, NOT 1,808,
+                                     XOR 2,356, MUX 334
+Flops                      1,417     all with asynchronous reset
 Input scan cells           1,706     every input but ``clk_i``, ``rst_ni``
                                      and ``test_en_i``
-Scan cells                 3,107
+Scan cells                 3,123
 Chains                     256       all chain inputs of one engine
-Chain length               13        3,107 cells over 256 chains
+Chain length               13        3,123 cells over 256 chains
 Outputs observed           95
 =========================  ========  =========================================
 
@@ -76,9 +76,9 @@ modeled, so a fault counts as detected when any scan cell or output differs.
 
 The fault list holds stuck-at-0 and stuck-at-1 on every line of the netlist,
 stems and fanout branches alike. Tie lines and the clock and reset nets are left
-out, and the lines of ``test_en_i`` stay in. This gives 173,714 faults on
-86,857 lines. Faults that are equivalent through a NOT, AND or OR gate are
-simulated once (100,064 classes), and coverage counts every fault of the full
+out, and the lines of ``test_en_i`` stay in. This gives 172,200 faults on
+86,100 lines. Faults that are equivalent through a NOT, AND or OR gate are
+simulated once (99,338 classes), and coverage counts every fault of the full
 list.
 
 Each fault is injected with kyupy's logic simulator on the fault's fanout cone,
@@ -97,15 +97,15 @@ each low-toggle mode may lose at most 3 points against plain.
 ============  ======  ======  ======  ======  ======  ========================
 Toggle mode   512     1,024   2,048   4,096   8,192   Requirement
 ============  ======  ======  ======  ======  ======  ========================
-Plain         89.48%  92.12%  94.05%  95.27%  96.08%  90% at 8,192 (met)
-Weight 1/2    91.99%  94.60%  96.24%  97.30%  97.82%  at most 3 points below
+Plain         90.00%  92.54%  94.32%  95.48%  96.34%  90% at 8,192 (met)
+Weight 1/2    91.93%  94.50%  96.21%  97.29%  97.85%  at most 3 points below
                                                       plain (met)
-Weight 1/4    92.42%  95.39%  96.99%  97.94%  98.54%  as weight 1/2 (met)
-Weight 1/8    89.73%  93.65%  95.89%  97.15%  97.95%  as weight 1/2 (met)
+Weight 1/4    92.62%  95.41%  96.96%  97.94%  98.51%  as weight 1/2 (met)
+Weight 1/8    89.82%  93.95%  96.04%  97.31%  98.06%  as weight 1/2 (met)
 ============  ======  ======  ======  ======  ======  ========================
 
-Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.73,
-2.46 and 1.87 points for weights 1/2, 1/4 and 1/8.
+Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.51,
+2.17 and 1.72 points for weights 1/2, 1/4 and 1/8.
 
 3 Testability of the scheduler
 ==============================
@@ -139,6 +139,10 @@ Register            Width       Holds
 ``aged_q``          16          Entry aged
 ``eligible_q``      16          Entry eligible apart from tokens and
                                 reservation, and not in flight
+``unchosen_q``      16          As ``eligible_q``, without the mask of the
+                                entry chosen in the same cycle. Selection uses
+                                it when that entry is cancelled before its
+                                offer
 ``reserve_hot_q``   16          Entry that reserves
 ``settle_q``        3 x 16      Price pipeline passed since the command was
                                 written
@@ -147,14 +151,15 @@ Register            Width       Holds
 ``wait_equal_q``    each        to, the same segment of WAIT_BOUND
 ==================  ==========  ===============================================
 
-A selection candidate is the AND of four flops and ``q_valid_i``. The wait
+A selection candidate is the AND of ``q_valid_i`` and four registered terms
+(eligibility, affordability and the reservation flag and entry). The wait
 counters are 24 bits wide in four segments of 6 bits. The carry into a segment
 and the compare against WAIT_BOUND combine the per-segment flags, which are
-taken from the next count, so they always match ``wait_q``. Timing at the ports
-is as before: a command written in cycle ``c`` is admitted in cycle ``c + 6``
-at the earliest, and a change of the session table, the ages or the budget
-reaches the selection within 2 cycles, of WAIT_BOUND or the conflict groups
-within 3.
+taken from the next count, so they always match ``wait_q``. The timing at the
+ports stays within the interface specification (section 8.3, TOK-10). A command
+written in cycle ``c`` is admitted in cycle ``c + 6`` at the earliest, and a
+change of the session table, the ages or the budget reaches the selection
+within 2 cycles, and a change of WAIT_BOUND or the conflict groups within 3.
 
 3.2 Test points
 ---------------
@@ -173,9 +178,9 @@ Reservation request   Control      ``observe_q`` of an entry also raises its
                                    reservation request
 Age blocker           Control      ``observe_q`` of an entry also makes it a
                                    blocker of younger conflicting entries
-Field decorrelation   Control      Bit ``b`` of an entry's partition and mode
-                                   fields is XORed with bit ``b`` of entry
-                                   ``e + b + 1`` before decoding
+Field decorrelation   Control      Bit ``b`` of the partition and mode fields
+                                   of entry ``e`` is XORed with bit ``b`` of
+                                   entry ``(e + b + 1) mod 16`` before decoding
 ====================  ===========  ============================================
 
 The decorrelation serves the low-toggle modes. A held group gives neighboring
@@ -197,19 +202,19 @@ functional tests run with ``test_en_i`` at 0.
 ===================
 
 ``make grade`` lists, for the undetected faults of each mode, the scan cells
-and outputs in their fanout. In plain mode 6,804 faults are undetected, and a
+and outputs in their fanout. In plain mode 6,308 faults are undetected, and a
 fault can reach several points. The following table gives the points reached
 by most of them.
 
 ===================  ======  ================================================
 Point                Faults  Logic in the fanin
 ===================  ======  ================================================
-``observe_q``        4,499   Cost compares against RAMP_STEP, the budget in
+``observe_q``        4,177   Cost compares against RAMP_STEP, the budget in
                              force and the room, row and partition selects
-``afford_q``         4,343   Cost compares against the room and the budget
-``free_q``           1,758   Conflict-group decode of busy partitions
-``aged_ahead_q``     1,168   Age-blocking terms
-``fundable_q``       1,071   Cost compares against RAMP_STEP and the budget
+``afford_q``         4,088   Cost compares against the room and the budget
+``free_q``           1,755   Conflict-group decode of busy partitions
+``aged_ahead_q``     1,171   Age-blocking terms
+``fundable_q``       1,074   Cost compares against RAMP_STEP and the budget
 ===================  ======  ================================================
 
 In a magnitude compare of random values a low-order bit matters only when every
@@ -221,7 +226,7 @@ random busy bits make that OR almost always true.
 =====================
 
 ``make grade`` writes the netlist, the Yosys log and the stimulus simulations to
-``build/grade``. The measured run took 4 minutes on a shared machine. The
+``build/grade``. The measured run took 3.5 minutes on a shared machine. The
 script ``dv/grade/lhs_sched_grade.py`` needs kyupy and NumPy. kyupy compiles
 its simulation kernel with numba when numba is installed, as it was for the
 measured run.
