@@ -428,6 +428,7 @@ class lhs_part_model;
   // The session's observations are kept with it when its request falls, so
   // a record read late is checked against its own session
   function void finish_session();
+    close_cut_window();
     if (cur_sess == null) begin
       return;
     end
@@ -438,6 +439,22 @@ class lhs_part_model;
     cur_sess.seen_loads     = load_q;
     load_q.delete();
     cur_sess = null;
+  endfunction
+
+  // Scan enable is low when a session ends, and after an abort or an engine
+  // reset no shift period follows to close a window that was running. Such a
+  // window is closed here, so that its pulses stay with its own session and
+  // are not counted as the first window of the next one.
+  function void close_cut_window();
+    if (!in_window) begin
+      return;
+    end
+    in_window = 1'b0;
+    if (pulse_seq.len() != 0) begin
+      pulse_log.push_back(pulse_seq);
+      tail_log.push_back(int'(cycle - last_pulse));
+    end
+    pulse_seq = "";
   endfunction
 
   // A period is complete once group 15 has shifted. Its divider is group

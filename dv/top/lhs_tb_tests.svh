@@ -1344,6 +1344,31 @@ class lhs_test_feature extends lhs_test_base;
         repeat (2000) @(posedge env.sys.clk_i);
       end
     end
+
+    // Engine reset inside a capture window, after its first pulse. The
+    // session that follows must see only its own windows at the ports.
+    begin
+      lhs_session    s  = session(19, 8, 4);
+      lhs_part_model pm = env.parts[19];
+      logic [31:0]   v;
+      s.reset_ok = 1'b1;
+      env.launch(s);
+      while (!(pm.cur_sess == s && pm.session_shifted() && pm.in_window && pm.pulse_seq.len() != 0)
+             && s.t_record == 0) begin
+        @(posedge pm.vif.clk_i);
+      end
+      tb_check(s.t_record == 0, "reset_phases: the session ended before its first capture pulse");
+      env.engine_reset(19, tb_range(2, 20));
+      env.wait_records(1000000);
+      repeat (600) @(posedge env.sys.clk_i);
+      env.apb.rd(lhs_env::R_HELD, v);
+      tb_check(s.seen_status == STATUS_ENGINE_RESET && v[19] == 1'b1,
+               $sformatf("RST-3: reset in a capture window gave status %0d with HELD %0d",
+                         s.seen_status, v[19]));
+      env.sw_release(19);
+      repeat (2000) @(posedge env.sys.clk_i);
+    end
+
     begin
       lhs_session s = session(19, 8, 4);
       env.launch(s);
