@@ -245,7 +245,9 @@ top_record_lost         SLVERR on the writes to one ring slot: the record in the
                         unaffected
 top_reset_phases        Engine resets at random points of a session: ENGINE_RESET with       RST-3, PAR-8, SES-16,
                         the partition held once its sequencer left IDLE, or the normal       SES-17
-                        record; then RELEASE and a new session
+                        record; then RELEASE and a new session. One reset is placed
+                        inside a capture window after its first pulse, and the next
+                        session must see only its own windows
 top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never more than    TOK-20, TOK-21
                         four steps above its lowest value in the current and two previous
                         256-cycle windows
