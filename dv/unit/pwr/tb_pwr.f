@@ -5,3 +5,5 @@
 ../../../rtl/core/lhs_pwr_grant.sv
 ../../../rtl/core/lhs_pwr.sv
 tb_pwr.sv
+../../formal/lhs_pwr_props.sv
+../../formal/lhs_pwr_props_bind.sv
