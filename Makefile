@@ -170,7 +170,7 @@ model:
 # Each proof is dv/formal/fv_NAME.sby. A proof passes only when SymbiYosys
 # ends with PASS, so a counterexample, an undecided or timed-out proof, an
 # error or a missing file fails.
-FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr
+FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant
 
 FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
              cd dv/formal && sby -f fv_$$top.sby -d $(abspath $(BUILD_DIR))/formal/$$top
