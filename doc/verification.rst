@@ -298,3 +298,188 @@ PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
 divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
 before the first shift.
+
+6 Formal proofs
+===============
+
+6.1 Proofs
+----------
+
+The partition sequencer, the clock-enable sequencer and the token manager are
+proved with SymbiYosys. Each proof is a harness in ``dv/formal`` that drives the
+unit from free inputs, constrained only as the interface specification
+constrains the unit's environment, and a ``.sby`` file that names the engine,
+the mode and the depth. ``make formal`` runs every proof of ``FORMAL_PROOFS``,
+prints one line per proof and ends with a line ``N passed, N failed``. A proof
+passes only when SymbiYosys ends with PASS, so a counterexample, an undecided or
+timed-out proof, a tool error or a missing ``.sby`` file fails. Each proof has a
+time limit of 5 minutes (``lhs_iso``, ``lhs_occ``) or 10 minutes (token manager).
+
+The following table lists the proofs.
+
+==================  ==============================  ==============  ==========================
+Proof               Design and size                 Engine          Mode
+==================  ==============================  ==============  ==========================
+``lhs_iso``         ``lhs_iso`` with its input      ``abc pdr``     Unbounded
+                    synchronizer, full size
+``lhs_occ``         ``lhs_occ``, full size          ``abc pdr``     Unbounded
+``lhs_pwr_budget``  ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 9
+``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 16
+==================  ==============================  ==============  ==========================
+
+Yosys reads the design through ``read_slang``, which takes an immediate
+assertion or a clocked assertion of one expression, with no implication or
+sequence. The properties of ``lhs_iso`` and ``lhs_occ`` are therefore written
+with ``LHS_ASSERT_I`` in the assertion block of each module. Under ``FORMAL``
+the macro gives an immediate assertion in a clocked block, and in simulation
+the same expression is a concurrent assertion, so every engine test runs them.
+Past values are taken with ``$past``. The token manager's properties are in a
+checker, ``lhs_pwr_props``, that sees only the ports of ``lhs_pwr``. It holds
+each property twice: a one-expression assertion under ``FORMAL`` and a
+concurrent assertion otherwise. ``dv/formal/lhs_pwr_props_bind.sv`` binds it
+into every ``lhs_pwr`` of the unit testbench (``dv/unit/pwr/tb_pwr.f``), so it
+runs at 24 sessions in every ``pwr_*`` test.
+
+6.2 Properties
+--------------
+
+The following table lists the properties proved.
+
+=============================  ===============  ===================================================
+Property                       Proof            Statement
+=============================  ===============  ===================================================
+``a_enables_isolated``         ``lhs_iso``      Scan, shift and capture enables at the partition
+                                                pins only while the quiesce request and the
+                                                synchronized acknowledge are high, the clamp is on
+                                                and the partition reset is low (PAR-3, PAR-7)
+``a_abort_held``               ``lhs_iso``      An abort or the loss of the engine in any live
+                                                state gives HELD at the next edge, with quiesce
+                                                request, clamp and partition reset high (PAR-6,
+                                                PAR-8)
+``a_held_until_release``       ``lhs_iso``      HELD is left only on RELEASE (PAR-6)
+``a_quiesce_count_start``,     ``lhs_iso``      QUIESCE starts its count at 0, the count rises by
+``a_quiesce_count_step``,                       one every cycle and never passes 65,534, and the
+``a_quiesce_count_bound``,                      last cycle without an acknowledge leads to HELD
+``a_quiesce_timeout``                           with the timeout flag set (PAR-4)
+``a_held_outputs``,            ``lhs_iso``      Sequencing outputs of each state (section 9.1)
+``a_idle_outputs``,
+``a_reset_clamped``,
+``a_clamp_quiesced``,
+``a_allow_needs_clamp``,
+``a_allow_only_ready``,
+``a_gate_isolated``
+``a_full_pair_i``,             ``lhs_occ``      The capture pulse of a full-rate pair follows its
+``a_half_pair_i``                               launch in the next cycle, and that of a half-rate
+                                                pair two cycles later, whatever the rate input,
+                                                unless the session stops (PAR-20)
+``a_shift_needs_scan``,        ``lhs_occ``      Shift enables only with scan enable, capture
+``a_capture_no_scan``,                          enables only without it and never both domains at
+``a_one_domain``,                               once, a hold only while paused, divider 4 to 16
+``a_hold_paused_i``,                            (PAR-13, PAR-14)
+``a_div_range``
+``a_total_within_acked``       ``lhs_pwr_       The sum of ``held_tokens_o`` never exceeds the
+                               budget``         acknowledged budget, which the checker follows from
+                                                the rises of ``pwr_ack_o`` (TOK-5)
+``a_rise_within_force``        ``lhs_pwr_       Outside the cycle after a commit, the holdings
+                               budget``         granted in a cycle fit under the budget in force of
+                                                that cycle (TOK-5, TOK-19)
+``a_ack_fits``                 ``lhs_pwr_       ``pwr_ack_o`` rises only while the held total fits
+                               budget``         the budget of the requested level (TOK-7)
+``a_all_or_nothing``           ``lhs_pwr_       A session holds nothing, or at least its price at
+                               grant``          the covered divider of TOK-4 with the factor of
+                                                TOK-2 under the tables in force
+``a_raise_confirmed``          ``lhs_pwr_       A raise is sent only after the start grant is
+                               grant``          confirmed and while no rate change of the session
+                                                is unconfirmed, a confirmation with ``no_effect``
+                                                set confirming nothing (TOK-22, TOK-23)
+``a_ramp_window``              ``lhs_pwr_       The ramp amounts of TOK-19 granted in any
+                               grant``          RAMP_WINDOW consecutive cycles (256) total at most
+                                                RAMP_STEP, checked while RAMP_STEP is unchanged
+                                                through the window
+=============================  ===============  ===================================================
+
+The checker reads the ramp amount of a grant at the ports: a start grant
+(SET_RATE with ``start`` set) draws the holding, and a resume or raise draws
+the rise of the holding in the next cycle. In the proof the solver picks the
+first cycle of the window. In simulation the checker keeps the amounts of the
+last 256 cycles. Because ``lhs_pwr`` still reloads the allowance at the fixed
+256-cycle grid of TOK-20, the bind sets ``RAMP_ROLLING`` to 0, and simulation
+checks each grid window instead. The proof checks the rolling rule.
+
+6.3 Environment
+---------------
+
+The harnesses constrain their inputs as follows. Every other input is free in
+every cycle.
+
+- ``fv_lhs_iso``: the power-on reset is asserted in the first cycle. The
+  engine reset, both resets later, the requests and the acknowledge are free.
+- ``fv_lhs_occ``: the reset is asserted in the first cycle. The capture
+  program is stable while the engine runs, and no operation is offered in the
+  first cycle after reset, while the window table loads.
+- ``fv_lhs_pwr``: the reset is asserted in the first two cycles only, which
+  flushes the request synchronizer and the acknowledge, since these have no
+  reset. Resets in mid-traffic are left to simulation (``pwr_reset``). The
+  power controller holds ``pwr_level_i`` from before its request until it sees
+  the acknowledge, raises a request only after the acknowledge has fallen, and
+  drops it only after seeing the acknowledge (section 8.2). The tables in force
+  change only at the edge after ``commit_apply_o``, to the shadow tables, and a
+  pending commit stays pending until it is applied. An offered command carries
+  its start cost (TOK-3). An engine reports UP_LOADED or UP_STALL only after
+  the start grant of its session (TOK-21, PAR-22). Confirmations, stalls,
+  session ends, ISO_STATUS, ``rate_ready_i``, the reservation inputs, the
+  configuration and the shadow tables are free.
+
+The token manager is proved at a reduced size: three sessions
+(``NUM_SESS = 3``), commands for partitions 0 to 2 only, and cost-table entries
+of 0 to 7. The entries are limited because, with full 10-bit entries, the
+solver had not decided the fifth cycle after reset after nine minutes, the
+price multipliers being the hard part. Prices at full width are checked in
+simulation (``pwr_price``, ``pwr_dr7``).
+
+6.4 Depth of the bounded proofs
+-------------------------------
+
+The token manager proofs are bounded, because ``abc pdr`` had not converged
+after five minutes at three sessions. The depth of each proof is what the solver
+decides in about three minutes. Counting from the first cycle after reset, a
+depth of 9 reaches seven cycles of traffic. That covers admissions, start
+grants, a rise of the budget and its acknowledge, and a cut that fits at once.
+It does not reach a commit (applied at the earliest seven cycles after it is
+requested), a throttle or pause confirmation, or a cut that must wait for one.
+A depth of 16 reaches fourteen cycles of traffic, which covers an admission, its
+start grant and confirmation, raises, stalls, resumes and an applied commit.
+Neither depth reaches a second ramp window, so ``a_ramp_window`` is checked
+over the first fourteen cycles only, and a grant pair across a grid boundary
+is left to simulation. The cut paths beyond the depth are covered by the same
+properties in simulation, in every ``pwr_*`` test.
+
+6.5 Status
+----------
+
+``make formal`` was run on the design described here. ``lhs_iso`` passes in
+about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
+``lhs_pwr_budget`` passes to depth 9 in under three minutes. ``lhs_pwr_grant``
+fails at step 9 on ``a_raise_confirmed``, in about 20 seconds. Run once more
+without that property, it fails at step 13 on ``a_all_or_nothing``. The two
+counterexamples are departures of ``lhs_pwr`` from the specification:
+
+- A SET_RATE that the engine confirms with ``no_effect`` set is treated as
+  confirmed, and a raise follows in the next cycle. TOK-23 counts no such
+  confirmation, so by TOK-22 the session must not raise.
+- A commit can be applied in the cycle in which the shadow tables change,
+  because the stability count compares registered copies and sees the change
+  one cycle late. The holdings are repriced under the previous shadow tables
+  while the new ones come into force, and a session holds less than its price
+  (2 against 3 in the counterexample). TOK-30 applies a commit no earlier than
+  7 cycles after the shadow tables last changed.
+
+The concurrent forms of every property were run in the simulator in the unit
+tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
+rolling form of ``a_ramp_window`` fails in simulation against the fixed grid of
+TOK-20 (for example 226 tokens within 256 cycles against a RAMP_STEP of 119 in
+``pwr_random`` seed 1), which is the gap that the known ``targets_ramp_release``
+failure describes. The simulation tests do not produce either counterexample
+above. Their engine model sets ``no_effect`` only on a message of an old epoch,
+which arrives after the stall that paused the session, and their software
+does not write the shadow tables while a commit is pending.

@@ -91,7 +91,6 @@ module fv_lhs_pwr
   ) u_props (
     .clk_i             (clk),
     .rst_ni            (rst_n),
-    .pwr_req_i         (pwr_req),
     .pwr_level_i       (pwr_level),
     .pwr_ack_o         (pwr_ack),
     .tables_i          (tables),

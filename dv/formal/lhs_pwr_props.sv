@@ -14,7 +14,6 @@ module lhs_pwr_props
   input  logic                            rst_ni,
 
   // Power controller
-  input  logic                            pwr_req_i,
   input  logic [LEVEL_W-1:0]              pwr_level_i,
   input  logic                            pwr_ack_o,
 

@@ -11,7 +11,6 @@ bind lhs_pwr lhs_pwr_props #(
 ) u_props (
   .clk_i             (clk_i),
   .rst_ni            (rst_ni),
-  .pwr_req_i         (pwr_req_i),
   .pwr_level_i       (pwr_level_i),
   .pwr_ack_o         (pwr_ack_o),
   .tables_i          (tables_i),
