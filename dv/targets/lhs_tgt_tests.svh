@@ -289,8 +289,8 @@ class lhs_tgt_test extends lhs_test_base;
   // Target: granted tokens average 85% of the budget
   // ===========================================================================
 
-  // The command queue is topped up to ten commands on idle partitions
-  // between bursts of 16 samples. Base costs are mixed and one partition's
+  // Ten commands are kept waiting, on idle partitions, topped up between
+  // bursts of 8 samples. Base costs are mixed and one partition's
   // command is large enough to age under the programmed wait bound.
   // HELD_TOTAL is read back to back, and every read is a sample.
   //
@@ -344,20 +344,22 @@ class lhs_tgt_test extends lhs_test_base;
     wait_max      = 0;
     start         = env.cycle;
     while (env.cycle - start < warmup + window) begin
-      logic [31:0] qs;
       int unsigned held;
-      env.apb.rd(lhs_env::R_QUEUE_STATUS, qs);
-      for (int k = 0; k < NUM_PART && qs[4:0] < 10; k++) begin
-        int unsigned p = tb_range(0, NUM_PART - 1);
-        if (env.sb.pending[p].size() == 0) begin
+      int unsigned order[NUM_PART];
+      foreach (order[p]) begin
+        order[p] = p;
+      end
+      order.shuffle();
+      foreach (order[k]) begin
+        int unsigned p = order[k];
+        if (queued.size() < 10 && env.sb.pending[p].size() == 0) begin
           lhs_session s = make_session(p, toggle_mode_e'(tb_range(0, 3)), tb_range(12, 40),
                                        tb_range(6, 16), (p == big_part) ? 4 : tb_range(4, 8), 1'b0, 1'b0);
           env.launch(s);
           queued.push_back(s);
-          qs[4:0]++;
         end
       end
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 8; i++) begin
         bit          in_window;
         int unsigned waiting;
         int unsigned headroom;
