@@ -341,15 +341,15 @@ package lhs_pkg;
   // Link crossing bundles
   // ===========================================================================
 
-  // Resynchronization requests and echoes, Gray coded. rst_n is the sending
-  // domain's raw reset and is used only as an asynchronous reset term by the
-  // receiving half, so it is the one field that passes no synchronizer.
+  // Resynchronization requests and echoes, Gray coded, and the reset hold
+  // flags of the sending half. Every field passes a synchronizer.
   typedef struct packed {
     logic [1:0] stop;
     logic [1:0] go;
     logic [1:0] echo_stop;
     logic [1:0] echo_go;
-    logic       rst_n;
+    logic       pending;
+    logic       held;
   } link_ctrl_t;
 
   typedef struct packed {
@@ -455,6 +455,21 @@ package lhs_pkg;
     logic [BUDGET_W-1:0] budget_in_force;
     logic [TOTAL_W-1:0]  held_total;
   } lhs_pwr_status_t;
+
+  // Token manager prices of one session, at the next divider step, the
+  // covered divider and divider 16
+  typedef struct packed {
+    logic [COST_W-1:0] next;
+    logic [COST_W-1:0] now;
+    logic [COST_W-1:0] slow;
+  } lhs_pwr_prices_t;
+
+  // What a session's prices depend on besides the tables
+  typedef struct packed {
+    toggle_mode_e     mode;
+    logic             loaded;
+    logic [DIV_W-1:0] div;
+  } lhs_pwr_price_key_t;
 
   // One-cycle hardware set pulses for the sticky status registers
   typedef struct packed {

@@ -1,5 +1,9 @@
 lhs_tap_pkg.sv
 lhs_cmd_queue.sv
+lhs_regs_pkg.sv
+lhs_regs_tables.sv
+lhs_regs_irq.sv
+lhs_regs_tmpl.sv
 lhs_regs.sv
 lhs_tap_ctrl.sv
 lhs_tap.sv
@@ -7,6 +11,10 @@ lhs_pwr_price.sv
 lhs_pwr_budget.sv
 lhs_pwr_solve.sv
 lhs_pwr_grant.sv
+lhs_pwr_ramp.sv
+lhs_pwr_pricer.sv
+lhs_pwr_sess.sv
+lhs_pwr_commit.sv
 lhs_sched.sv
 lhs_pwr.sv
 lhs_dma_pkg.sv
