@@ -32,6 +32,9 @@ Part                      Function
                           acknowledge with raises and cuts
 ``lhs_ras_sink``          RAS report sink with random back-pressure
 ``lhs_tap_driver``        Bit-level TMS and TDI, TDO sampled on the rising edge
+``lhs_rbb_link``          Hands TCK, TMS, TDI and TRST to OpenOCD through a
+                          remote bitbang server in ``tb.sv``, built on the
+                          DPI-C socket functions of the TAP unit testbench
 ``lhs_part_model``        One per partition. 256 chains of the programmed length
                           that shift on their group's enable while scan enable
                           is high and capture on either capture enable. Answers
@@ -367,8 +370,8 @@ In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken
 after the capture pulse of the full-rate pair. The ports cannot tell a pause
 that reached the engine on the launch pulse from one that reached it on the
 capture pulse, because both are taken at the capture pulse (PAR-19). In
-top_pause_random 53 and 57 cuts paused sessions 42 and 34 times, and each of
-the first load, the final unload and the windows took at least four pauses.
+top_pause_random 43 and 47 cuts paused sessions 42 and 46 times, and each of
+the first load, the final unload and the windows took at least three pauses.
 top_openocd ran with OpenOCD 0.12.0. The tests of this paragraph and the
 table above were run in the simulator only, not in Verilator.
 
