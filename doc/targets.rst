@@ -116,11 +116,11 @@ The budget is 1,023 tokens with no cut. Base costs are 20, 45, 70, 100, 140,
 180, 220 and 250 (partition ``p`` takes entry ``p mod 8``), toggle modes are
 random, target dividers are 4 to 8, chains have 12 to 40 cells and sessions 6
 to 16 patterns. WAIT_BOUND is 3,000 cycles, and the largest command (partition
-7, base 250, divider 4) waits long enough to age. The test tops the command
-queue up to ten entries, each on a partition with no session pushed or
-running, and reads HELD_TOTAL back to back. Every read is a sample, and the
-figure is the average over every sample of the window, after a warm-up of
-10,000 cycles.
+7, base 250, divider 4) waits long enough to age. The test keeps twelve
+commands waiting, each on a partition with no session pushed or running, and
+tops them up after every 8 samples. HELD_TOTAL is read back to back. Every
+read is a sample, and the figure is the average over every sample of the
+window, after a warm-up of 10,000 cycles.
 
 A command is counted as waiting from its push until its descriptor is
 requested on AR, which follows its admission. Every such command is eligible,
@@ -210,70 +210,53 @@ Test                Finding  Case and checks
 4 Results
 =========
 
-The following table gives the figures measured on the design as it stands, with
-the fixed-window ramp allowance in the token manager. The tests are registered
-in ``dv/targets/tests.list`` under the names ``targets_<test>`` and run with
-``make test`` (``make test TESTS=targets_`` runs them alone). The
-200,000-cycle utilization figure was measured by ``make utilization``.
+The following table gives the figures measured on the design as it stands. The
+tests are registered in ``dv/targets/tests.list`` under the names
+``targets_<test>`` and run with ``make test`` (``make test TESTS=targets_``
+runs them alone). The 200,000-cycle utilization figure was measured by ``make
+utilization``. Ramp cost rises are the largest within 251.96 central cycles
+(section 1.2).
 
 ==================  =====  ====================================================  ======
 Test                Seed   Figure                                                Result
 ==================  =====  ====================================================  ======
-``cut_latency``     1      Worst 36.4 partition cycles over 14 cuts, all 14      pass
+``cut_latency``     1      Worst 38.7 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``cut_latency``     2      Worst 38.1 partition cycles over 14 cuts, 13 above    pass
-                           the new budget at the request (limit 64)
-``utilization``     1      0.9829 of the budget over a 10,000-cycle window,      pass
-                           6 to 10 commands waiting, 3 aged (longest wait
-                           3,207 cycles), all 8 base costs admitted
-``utilization``     1      0.9705 over 200,000 cycles (``make utilization``,     pass
-                           56,608 samples), 6 to 10 commands waiting, 122
-                           aged (longest wait 5,334 cycles), all 8 base costs
-                           admitted, 10,623 samples with the oldest command
+``cut_latency``     2      Worst 34.4 partition cycles over 14 cuts, all 14      pass
+                           above the new budget at the request (limit 64)
+``utilization``     1      0.9674 of the budget over a 10,000-cycle window,      pass
+                           9 to 12 commands waiting, 10 aged (longest wait
+                           4,071 cycles), all 8 base costs admitted
+``utilization``     1      0.9496 over 200,000 cycles (``make utilization``,     pass
+                           56,626 samples), 8 to 12 commands waiting, 270
+                           aged (longest wait 6,372 cycles), all 8 base costs
+                           admitted, 20,842 samples with the oldest command
                            not fitting and a younger one fitting
-``ramp_release``    1      180 tokens of current step in one 256-cycle window    fail
-                           at the ports, a ramp cost rise of 139 (RAMP_STEP
-                           100). Every first period at divider 16, and no
-                           three starts within 128 cycles
-``ramp_window``     1      10 starts and 69 raises. 30 of the 256 alignments     fail
-                           of fixed windows hold, but the ramp cost rises by
-                           156 within 251.96 cycles (RAMP_STEP 100)
-``ramp_window``     2      10 starts and 65 raises. No alignment holds (best     fail
-                           sum 101), ramp cost rise of 132 (RAMP_STEP 100)
-``flush_price``     1      810 samples at 48 before the first capture, 1,562     pass
+``ramp_release``    1      93 current steps, at most 100 in any 256-cycle        pass
+                           window, ramp cost rise 100 (RAMP_STEP 100). Every
+                           first period at divider 16, and no three starts
+                           within 128 cycles
+``ramp_window``     1      10 starts and 84 raises. Every alignment of fixed     pass
+                           windows holds, ramp cost rise 100 (RAMP_STEP 100)
+``ramp_window``     2      10 starts and 79 raises. Every alignment holds,       pass
+                           ramp cost rise 100
+``flush_price``     1      809 samples at 48 before the first capture, 1,562     pass
                            at 18 after it
-``stall_raise``     1      16 returns after a stall, all at divider 16, 57       pass
-                           changes of two or more steps across a gap, ramp
-                           cost rise 160 (RAMP_STEP 1,023)
-``stall_raise``     2      13 returns after a stall, 1 change of two or more     pass
-                           steps across a gap, ramp cost rise 160
-``stall_ramp``      1      Ramp cost rise of 70 within 251.96 cycles             fail
+``stall_raise``     1      18 returns after a stall, all at divider 16, one      pass
+                           change of two steps across a gap, ramp cost rise
+                           160 (RAMP_STEP 1,023)
+``stall_raise``     2      11 returns after a stall, 3 changes of two steps      pass
+                           across a gap, ramp cost rise 160
+``stall_ramp``      1      6 returns after a stall, ramp cost rise 50            pass
                            (RAMP_STEP 50)
-``stall_ramp``      2      Ramp cost rise of 70 (RAMP_STEP 50)                   fail
-``resume_bound``    1      Resumed 6,327 cycles after the cut (bound 9,302).     fail
-                           Ramp cost rise of 90 at the first two starts
-                           (RAMP_STEP 60)
-``resume_bound``    2      Resumed 6,368 cycles after the cut (bound 9,347).     fail
-                           Ramp cost rise of 90 (RAMP_STEP 60)
-``aged_cgroup``     1      Admitted 4,425 cycles after the push (WAIT_BOUND      pass
-                           3,000, bound 8,888)
+``stall_ramp``      2      8 returns after a stall, ramp cost rise 50            pass
+``resume_bound``    1      Resumed 6,315 cycles after the cut (bound 9,287)      pass
+``resume_bound``    2      Resumed 6,613 cycles after the cut (bound 9,579)      pass
+``aged_cgroup``     1      Admitted 4,435 cycles after the push (WAIT_BOUND      pass
+                           3,000, bound 8,852)
 ==================  =====  ====================================================  ======
 
 The 200,000-cycle run takes about 3 minutes, so the suite runs a
-10,000-cycle window.
-
-4.1 Open cases
---------------
-
-Every failure in the table is a ramp cost rise above RAMP_STEP in less than
-256 cycles. The token manager reloads its ramp allowance at fixed 256-cycle
-boundaries, so grants on either side of a boundary can reach up to twice
-RAMP_STEP within a few cycles. The same check fails ``top_ramp`` (a rise of 51
-with RAMP_STEP 30) and ``top_unfundable`` (203 with RAMP_STEP 150). These
-tests are expected to pass once the token manager keeps the ramp amounts of
-any 256 consecutive cycles within RAMP_STEP.
-
-In ``ramp_window`` with seed 2 no single alignment of fixed windows holds for
-the whole run. The delay from grant to port includes the wait for a rate point,
-which differs between a start and a raise, so the fixed-window form is not
-decided at the ports when the sums come within a token of RAMP_STEP.
+10,000-cycle window. The top-level tests ``top_ramp`` (RAMP_STEP 30) and
+``top_unfundable`` (RAMP_STEP 150) pass the rolling check of every test as
+well.

@@ -120,8 +120,8 @@ TOK-5, TOK-7, cut-latency target  Cost drawn at the partition ports, priced at a
                                   cycles and 16 for the measurement)
 TOK-5                             HELD_TOTAL at or below BUDGET.ACKED, and ACKED equal to the level's
                                   budget
-TOK-20 (top_ramp)                 Cost at the ports at most four ramp steps above its lowest value in
-                                  the current and two previous 256-cycle windows
+TOK-20                            Cost at the ports, at the dividers shifted at, rises by at most
+                                  RAMP_STEP within 256 cycles less the link spread (every test)
 TOK-6, TOK-8 (two tests)          Acknowledge of a rise first sampled high 4 edges after the request
                                   is first sampled high, and first sampled low 3 edges after the
                                   request is first sampled low
@@ -246,9 +246,8 @@ top_record_lost         SLVERR on the writes to one ring slot: the record in the
 top_reset_phases        Engine resets at random points of a session: ENGINE_RESET with       RST-3, PAR-8, SES-16,
                         the partition held once its sequencer left IDLE, or the normal       SES-17
                         record; then RELEASE and a new session
-top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never more than    TOK-20, TOK-21
-                        four steps above its lowest value in the current and two previous
-                        256-cycle windows
+top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never rising by    TOK-20, TOK-21
+                        more than RAMP_STEP within 256 cycles less the link spread
 top_periodic            A periodic timer with a period shorter than its session, stopped     REG-13 to REG-15
                         mid-period: records plus merged triggers equal the expiries, every
                         record against the model

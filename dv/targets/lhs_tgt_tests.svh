@@ -289,7 +289,7 @@ class lhs_tgt_test extends lhs_test_base;
   // Target: granted tokens average 85% of the budget
   // ===========================================================================
 
-  // Ten commands are kept waiting, on idle partitions, topped up between
+  // Twelve commands are kept waiting, on idle partitions, topped up between
   // bursts of 8 samples. Base costs are mixed and one partition's
   // command is large enough to age under the programmed wait bound.
   // HELD_TOTAL is read back to back, and every read is a sample.
@@ -352,7 +352,7 @@ class lhs_tgt_test extends lhs_test_base;
       order.shuffle();
       foreach (order[k]) begin
         int unsigned p = order[k];
-        if (queued.size() < 10 && env.sb.pending[p].size() == 0) begin
+        if (queued.size() < 12 && env.sb.pending[p].size() == 0) begin
           lhs_session s = make_session(p, toggle_mode_e'(tb_range(0, 3)), tb_range(12, 40),
                                        tb_range(6, 16), (p == big_part) ? 4 : tb_range(4, 8), 1'b0, 1'b0);
           env.launch(s);
