@@ -40,13 +40,18 @@ and afterwards ``factor(m)``, following TOK-2 and PAR-26.
 1.2 Ramp at the ports
 ---------------------
 
-The ramp rule (TOK-20) is a rolling one: the ramp amounts granted in any 256
-consecutive cycles of ``clk_i`` never exceed RAMP_STEP. The ramp is the only limit on how fast a
-session's rate rises (TOK-22). Two one-step raises taken in one gap between
-shift periods (a capture window with dead cycles, a stalled pattern boundary)
-are therefore allowed, and the divider then changes by two steps between
-consecutive periods. Between back-to-back periods it changes by one step at
-most.
+The ramp rule (TOK-20) is a rolling one. The ramp amounts granted in any 272
+consecutive cycles of ``clk_i`` never exceed RAMP_STEP, and the 16 cycles
+beyond 256 cover the spread of the delay from a grant to its effect at the
+ports (a full down FIFO and the wait for a rate point). The current steps at
+the ports in any 256 cycles therefore stay within RAMP_STEP, with no further
+slack.
+
+The ramp is the only limit on how fast a session's rate rises (TOK-22). Two
+one-step raises taken in one gap between shift periods (a capture window with
+dead cycles, a stalled pattern boundary) are allowed when both were charged to
+the ramp, and the divider then changes by two steps between consecutive
+periods. Between back-to-back periods it changes by one step at most.
 
 At the ports the rule is checked on the ramp cost, the sum over partitions of
 the price (TOK-1, TOK-2) of the divider each partition last shifted at. A
@@ -55,16 +60,7 @@ covers a capture window with its dead and idle cycles and a stall shorter than
 the self-pause of PAR-22, because its rate then stands without a new grant. A
 longer gap is a pause, and the partition costs nothing until it shifts again
 under a resume grant. The ramp cost must not rise by more than RAMP_STEP within
-any span of 256 central cycles less the spread of the delay from grant to
-port.
-
-The specification states no link latency, so the spread is taken from the
-link crossing (6) and engine decode (2) terms of the cut-latency budget of the
-design, 8 partition cycles in all. At the slowest partition clock of the
-testbench (1,684 ps) the span is 256 central cycles (853,504 ps) less 13,472
-ps, that is 840,032 ps or 251.96 central cycles. Waiting
-for a rate point (up to one shift period, or a capture window) is not part of
-the spread.
+any span of 256 central cycles (853,504 ps).
 
 The check runs in every top-level test (``lhs_env``), 40 central cycles behind
 the simulation so that every divider is exact and every gap is known. It
@@ -214,7 +210,7 @@ The following table gives the figures measured on the design as it stands. The
 tests are registered in ``dv/targets/tests.list`` under the names
 ``targets_<test>`` and run with ``make test`` (``make test TESTS=targets_``
 runs them alone). The 200,000-cycle utilization figure was measured by ``make
-utilization``. Ramp cost rises are the largest within 251.96 central cycles
+utilization``. Ramp cost rises are the largest within 256 central cycles
 (section 1.2).
 
 ==================  =====  ====================================================  ======

@@ -121,7 +121,7 @@ TOK-5, TOK-7, cut-latency target  Cost drawn at the partition ports, priced at a
 TOK-5                             HELD_TOTAL at or below BUDGET.ACKED, and ACKED equal to the level's
                                   budget
 TOK-20                            Cost at the ports, at the dividers shifted at, rises by at most
-                                  RAMP_STEP within 256 cycles less the link spread (every test)
+                                  RAMP_STEP within any 256 cycles (every test)
 TOK-6, TOK-8 (two tests)          Acknowledge of a rise first sampled high 4 edges after the request
                                   is first sampled high, and first sampled low 3 edges after the
                                   request is first sampled low
@@ -247,7 +247,7 @@ top_reset_phases        Engine resets at random points of a session: ENGINE_RESE
                         the partition held once its sequencer left IDLE, or the normal       SES-17
                         record; then RELEASE and a new session
 top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never rising by    TOK-20, TOK-21
-                        more than RAMP_STEP within 256 cycles less the link spread
+                        more than RAMP_STEP within any 256 cycles
 top_periodic            A periodic timer with a period shorter than its session, stopped     REG-13 to REG-15
                         mid-period: records plus merged triggers equal the expiries, every
                         record against the model

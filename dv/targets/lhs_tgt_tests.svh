@@ -863,7 +863,7 @@ class lhs_tgt_test extends lhs_test_base;
     end
     // TOK-20 at the ports: every raise, start and resume is a ramp amount,
     // so the cost of the dividers shifted at rises by at most RAMP_STEP in
-    // any window of 256 cycles less the link spread (lhs_env)
+    // any window of 256 cycles (lhs_env)
     rise = ports.worst_rise(lhs_env::RAMP_WINDOW_PS, PAUSE_GAP, t_low, t_high);
     tb_info($sformatf("stall: largest rise of the cost at the ports %0d within %0.1f cycles (%0.0f to %0.0f), RAMP_STEP %0d",
                       rise, to_central(lhs_env::RAMP_WINDOW_PS), to_central(t_low), to_central(t_high),

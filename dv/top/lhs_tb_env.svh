@@ -52,14 +52,12 @@ class lhs_env;
   bit                   reg_poll_enable;
   bit                   tables_changing;
 
-  // The ramp amounts granted in any 256 consecutive cycles never exceed
-  // RAMP_STEP (TOK-20), so the cost at the ports, priced at the dividers the
-  // partitions shift at, rises by at most RAMP_STEP within 256 cycles less
-  // the spread of the delay from grant to port. The specification states no
-  // link latency, so the spread is the link crossing (6) and engine decode
-  // (2) terms of the cut-latency budget, 8 cycles of the slowest partition
-  // clock (1,684 ps).
-  localparam time     RAMP_WINDOW_PS = 256 * 3334 - 8 * 1684;
+  // TOK-20 limits the ramp amounts of any 272 cycles, and its 16 extra
+  // cycles cover the spread of the delay from grant to port (a full down
+  // FIFO and the wait for a rate point). The cost at the ports, priced at
+  // the dividers the partitions shift at, is therefore held to RAMP_STEP
+  // within any 256 cycles with no further slack.
+  localparam time     RAMP_WINDOW_PS = 256 * 3334;
 
   // The cost is evaluated 40 cycles behind, once every period that covers
   // the evaluated time has its exact divider and every gap is known to be
