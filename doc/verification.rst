@@ -120,8 +120,8 @@ TOK-5, TOK-7, cut-latency target  Cost drawn at the partition ports, priced at a
                                   cycles and 16 for the measurement)
 TOK-5                             HELD_TOTAL at or below BUDGET.ACKED, and ACKED equal to the level's
                                   budget
-TOK-20 (top_ramp)                 Cost at the ports at most four ramp steps above its lowest value in
-                                  the current and two previous 256-cycle windows
+TOK-20                            Cost at the ports, at the dividers shifted at, rises by at most
+                                  RAMP_STEP within any 256 cycles (every test)
 TOK-6, TOK-8 (two tests)          Acknowledge of a rise first sampled high 4 edges after the request
                                   is first sampled high, and first sampled low 3 edges after the
                                   request is first sampled low
@@ -248,9 +248,8 @@ top_reset_phases        Engine resets at random points of a session: ENGINE_RESE
                         record; then RELEASE and a new session. One reset is placed
                         inside a capture window after its first pulse, and the next
                         session must see only its own windows
-top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never more than    TOK-20, TOK-21
-                        four steps above its lowest value in the current and two previous
-                        256-cycle windows
+top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never rising by    TOK-20, TOK-21
+                        more than RAMP_STEP within any 256 cycles
 top_periodic            A periodic timer with a period shorter than its session, stopped     REG-13 to REG-15
                         mid-period: records plus merged triggers equal the expiries, every
                         record against the model
