@@ -298,3 +298,56 @@ PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
 divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
 before the first shift.
+
+6 Coverage and initial state
+============================
+
+6.1 Runs
+--------
+
+``make coverage`` runs every test of every ``tests.list`` under Verilator with
+line, branch and covergroup coverage, on the seeds of the lists. Each
+testbench is built once, and all of its tests run from that build. The figures
+are summed over the passing runs and given per module of ``rtl/lhs_top.f``.
+The target is 90 % of the lines and 90 % of the branches of every module.
+Points are left out only in ``dv/coverage/exclusions.txt``, each with its
+reason. The target fails on a module below 90 %, on a failing run, on a
+missing or unreadable coverage file, and on a cover point with a bin that was
+never hit. The uncovered lines of each module are written to
+``holes.txt`` in the output folder.
+
+Every Verilator run, in ``make coverage`` and in ``make test SIM=verilator``,
+starts from a random initial state. Every flop and memory of the design and
+the testbench takes a value drawn from the run's seed before time zero, so a
+flop that relies on an initial value fails there. The first fall of each
+reset acts on the flops behind it, as the level-sensitive reset does in
+silicon. Runs in the four-state simulator (``make test``) start from X.
+
+6.2 Cover points
+----------------
+
+Besides ``cg_record`` (section 4), the testbench samples the covergroups
+below. The record points are sampled once per checked record, the order and
+dead-cycle points only for records with status PASS or FAIL. The pause point
+is sampled when an engine's rate in force turns to pause, the cut point for
+every throttle or pause that the token manager sends during a cut, the ring
+point in every cycle in which a finished record waits for room in the ring,
+and the AXI point on every error response. CENTRAL_RESET has no bin, because a
+session live at a central reset leaves no record.
+
+==================  ===========================================================  ==========================
+Point               Bins                                                         Covergroup
+==================  ===========================================================  ==========================
+cp_record_status    Every status a record can carry: PASS, FAIL,                 ``cg_cover_record``
+                    BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT, SOFTWARE_ABORT,
+                    ENGINE_RESET, INVALID_STATE
+cp_capture_order    Every capture order                                          ``cg_cover_record``
+cp_dead_before      Dead cycles before the pairs, 0 to 7                         ``cg_cover_record``
+cp_dead_after       Dead cycles after the pairs, 0 to 7                          ``cg_cover_record``
+cp_pause_point      Pause in the first load, in an overlapped load and unload,   ``cg_cover_pause``
+                    in the final unload, in a capture window, at a pattern
+                    boundary
+cp_cut_action       Throttle, pause, and pause of the oldest running session     ``cg_cover_cut``
+cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
+cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
+==================  ===========================================================  ==========================

@@ -26,5 +26,6 @@ package lhs_tb_pkg;
   `include "lhs_tb_scoreboard.svh"
   `include "lhs_tb_env.svh"
   `include "lhs_tb_tests.svh"
+  `include "lhs_tb_tests_cover.svh"
 
 endpackage

@@ -76,7 +76,7 @@ class lhs_test_base;
       "reset_phases",
       "ramp",
       "cgroup":         begin t_feat   = new(env, name); return t_feat;   end
-      default:          return null;
+      default:          return lhs_cover_test(name, env);
     endcase
   endfunction
 
