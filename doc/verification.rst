@@ -492,18 +492,17 @@ Property                       Proof            Statement
                                                 is unconfirmed, a confirmation with ``no_effect``
                                                 set confirming nothing (TOK-22, TOK-23)
 ``a_ramp_window``              ``lhs_pwr_       The ramp amounts of TOK-19 granted in any
-                               grant``          RAMP_WINDOW consecutive cycles (256) total at most
+                               grant``          RAMP_WINDOW consecutive cycles total at most
                                                 RAMP_STEP, checked while RAMP_STEP is unchanged
-                                                through the window
+                                                through the window (TOK-20)
 =============================  ===============  ===================================================
 
 The checker reads the ramp amount of a grant at the ports: a start grant
 (SET_RATE with ``start`` set) draws the holding, and a resume or raise draws
 the rise of the holding in the next cycle. In the proof the solver picks the
-first cycle of the window. In simulation the checker keeps the amounts of the
-last 256 cycles. Because ``lhs_pwr`` still reloads the allowance at the fixed
-256-cycle grid of TOK-20, the bind sets ``RAMP_ROLLING`` to 0, and simulation
-checks each grid window instead. The proof checks the rolling rule.
+first cycle of the window, which is 256 cycles long. In simulation the checker
+keeps the amounts of the last RAMP_WINDOW cycles, and the bind sets
+RAMP_WINDOW to the 272 cycles of TOK-20, which implies the 256-cycle rule.
 
 6.3 Environment
 ---------------
@@ -548,9 +547,9 @@ It does not reach a commit (applied at the earliest seven cycles after it is
 requested), a throttle or pause confirmation, or a cut that must wait for one.
 A depth of 16 reaches fourteen cycles of traffic, which covers an admission, its
 start grant and confirmation, raises, stalls, resumes and an applied commit.
-Neither depth reaches a second ramp window, so ``a_ramp_window`` is checked
-over the first fourteen cycles only, and a grant pair across a grid boundary
-is left to simulation. The cut paths beyond the depth are covered by the same
+Neither depth reaches the end of a ramp window, so ``a_ramp_window`` is
+checked over the first fourteen cycles only, and grants that are 256 cycles
+apart are left to simulation. The cut paths beyond the depth are covered by the same
 properties in simulation, in every ``pwr_*`` test.
 
 6.5 Status
@@ -558,7 +557,7 @@ properties in simulation, in every ``pwr_*`` test.
 
 ``make formal`` was run on the design described here. ``lhs_iso`` passes in
 about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
-``lhs_pwr_budget`` passes to depth 9 in under three minutes. ``lhs_pwr_grant``
+``lhs_pwr_budget`` passes to depth 9 in three to four minutes. ``lhs_pwr_grant``
 fails at step 9 on ``a_raise_confirmed``, in about 20 seconds. Run once more
 without that property, it fails at step 13 on ``a_all_or_nothing``. The two
 counterexamples are departures of ``lhs_pwr`` from the specification:
@@ -575,63 +574,7 @@ counterexamples are departures of ``lhs_pwr`` from the specification:
 
 The concurrent forms of every property were run in the simulator in the unit
 tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
-rolling form of ``a_ramp_window`` fails in simulation against the fixed grid of
-TOK-20 (for example 226 tokens within 256 cycles against a RAMP_STEP of 119 in
-``pwr_random`` seed 1), which is the gap that the known ``targets_ramp_release``
-failure describes. The simulation tests do not produce either counterexample
-above. Their engine model sets ``no_effect`` only on a message of an old epoch,
-which arrives after the stall that paused the session, and their software
-does not write the shadow tables while a commit is pending.
-=======
-7 Coverage and initial state
-============================
-
-7.1 Runs
---------
-
-``make coverage`` runs every test of every ``tests.list`` under Verilator with
-line, branch and covergroup coverage, on the seeds of the lists. Each
-testbench is built once, and all of its tests run from that build. The figures
-are summed over the passing runs and given per module of ``rtl/lhs_top.f``.
-The target is 90 % of the lines and 90 % of the branches of every module.
-Points are left out only in ``dv/coverage/exclusions.txt``, each with its
-reason. The target fails on a module below 90 %, on a failing run, on a
-missing or unreadable coverage file, and on a cover point with a bin that was
-never hit. The uncovered lines of each module are written to
-``holes.txt`` in the output folder.
-
-Every Verilator run, in ``make coverage`` and in ``make test SIM=verilator``,
-starts from a random initial state. Every flop and memory of the design and
-the testbench takes a value drawn from the run's seed before time zero, so a
-flop that relies on an initial value fails there. The first fall of each
-reset acts on the flops behind it, as the level-sensitive reset does in
-silicon. Runs in the four-state simulator (``make test``) start from X.
-
-7.2 Cover points
-----------------
-
-Besides ``cg_record`` (section 4), the testbench samples the covergroups
-below. The record points are sampled once per checked record, the order and
-dead-cycle points only for records with status PASS or FAIL. The pause point
-is sampled when an engine's rate in force turns to pause, the cut point for
-every throttle or pause that the token manager sends during a cut, the ring
-point in every cycle in which a finished record waits for room in the ring,
-and the AXI point on every error response. CENTRAL_RESET has no bin, because a
-session live at a central reset leaves no record.
-
-==================  ===========================================================  ==========================
-Point               Bins                                                         Covergroup
-==================  ===========================================================  ==========================
-cp_record_status    Every status a record can carry: PASS, FAIL,                 ``cg_cover_record``
-                    BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT, SOFTWARE_ABORT,
-                    ENGINE_RESET, INVALID_STATE
-cp_capture_order    Every capture order                                          ``cg_cover_record``
-cp_dead_before      Dead cycles before the pairs, 0 to 7                         ``cg_cover_record``
-cp_dead_after       Dead cycles after the pairs, 0 to 7                          ``cg_cover_record``
-cp_pause_point      Pause in the first load, in an overlapped load and unload,   ``cg_cover_pause``
-                    in the final unload, in a capture window, at a pattern
-                    boundary
-cp_cut_action       Throttle, pause, and pause of the oldest running session     ``cg_cover_cut``
-cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
-cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
-==================  ===========================================================  ==========================
+simulation tests do not produce either counterexample above. Their engine
+model sets ``no_effect`` only on a message of an old epoch, which arrives after
+the stall that paused the session, and their software does not write the
+shadow tables while a commit is pending.

@@ -6,9 +6,8 @@
 module lhs_pwr_props
   import lhs_pkg::*;
 #(
-  parameter int unsigned NUM_SESS     = NUM_PART,
-  parameter int unsigned RAMP_WINDOW  = lhs_pkg::RAMP_WINDOW,
-  parameter bit          RAMP_ROLLING = 1'b1
+  parameter int unsigned NUM_SESS    = NUM_PART,
+  parameter int unsigned RAMP_WINDOW = lhs_pkg::RAMP_WINDOW
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -310,27 +309,20 @@ module lhs_pwr_props
     end
   end
 `else
-  // Sum of the amounts of the last RAMP_WINDOW cycles, or of the current
-  // window of the fixed grid that starts at the first cycle after reset
+  // Sum of the amounts of the last RAMP_WINDOW cycles
   logic [RAMP_WINDOW-1:0][TOTAL_W-1:0] amount_q;
   logic [TOTAL_W-1:0]                  sum_q;
-  logic [COUNT_W-1:0]                  phase_q;
-  logic                                grid_start;
 
   assign window_open = 1'b1;
-  assign grid_start  = !RAMP_ROLLING && (phase_q == COUNT_W'(1));
-  assign window_sum  = RAMP_ROLLING ? sum_q + ramp_amount - amount_q[RAMP_WINDOW-1] :
-                       (grid_start ? '0 : sum_q) + ramp_amount;
+  assign window_sum  = sum_q + ramp_amount - amount_q[RAMP_WINDOW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       amount_q <= '0;
       sum_q    <= '0;
-      phase_q  <= '0;
     end else begin
       amount_q <= {amount_q[RAMP_WINDOW-2:0], ramp_amount};
       sum_q    <= window_sum;
-      phase_q  <= (phase_q == COUNT_W'(RAMP_WINDOW - 1)) ? '0 : phase_q + 1'b1;
     end
   end
 `endif

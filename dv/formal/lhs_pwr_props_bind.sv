@@ -3,11 +3,10 @@
 // Token manager properties bound into every instance
 // =============================================================================
 
-// The allowance is still reloaded on the fixed grid of TOK-20, so the ramp
-// rule is checked per grid window here. The proof checks the rolling rule.
+// TOK-20 counts the ramp over 272 cycles, 16 more than the 256-cycle window
 bind lhs_pwr lhs_pwr_props #(
-  .NUM_SESS     (NUM_SESS),
-  .RAMP_ROLLING (1'b0)
+  .NUM_SESS    (NUM_SESS),
+  .RAMP_WINDOW (RAMP_WINDOW + 16)
 ) u_props (
   .clk_i             (clk_i),
   .rst_ni            (rst_ni),
