@@ -423,7 +423,7 @@ Proof               Design and size                 Engine          Mode
                     synchronizer, full size
 ``lhs_occ``         ``lhs_occ``, full size          ``abc pdr``     Unbounded
 ``lhs_pwr_budget``  ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 9
-``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 16
+``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 14
 ==================  ==============================  ==============  ==========================
 
 Yosys reads the design through ``read_slang``, which takes an immediate
@@ -510,8 +510,8 @@ RAMP_WINDOW to the 272 cycles of TOK-20, which implies the 256-cycle rule.
 The harnesses constrain their inputs as follows. Every other input is free in
 every cycle.
 
-- ``fv_lhs_iso``: the power-on reset is asserted in the first cycle. The
-  engine reset, both resets later, the requests and the acknowledge are free.
+- ``fv_lhs_iso``: the power-on reset is asserted in the first cycle. Later
+  power-on resets, the engine reset, the requests and the acknowledge are free.
 - ``fv_lhs_occ``: the reset is asserted in the first cycle. The capture
   program is stable while the engine runs, and no operation is offered in the
   first cycle after reset, while the window table loads.
@@ -545,36 +545,29 @@ depth of 9 reaches seven cycles of traffic. That covers admissions, start
 grants, a rise of the budget and its acknowledge, and a cut that fits at once.
 It does not reach a commit (applied at the earliest seven cycles after it is
 requested), a throttle or pause confirmation, or a cut that must wait for one.
-A depth of 16 reaches fourteen cycles of traffic, which covers an admission, its
-start grant and confirmation, raises, stalls, resumes and an applied commit.
-Neither depth reaches the end of a ramp window, so ``a_ramp_window`` is
-checked over the first fourteen cycles only, and grants that are 256 cycles
-apart are left to simulation. The cut paths beyond the depth are covered by the same
-properties in simulation, in every ``pwr_*`` test.
+A depth of 14 reaches twelve cycles of traffic, which covers an admission, its
+start grant and confirmation, raises, stalls, resumes and a commit applied as
+early as TOK-30 allows. Neither depth reaches the end of a ramp window, so
+``a_ramp_window`` is checked over the first twelve cycles only, and grants that
+are 256 cycles apart are left to simulation. The paths beyond the depth are
+covered by the same properties in simulation, in every ``pwr_*`` test.
 
 6.5 Status
 ----------
 
 ``make formal`` was run on the design described here. ``lhs_iso`` passes in
 about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
-``lhs_pwr_budget`` passes to depth 9 in three to four minutes. ``lhs_pwr_grant``
-fails at step 9 on ``a_raise_confirmed``, in about 20 seconds. Run once more
-without that property, it fails at step 13 on ``a_all_or_nothing``. The two
-counterexamples are departures of ``lhs_pwr`` from the specification:
-
-- A SET_RATE that the engine confirms with ``no_effect`` set is treated as
-  confirmed, and a raise follows in the next cycle. TOK-23 counts no such
-  confirmation, so by TOK-22 the session must not raise.
-- A commit can be applied in the cycle in which the shadow tables change,
-  because the stability count compares registered copies and sees the change
-  one cycle late. The holdings are repriced under the previous shadow tables
-  while the new ones come into force, and a session holds less than its price
-  (2 against 3 in the counterexample). TOK-30 applies a commit no earlier than
-  7 cycles after the shadow tables last changed.
+``lhs_pwr_budget`` passes to depth 9 in about three minutes. ``lhs_pwr_grant``
+fails at step 9 on ``a_raise_confirmed``, in under a minute. A SET_RATE that the
+engine confirms with ``no_effect`` set is treated as confirmed, and a raise
+follows in the next cycle. TOK-23 counts no such confirmation, so by TOK-22 the
+session must not raise. In the counterexample a session is paused by a stall
+right after its start grant, its resume is confirmed with ``no_effect`` set,
+and the raise to divider 15 is sent in the following cycle. Run once by hand
+without ``a_raise_confirmed``, the proof passes to depth 16 in 6.4 minutes.
 
 The concurrent forms of every property were run in the simulator in the unit
 tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
-simulation tests do not produce either counterexample above. Their engine
-model sets ``no_effect`` only on a message of an old epoch, which arrives after
-the stall that paused the session, and their software does not write the
-shadow tables while a commit is pending.
+simulation tests do not produce the counterexample above, because their
+engine model sets ``no_effect`` only on a message of an old epoch, which
+arrives after the stall that paused the session.

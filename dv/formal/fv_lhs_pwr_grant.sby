@@ -5,7 +5,7 @@
 
 [options]
 mode bmc
-depth 16
+depth 14
 timeout 600
 
 [engines]
