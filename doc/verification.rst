@@ -398,8 +398,7 @@ divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
 before the first shift.
 
 6 Formal proofs
-========
-
+===============
 
 6.1 Proofs
 ----------
@@ -444,58 +443,74 @@ runs at 24 sessions in every ``pwr_*`` test.
 
 The following table lists the properties proved.
 
-=============================  ===============  ===================================================
-Property                       Proof            Statement
-=============================  ===============  ===================================================
-``a_enables_isolated``         ``lhs_iso``      Scan, shift and capture enables at the partition
-                                                pins only while the quiesce request and the
-                                                synchronized acknowledge are high, the clamp is on
-                                                and the partition reset is low (PAR-3, PAR-7)
-``a_abort_held``               ``lhs_iso``      An abort or the loss of the engine in any live
-                                                state gives HELD at the next edge, with quiesce
-                                                request, clamp and partition reset high (PAR-6,
-                                                PAR-8)
-``a_held_until_release``       ``lhs_iso``      HELD is left only on RELEASE (PAR-6)
-``a_quiesce_count_start``,     ``lhs_iso``      QUIESCE starts its count at 0, the count rises by
-``a_quiesce_count_step``,                       one every cycle and never passes 65,534, and the
-``a_quiesce_count_bound``,                      last cycle without an acknowledge leads to HELD
-``a_quiesce_timeout``                           with the timeout flag set (PAR-4)
-``a_held_outputs``,            ``lhs_iso``      Sequencing outputs of each state (section 9.1)
-``a_idle_outputs``,
-``a_reset_clamped``,
-``a_clamp_quiesced``,
-``a_allow_needs_clamp``,
-``a_allow_only_ready``,
-``a_gate_isolated``
-``a_full_pair_i``,             ``lhs_occ``      The capture pulse of a full-rate pair follows its
-``a_half_pair_i``                               launch in the next cycle, and that of a half-rate
-                                                pair two cycles later, whatever the rate input,
-                                                unless the session stops (PAR-20)
-``a_shift_needs_scan``,        ``lhs_occ``      Shift enables only with scan enable, capture
-``a_capture_no_scan``,                          enables only without it and never both domains at
-``a_one_domain``,                               once, a hold only while paused, divider 4 to 16
-``a_hold_paused_i``,                            (PAR-13, PAR-14)
-``a_div_range``
-``a_total_within_acked``       ``lhs_pwr_       The sum of ``held_tokens_o`` never exceeds the
-                               budget``         acknowledged budget, which the checker follows from
-                                                the rises of ``pwr_ack_o`` (TOK-5)
-``a_rise_within_force``        ``lhs_pwr_       Outside the cycle after a commit, the holdings
-                               budget``         granted in a cycle fit under the budget in force of
-                                                that cycle (TOK-5, TOK-19)
-``a_ack_fits``                 ``lhs_pwr_       ``pwr_ack_o`` rises only while the held total fits
-                               budget``         the budget of the requested level (TOK-7)
-``a_all_or_nothing``           ``lhs_pwr_       A session holds nothing, or at least its price at
-                               grant``          the covered divider of TOK-4 with the factor of
-                                                TOK-2 under the tables in force
-``a_raise_confirmed``          ``lhs_pwr_       A raise is sent only after the start grant is
-                               grant``          confirmed and while no rate change of the session
-                                                is unconfirmed, a confirmation with ``no_effect``
-                                                set confirming nothing (TOK-22, TOK-23)
-``a_ramp_window``              ``lhs_pwr_       The ramp amounts of TOK-19 granted in any
-                               grant``          RAMP_WINDOW consecutive cycles total at most
-                                                RAMP_STEP, checked while RAMP_STEP is unchanged
-                                                through the window (TOK-20)
-=============================  ===============  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Property
+     - Proof
+     - Statement
+   * - ``a_enables_isolated``
+     - ``lhs_iso``
+     - Scan, shift and capture enables at the partition pins only while the
+       quiesce request and the synchronized acknowledge are high, the clamp
+       is on and the partition reset is low (PAR-3, PAR-7)
+   * - ``a_abort_held``
+     - ``lhs_iso``
+     - An abort or the loss of the engine in any live state gives HELD at the
+       next edge, with quiesce request, clamp and partition reset high
+       (PAR-6, PAR-8)
+   * - ``a_held_until_release``
+     - ``lhs_iso``
+     - HELD is left only on RELEASE (PAR-6)
+   * - ``a_quiesce_count_start``, ``a_quiesce_count_step``,
+       ``a_quiesce_count_bound``, ``a_quiesce_timeout``
+     - ``lhs_iso``
+     - QUIESCE starts its count at 0, the count rises by one every cycle and
+       never passes 65,534, and the last cycle without an acknowledge leads
+       to HELD with the timeout flag set (PAR-4)
+   * - ``a_held_outputs``, ``a_idle_outputs``, ``a_reset_clamped``,
+       ``a_clamp_quiesced``, ``a_allow_needs_clamp``, ``a_allow_only_ready``,
+       ``a_gate_isolated``
+     - ``lhs_iso``
+     - Sequencing outputs of each state (section 9.1)
+   * - ``a_full_pair_i``, ``a_half_pair_i``
+     - ``lhs_occ``
+     - The capture pulse of a full-rate pair follows its launch in the next
+       cycle, and that of a half-rate pair two cycles later, whatever the
+       rate input, unless the session stops (PAR-20)
+   * - ``a_shift_needs_scan``, ``a_capture_no_scan``, ``a_one_domain``,
+       ``a_hold_paused_i``, ``a_div_range``
+     - ``lhs_occ``
+     - Shift enables only with scan enable, capture enables only without it
+       and never both domains at once, a hold only while paused, divider 4 to
+       16 (PAR-13, PAR-14)
+   * - ``a_total_within_acked``
+     - ``lhs_pwr_budget``
+     - The sum of ``held_tokens_o`` never exceeds the acknowledged budget,
+       which the checker follows from the rises of ``pwr_ack_o`` (TOK-5)
+   * - ``a_rise_within_force``
+     - ``lhs_pwr_budget``
+     - Outside the cycle after a commit, the holdings granted in a cycle fit
+       under the budget in force of that cycle (TOK-5, TOK-19)
+   * - ``a_ack_fits``
+     - ``lhs_pwr_budget``
+     - ``pwr_ack_o`` rises only while the held total fits the budget of the
+       requested level (TOK-7)
+   * - ``a_all_or_nothing``
+     - ``lhs_pwr_grant``
+     - A session holds nothing, or at least its price at the covered divider
+       of TOK-4 with the factor of TOK-2 under the tables in force
+   * - ``a_raise_confirmed``
+     - ``lhs_pwr_grant``
+     - A raise is sent only after the start grant is confirmed and while no
+       rate change of the session is unconfirmed, a confirmation with
+       ``no_effect`` set confirming nothing (TOK-22, TOK-23)
+   * - ``a_ramp_window``
+     - ``lhs_pwr_grant``
+     - The ramp amounts of TOK-19 granted in any RAMP_WINDOW consecutive
+       cycles total at most RAMP_STEP, checked while RAMP_STEP is unchanged
+       through the window (TOK-20)
 
 The checker reads the ramp amount of a grant at the ports: a start grant
 (SET_RATE with ``start`` set) draws the holding, and a resume or raise draws
