@@ -398,8 +398,7 @@ divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
 before the first shift.
 
 6 Formal proofs
-========
-
+===============
 
 6.1 Proofs
 ----------
@@ -582,7 +581,7 @@ failure describes. The simulation tests do not produce either counterexample
 above. Their engine model sets ``no_effect`` only on a message of an old epoch,
 which arrives after the stall that paused the session, and their software
 does not write the shadow tables while a commit is pending.
-=======
+
 7 Coverage and initial state
 ============================
 
