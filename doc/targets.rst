@@ -220,13 +220,13 @@ Test                Seed   Figure                                               
                            above the new budget at the request (limit 64)
 ``cut_latency``     2      Worst 34.4 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``utilization``     1      0.9674 of the budget over a 10,000-cycle window,      pass
-                           9 to 12 commands waiting, 10 aged (longest wait
-                           4,071 cycles), all 8 base costs admitted
-``utilization``     1      0.9496 over 200,000 cycles (``make utilization``,     pass
-                           56,626 samples), 8 to 12 commands waiting, 270
-                           aged (longest wait 6,372 cycles), all 8 base costs
-                           admitted, 20,842 samples with the oldest command
+``utilization``     1      0.9702 of the budget over a 10,000-cycle window,      pass
+                           8 to 12 commands waiting, 7 aged (longest wait
+                           4,041 cycles), all 8 base costs admitted
+``utilization``     1      0.9585 over 200,000 cycles (``make utilization``,     pass
+                           56,604 samples), 8 to 12 commands waiting, 206
+                           aged (longest wait 4,938 cycles), all 8 base costs
+                           admitted, 16,916 samples with the oldest command
                            not fitting and a younger one fitting
 ``ramp_release``    1      93 current steps, at most 100 in any 256-cycle        pass
                            window, ramp cost rise 100 (RAMP_STEP 100). Every
