@@ -295,12 +295,14 @@ TOK-25
   So nothing is paused while every session at divider 16 fits.
 
 TOK-26
-  The solver decides at edge 7 (counted as in TOK-6). The throttle and pause
-  messages for every affected engine are handed to the session table together in
-  the next cycle, or later for a partition whose control message slot is busy. A
-  session paused before its start grant loses its holding at once without a
-  message. A throttle is not sent to a session already at divider 16 or with a
-  throttle or pause unconfirmed.
+  The solver decides at edge 7 (counted as in TOK-6), or later while the
+  divider-16 price of a running session is still being recomputed after its
+  UP_LOADED (TOK-22a). The throttle and pause messages for every affected engine
+  are handed to the session table together in the next cycle, or later for a
+  partition whose control message slot is busy. A session paused before its
+  start grant loses its holding at once without a message. A throttle is not
+  sent to a session already at divider 16 or with a throttle or pause
+  unconfirmed.
 
 8.7 Reservations
 ----------------

@@ -60,9 +60,9 @@ module lhs_pwr
   localparam int unsigned ROOM_W     = TOTAL_W + 2;
   localparam int unsigned MODE_W     = 2;
 
-  // Grants are held for 16 cycles beyond the 256-cycle window, because the
-  // delay from a grant to its first shift period at the ports varies by up to
-  // 20 partition cycles (a full down FIFO and the wait for a rate point).
+  // A grant stays charged 16 cycles beyond the 256-cycle window, because the
+  // delay from a grant to its first shift period at the ports varies by about
+  // 10 cycles (a full down FIFO and the wait for a rate point).
   localparam int unsigned RAMP_MARGIN = 16;
   localparam int unsigned RAMP_HOLD   = RAMP_WINDOW + RAMP_MARGIN;
 
@@ -108,7 +108,7 @@ module lhs_pwr
   logic                            stop;
   logic [BUDGET_W-1:0]             shadow_budget;
   logic [TOTAL_W-1:0]              room_free;
-  logic signed [TOTAL_W+1:0]       room;
+  logic signed [ROOM_W-1:0]        room;
   logic signed [COST_W+1:0]        ramp_left;
 
   lhs_pwr_prices_t [NUM_SESS-1:0]  prices;
@@ -504,27 +504,19 @@ module lhs_pwr
     .admit_o           (grant_admit)
   );
 
-  // Budget and ramp amounts of the grant
+  // Budget and ramp amounts of the grant. At most one grant is made, so the
+  // amounts are ORed rather than chained through a priority mux.
   always_comb begin
-    grant_amount = '0;
+    grant_amount = grant_admit ? TOTAL_W'(offer_cost_i) : '0;
     draw_amount  = '0;
     for (int s = 0; s < NUM_SESS; s++) begin
-      if (grant_start[s] && !started[s] && !paused[s]) begin
-        draw_amount = held[s];
-      end
-      if (grant_start[s] && paused[s]) begin
-        grant_amount = TOTAL_W'(prices[s].slow);
-      end
-      if (grant_start[s] && started[s] && paused[s]) begin
-        draw_amount = prices[s].slow;
-      end
-      if (grant_raise[s]) begin
-        grant_amount = TOTAL_W'(raise_amount[s]);
-        draw_amount  = raise_amount[s];
-      end
-    end
-    if (grant_admit) begin
-      grant_amount = TOTAL_W'(offer_cost_i);
+      grant_amount = grant_amount |
+                     ((grant_start[s] && paused[s]) ? TOTAL_W'(prices[s].slow) : '0) |
+                     (grant_raise[s] ? TOTAL_W'(raise_amount[s]) : '0);
+      draw_amount  = draw_amount |
+                     ((grant_start[s] && !started[s] && !paused[s]) ? held[s] : '0) |
+                     ((grant_start[s] && started[s] && paused[s]) ? prices[s].slow : '0) |
+                     (grant_raise[s] ? raise_amount[s] : '0);
     end
   end
 
@@ -626,7 +618,9 @@ module lhs_pwr
   `LHS_ASSERT_I(a_bound_covers_held, settling || held_exact <= held_bound, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Ramp amounts of the last RAMP_HOLD cycles, kept apart from the slot ring
+`ifndef FORMAL
+  // Ramp amounts of the last RAMP_HOLD cycles, kept apart from the slot ring.
+  // The history is left out of proofs, which check the ring in lhs_pwr_ramp.
   logic [RAMP_HOLD-1:0][COST_W-1:0]   ramp_history_q;
   logic [TOTAL_W-1:0]                 ramp_window_q;
   logic [TOTAL_W-1:0]                 ramp_window;
@@ -646,6 +640,7 @@ module lhs_pwr
   `LHS_ASSERT_I(a_ramp_rolling_window,
                 draw_amount == '0 || ramp_window <= TOTAL_W'(tables_i.ramp_step),
                 clk_i, rst_ni)
+`endif
 `endif
 
 endmodule

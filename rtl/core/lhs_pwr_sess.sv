@@ -206,7 +206,11 @@ module lhs_pwr_sess
       target_d[s]      = target_q[s];
       div_d[s]         = div_q[s];
       held_d[s]        = held_q[s];
-      pause_wait_d[s]  = '0;
+
+      // An admission finds the partition idle, so the pause count needs no
+      // grant and stays off the grant path
+      pause_wait_d[s]  = !(live_q[s] && paused_q[s]) ? '0 :
+                         waited_q[s] ? pause_wait_q[s] : pause_wait_q[s] + WAIT_BOUND_W'(1);
 
       // Outgoing message
       msg          = '0;
@@ -339,9 +343,6 @@ module lhs_pwr_sess
           reprice_d[s]     = 1'b0;
         end
 
-        if (paused_q[s]) begin
-          pause_wait_d[s] = waited_q[s] ? pause_wait_q[s] : pause_wait_q[s] + WAIT_BOUND_W'(1);
-        end
       end
 
       if (end_i[s]) begin

@@ -345,8 +345,8 @@ module tb_pwr;
       max_window_charge = sum;
     end
     if (sum > int'(tables.ramp_step)) begin
-      fail($sformatf("ramp: %0d tokens granted in 256 cycles up to cycle %0d, step %0d",
-                     sum, at, tables.ramp_step));
+      fail($sformatf("ramp: %0d tokens granted in %0d cycles up to cycle %0d, step %0d",
+                     sum, RAMP_HOLD, at, tables.ramp_step));
     end
   endtask
 
