@@ -179,8 +179,11 @@ TOK-18
 
 TOK-19
   A grant fits when its budget amount is at most the headroom and its ramp amount
-  is at most the ramp allowance. The following table lists the amounts of each
-  grant.
+  is at most the ramp allowance. The headroom and the allowance are registered,
+  so no admission, resume, re-booking or raise is made in the cycle after a grant
+  with a nonzero budget amount, and no start grant, resume or raise in the cycle
+  after a grant with a nonzero ramp amount. The following table lists the
+  amounts of each grant.
 
   ====================  ============================  ============================
   Grant                 Budget amount                 Ramp amount
@@ -237,8 +240,8 @@ TOK-22a
   and one for the shadow tables, each taking one session per cycle. A session's
   prices are recomputed after any change of its covered divider, its pricing
   factor or the tables, and a raise, resume, re-booking or reservation of the
-  session waits until they are in. The wait is 4 cycles for one session alone
-  and at most ``NUM_SESS + 7`` cycles (31) when every session changes at once,
+  session waits until they are in. The wait is 5 cycles for one session alone
+  and at most ``NUM_SESS + 8`` cycles (32) when every session changes at once,
   plus one cycle for every admission or UP_LOADED of another session in the
   meantime, because a change of the pricing factor is served first. At a commit
   the shadow prices become the prices in force, so nothing waits after it.

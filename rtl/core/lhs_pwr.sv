@@ -109,7 +109,10 @@ module lhs_pwr
   logic [BUDGET_W-1:0]             shadow_budget;
   logic [TOTAL_W-1:0]              room_free;
   logic signed [ROOM_W-1:0]        room;
+  logic signed [ROOM_W-1:0]        room_base_q;
+  logic                            room_busy_q;
   logic signed [COST_W+1:0]        ramp_left;
+  logic                            ramp_busy;
 
   lhs_pwr_prices_t [NUM_SESS-1:0]  prices;
   logic [NUM_SESS-1:0]             slow_valid;
@@ -137,8 +140,10 @@ module lhs_pwr
     .rate_valid_i     (rate_valid),
     .shadow_prices_i  (shadow_prices),
     .commit_apply_i   (commit_apply),
-    .room_i           (room),
+    .room_i           (room_base_q),
+    .room_busy_i      (room_busy_q),
     .allow_i          (ramp_left),
+    .allow_busy_i     (ramp_busy),
     .start_req_o      (start_req),
     .raise_req_o      (raise_req),
     .raise_amount_o   (raise_amount),
@@ -302,9 +307,12 @@ module lhs_pwr
   // Headroom and ramp allowance
   // ===========================================================================
 
-  logic signed [ROOM_W-1:0] room_base_q;
   logic [TOTAL_W-1:0]       ramp_spent;
 
+  // The headroom and the allowance are registered and leave out the grant of
+  // the last cycle. A grant that takes budget or ramp therefore waits while
+  // the last cycle's grant took the same, which keeps the subtraction off the
+  // grant path.
   assign room       = room_base_q - ROOM_W'(signed'({1'b0, grant1_q}));
   assign room_free  = (room > 0) ? TOTAL_W'(room) : '0;
 
@@ -315,11 +323,13 @@ module lhs_pwr
       grant1_q    <= '0;
       grant2_q    <= '0;
       room_base_q <= '0;
+      room_busy_q <= 1'b0;
     end else begin
       partial_q   <= partial_d;
       total_q     <= partial_sum;
       grant1_q    <= grant_amount;
       grant2_q    <= grant1_q;
+      room_busy_q <= (grant_amount != '0);
       room_base_q <= ROOM_W'(signed'({1'b0, budget_in_force})) -
                      ROOM_W'(signed'({1'b0, partial_sum})) -
                      ROOM_W'(signed'({1'b0, grant1_q}));
@@ -334,6 +344,7 @@ module lhs_pwr
     .step_i  (tables_i.ramp_step),
     .draw_i  (draw_amount),
     .allow_o (ramp_left),
+    .busy_o  (ramp_busy),
     .spent_o (ramp_spent)
   );
 
@@ -481,7 +492,8 @@ module lhs_pwr
   logic admit_reserved;
   logic admit_other;
 
-  assign admit_fit      = offer_valid_i && ($signed({2'b00, TOTAL_W'(offer_cost_i)}) <= room) &&
+  assign admit_fit      = offer_valid_i && !room_busy_q &&
+                          ($signed({2'b00, TOTAL_W'(offer_cost_i)}) <= room_base_q) &&
                           ((offer_part_hot & live) == '0) && (offer_part_hot != '0);
   assign admit_reserved = admit_fit && offer_reserved_i;
   assign admit_other    = admit_fit && !offer_reserved_i;
@@ -587,7 +599,7 @@ module lhs_pwr
                 !commit_apply || commit_exact <= TOTAL_W'(shadow_budget),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_draw_within_ramp,
-                draw_amount == '0 || $signed({2'b00, draw_amount}) <= ramp_left,
+                draw_amount == '0 || (!ramp_busy && $signed({2'b00, draw_amount}) <= ramp_left),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_no_grant_in_cut, !cut || (grant_amount == '0 && draw_amount == '0), clk_i, rst_ni)
 

@@ -84,7 +84,12 @@ module lhs_pwr_pricer
   // ===========================================================================
 
   // A session whose factor changed goes first, because its divider-16 price
-  // holds up the cut solver. Each class is served round-robin.
+  // holds up the cut solver. Each class is served round-robin. The choice is
+  // made from the validity of the last cycle, which keeps the table compare
+  // off the issue path, so a written session stays in flight for one more
+  // cycle.
+  logic [NUM_SESS-1:0] slow_valid_q;
+  logic [NUM_SESS-1:0] rate_valid_q;
   logic [NUM_SESS-1:0] in_flight;
   logic [NUM_SESS-1:0] want_slow;
   logic [NUM_SESS-1:0] want_rate;
@@ -112,8 +117,8 @@ module lhs_pwr_pricer
   endfunction
 
   always_comb begin
-    want_slow = live_i & ~slow_valid & ~in_flight;
-    want_rate = live_i & ~rate_valid & ~in_flight;
+    want_slow = live_i & ~slow_valid_q & ~in_flight;
+    want_rate = live_i & ~rate_valid_q & ~in_flight;
     pick      = (want_slow != '0) ? rotate_pick(want_slow, after_q) : rotate_pick(want_rate, after_q);
     pick_any  = (pick != '0);
   end
@@ -124,8 +129,8 @@ module lhs_pwr_pricer
   logic [SESS_W-1:0]    issue_sess_q;
   lhs_pwr_price_key_t   issue_key_q;
   logic [BASE_W-1:0]    issue_base_q;
-  logic [FACTOR_W-1:0]  issue_factor_q;
-  logic [DIV_W-1:0]     issue_div_q;
+  logic [FACTOR_W-1:0]  issue_factor;
+  logic [DIV_W-1:0]     issue_div;
   logic [SESS_W-1:0]    pick_index;
   lhs_pwr_price_key_t   pick_key;
   logic [BASE_W-1:0]    pick_base;
@@ -145,15 +150,17 @@ module lhs_pwr_pricer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slow_valid_q   <= '0;
+      rate_valid_q   <= '0;
       after_q        <= '0;
       issue_q        <= 1'b0;
       issue_stale_q  <= 1'b0;
       issue_sess_q   <= '0;
       issue_key_q    <= '0;
       issue_base_q   <= '0;
-      issue_factor_q <= '0;
-      issue_div_q    <= DIV_SLOW;
     end else begin
+      slow_valid_q   <= slow_valid;
+      rate_valid_q   <= rate_valid;
       if (pick_any) begin
         after_q <= ~((pick << 1) - NUM_SESS'(1));
       end
@@ -162,10 +169,12 @@ module lhs_pwr_pricer
       issue_sess_q   <= pick_index;
       issue_key_q    <= pick_key;
       issue_base_q   <= pick_base;
-      issue_factor_q <= factor_of(factor_i, pick_key.mode, pick_key.loaded);
-      issue_div_q    <= pick_key.div;
     end
   end
+
+  // A table change while the factor is looked up here marks the entry stale
+  assign issue_factor = factor_of(factor_i, issue_key_q.mode, issue_key_q.loaded);
+  assign issue_div    = issue_key_q.div;
 
   // ===========================================================================
   // Price pipelines
@@ -180,6 +189,8 @@ module lhs_pwr_pricer
 
   tag_t               tag1_q;
   tag_t               tag2_q;
+  logic               written_q;
+  logic [SESS_W-1:0]  written_sess_q;
   logic [DIV_W-1:0]   div_next;
   logic [COST_W-1:0]  cost_next;
   logic [COST_W-1:0]  cost_now;
@@ -188,13 +199,13 @@ module lhs_pwr_pricer
   logic [0:0]         unused_key_now;
   logic [0:0]         unused_key_slow;
 
-  assign div_next = (issue_div_q > DIV_FAST) ? issue_div_q - DIV_W'(1) : issue_div_q;
+  assign div_next = (issue_div > DIV_FAST) ? issue_div - DIV_W'(1) : issue_div;
 
   lhs_pwr_price u_next (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .base_i   (issue_base_q),
-    .factor_i (issue_factor_q),
+    .factor_i (issue_factor),
     .div_i    (div_next),
     .key_i    (1'b0),
     .cost_o   (cost_next),
@@ -205,8 +216,8 @@ module lhs_pwr_pricer
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .base_i   (issue_base_q),
-    .factor_i (issue_factor_q),
-    .div_i    (issue_div_q),
+    .factor_i (issue_factor),
+    .div_i    (issue_div),
     .key_i    (1'b0),
     .cost_o   (cost_now),
     .key_o    (unused_key_now)
@@ -216,7 +227,7 @@ module lhs_pwr_pricer
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .base_i   (issue_base_q),
-    .factor_i (issue_factor_q),
+    .factor_i (issue_factor),
     .div_i    (DIV_SLOW),
     .key_i    (1'b0),
     .cost_o   (cost_slow),
@@ -227,14 +238,18 @@ module lhs_pwr_pricer
   // session picked in the cycle of a copy has read the old tables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag1_q <= '0;
-      tag2_q <= '0;
+      tag1_q         <= '0;
+      tag2_q         <= '0;
+      written_q      <= 1'b0;
+      written_sess_q <= '0;
     end else begin
-      tag1_q.valid <= issue_q;
-      tag1_q.stale <= issue_stale_q || table_change || load_i;
-      tag1_q.sess  <= issue_sess_q;
-      tag1_q.key   <= issue_key_q;
-      tag2_q       <= tag1_q;
+      tag1_q.valid   <= issue_q;
+      tag1_q.stale   <= issue_stale_q || table_change || load_i;
+      tag1_q.sess    <= issue_sess_q;
+      tag1_q.key     <= issue_key_q;
+      tag2_q         <= tag1_q;
+      written_q      <= tag2_q.valid;
+      written_sess_q <= tag2_q.sess;
       if (table_change || load_i) begin
         tag2_q.stale <= 1'b1;
       end
@@ -246,7 +261,8 @@ module lhs_pwr_pricer
     for (int s = 0; s < NUM_SESS; s++) begin
       in_flight[s] = (issue_q && issue_sess_q == SESS_W'(s)) ||
                      (tag1_q.valid && tag1_q.sess == SESS_W'(s)) ||
-                     (tag2_q.valid && tag2_q.sess == SESS_W'(s));
+                     (tag2_q.valid && tag2_q.sess == SESS_W'(s)) ||
+                     (written_q && written_sess_q == SESS_W'(s));
     end
   end
 

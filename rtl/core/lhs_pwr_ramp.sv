@@ -17,6 +17,7 @@ module lhs_pwr_ramp
   input  logic [COST_W-1:0]   draw_i,
 
   output logic signed [COST_W+1:0] allow_o,
+  output logic                busy_o,
   output logic [TOTAL_W-1:0]  spent_o
 );
 
@@ -33,8 +34,9 @@ module lhs_pwr_ramp
   // Slot sums
   // ===========================================================================
 
-  // The grant of the last cycle is kept apart and taken off the allowance
-  // directly, so the grant path ends at draw_q and not in an adder.
+  // The grant of the last cycle is kept apart in draw_q and left out of the
+  // allowance, and busy_o holds off every ramp grant in that cycle, so the
+  // grant path ends at draw_q and not in an adder.
   logic [SLOT_W-1:0]           slot_cycle_q;
   logic [COST_W-1:0]           draw_q;
   logic [SUM_W-1:0]            current_q;
@@ -76,8 +78,8 @@ module lhs_pwr_ramp
   // amount still charged, and nothing fits until enough slots are returned.
   localparam int unsigned ALLOW_W = COST_W + 2;
 
-  assign allow_o = $signed(ALLOW_W'(step_i)) - $signed(ALLOW_W'(spent_q)) -
-                   $signed(ALLOW_W'(draw_q));
+  assign allow_o = $signed(ALLOW_W'(step_i)) - $signed(ALLOW_W'(spent_q));
+  assign busy_o  = (draw_q != '0);
   assign spent_o = TOTAL_W'(spent_q) + TOTAL_W'(draw_q);
 
   // ===========================================================================
@@ -94,7 +96,7 @@ module lhs_pwr_ramp
   end
 
   `LHS_ASSERT_I(a_draw_within_allowance,
-                draw_i == '0 || $signed({2'b00, draw_i}) <= allow_o,
+                draw_i == '0 || (!busy_o && $signed({2'b00, draw_i}) <= allow_o),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_spent_is_ring_total, TOTAL_W'(spent_q) == ring_total, clk_i, rst_ni)
 

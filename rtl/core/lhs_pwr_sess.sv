@@ -24,7 +24,9 @@ module lhs_pwr_sess
 
   // Headroom and ramp allowance of this cycle
   input  logic signed [TOTAL_W+1:0]           room_i,
+  input  logic                                room_busy_i,
   input  logic signed [COST_W+1:0]            allow_i,
+  input  logic                                allow_busy_i,
 
   // Requests and grants
   output logic [NUM_SESS-1:0]                 start_req_o,
@@ -118,13 +120,15 @@ module lhs_pwr_sess
   // Headroom and allowance go negative rather than saturate, which keeps a
   // clamp and its fan-out off the grant path
   function automatic logic fits(input logic [COST_W-1:0] amount,
-                                input logic signed [TOTAL_W+1:0] free);
-    return $signed({2'b00, TOTAL_W'(amount)}) <= free;
+                                input logic signed [TOTAL_W+1:0] free,
+                                input logic busy);
+    return !busy && ($signed({2'b00, TOTAL_W'(amount)}) <= free);
   endfunction
 
   function automatic logic ramp_fits(input logic [COST_W-1:0] amount,
-                                     input logic signed [COST_W+1:0] allow);
-    return $signed({2'b00, amount}) <= allow;
+                                     input logic signed [COST_W+1:0] allow,
+                                     input logic busy);
+    return !busy && ($signed({2'b00, amount}) <= allow);
   endfunction
 
   always_comb begin
@@ -140,16 +144,17 @@ module lhs_pwr_sess
       slow_held[s]    = (slow < held_q[s]) ? slow : held_q[s];
 
       start_req[s]  = live_q[s] && !started_q[s] && !paused_q[s] && iso_seen_q[s] &&
-                      rate_ready_i[s] && ramp_fits(held_q[s], allow_i);
+                      rate_ready_i[s] && ramp_fits(held_q[s], allow_i, allow_busy_i);
       resume_req[s] = live_q[s] && started_q[s] && paused_q[s] && !outstanding_q[s] &&
-                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(slow, allow_i) &&
-                      fits(slow, room_i);
+                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(slow, allow_i, allow_busy_i) &&
+                      fits(slow, room_i, room_busy_i);
       rebook_req[s] = live_q[s] && !started_q[s] && paused_q[s] && slow_valid_i[s] &&
-                      fits(slow, room_i);
+                      fits(slow, room_i, room_busy_i);
       raise_req[s]  = live_q[s] && started_q[s] && confirmed_q[s] && !paused_q[s] &&
                       !outstanding_q[s] && !reprice_q[s] && rate_valid_i[s] &&
                       (div_q[s] > target_q[s]) && rate_ready_i[s] &&
-                      ramp_fits(raise_amount[s], allow_i) && fits(raise_amount[s], room_i);
+                      ramp_fits(raise_amount[s], allow_i, allow_busy_i) &&
+                      fits(raise_amount[s], room_i, room_busy_i);
     end
   end
 

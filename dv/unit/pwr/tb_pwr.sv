@@ -142,6 +142,7 @@ module tb_pwr;
   int       loaded_at [NUM_PART];
   int       idle_until[NUM_PART];
   int       start_at  [NUM_PART];
+  bit       cut_throttled[NUM_PART];
 
   // Engine models
   bit       eng_started [NUM_PART];
@@ -231,6 +232,9 @@ module tb_pwr;
     pwr_busy   = 1'b1;
     start      = cycle;
     cut_window = budget_of(tables, level) < budget_of(tables, acked_level);
+    for (int p = 0; p < NUM_PART; p++) begin
+      cut_throttled[p] = 1'b0;
+    end
     if (verbose) begin
       $display("cycle %0d request level %0d cut %0d", cycle, level, cut_window);
     end
@@ -439,6 +443,13 @@ module tb_pwr;
       end
       hold_sum = sum_held;
 
+      // The headroom offered to the scheduler never exceeds the real one while
+      // grants run
+      if (!status.grants_stopped && int'(room) > 0 && int'(room) > int'(budget_in_force) - sum_held) begin
+        fail($sformatf("headroom %0d above budget in force %0d less held total %0d", room,
+                       budget_in_force, sum_held));
+      end
+
       // A cut is acknowledged within 3 cycles of the held total fitting
       if (cut_window && pwr_busy && cycle > req_cycle + 6 && !pwr_ack &&
           sum_held <= budget_of(tables, req_level)) begin
@@ -572,6 +583,7 @@ module tb_pwr;
           end else if (int'(m.rate.div) == DIV_MAX) begin
             newest_kind[p] = KIND_THROTTLE;
             slowing[p]     = 1'b1;
+            cut_throttled[p] = cut_throttled[p] || cut_window;
             n_throttle++;
             check_newest_first(p, 1'b0);
           end else begin
@@ -1058,15 +1070,20 @@ module tb_pwr;
       end
     end
 
-    // Level 4 (500): the two newest sessions are throttled and nothing pauses
+    // Level 4 (500): the two newest sessions are throttled and nothing pauses.
+    // The cut can be acknowledged once the first throttle is confirmed, so the
+    // second is checked as sent rather than applied.
     pwr_request(4);
     for (int i = 0; i < 4; i++) begin
       automatic int p = parts[i];
       if (ack_paused[p]) begin
         fail($sformatf("partition %0d paused where throttling was enough", p));
       end
-      if (ack_div[p] != ((i < 2) ? 8 : DIV_MAX)) begin
+      if (i < 2 && (ack_div[p] != 8 || cut_throttled[p])) begin
         fail($sformatf("partition %0d at divider %0d after the cut to 500", p, ack_div[p]));
+      end
+      if (i >= 2 && !cut_throttled[p]) begin
+        fail($sformatf("partition %0d not throttled by the cut to 500", p));
       end
     end
     repeat (500) @(posedge clk);
