@@ -117,6 +117,7 @@ module lhs_pwr
   lhs_pwr_prices_t [NUM_SESS-1:0]  prices;
   logic [NUM_SESS-1:0]             slow_valid;
   logic [NUM_SESS-1:0]             rate_valid;
+  logic [NUM_SESS-1:0]             price_write;
   lhs_pwr_prices_t [NUM_SESS-1:0]  shadow_prices;
   logic [NUM_SESS-1:0]             shadow_slow_valid;
   logic [NUM_SESS-1:0]             shadow_rate_valid;
@@ -138,6 +139,7 @@ module lhs_pwr
     .prices_i         (prices),
     .slow_valid_i     (slow_valid),
     .rate_valid_i     (rate_valid),
+    .price_write_i    (price_write),
     .shadow_prices_i  (shadow_prices),
     .commit_apply_i   (commit_apply),
     .room_i           (room_base_q),
@@ -189,6 +191,7 @@ module lhs_pwr
   logic [NUM_SESS-1:0]               shadow_ok;
   lhs_pwr_price_key_t [NUM_SESS-1:0] unused_live_keys;
   logic [NUM_SESS-1:0]               unused_live_ok;
+  logic [NUM_SESS-1:0]               unused_shadow_write;
 
   lhs_pwr_pricer #(
     .NUM_SESS (NUM_SESS)
@@ -211,7 +214,8 @@ module lhs_pwr
     .keys_o        (unused_live_keys),
     .ok_o          (unused_live_ok),
     .slow_valid_o  (slow_valid),
-    .rate_valid_o  (rate_valid)
+    .rate_valid_o  (rate_valid),
+    .write_o       (price_write)
   );
 
   lhs_pwr_pricer #(
@@ -235,7 +239,8 @@ module lhs_pwr
     .keys_o        (shadow_keys),
     .ok_o          (shadow_ok),
     .slow_valid_o  (shadow_slow_valid),
-    .rate_valid_o  (shadow_rate_valid)
+    .rate_valid_o  (shadow_rate_valid),
+    .write_o       (unused_shadow_write)
   );
 
   // ===========================================================================

@@ -35,7 +35,8 @@ module lhs_pwr_pricer
   output lhs_pwr_price_key_t [NUM_SESS-1:0]   keys_o,
   output logic [NUM_SESS-1:0]                 ok_o,
   output logic [NUM_SESS-1:0]                 slow_valid_o,
-  output logic [NUM_SESS-1:0]                 rate_valid_o
+  output logic [NUM_SESS-1:0]                 rate_valid_o,
+  output logic [NUM_SESS-1:0]                 write_o
 );
 
   localparam int unsigned SESS_W = (NUM_SESS > 1) ? $clog2(NUM_SESS) : 1;
@@ -270,6 +271,15 @@ module lhs_pwr_pricer
   // Price registers
   // ===========================================================================
 
+  logic [NUM_SESS-1:0] write;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SESS; s++) begin
+      write[s] = tag2_q.valid && !tag2_q.stale && !table_change && !load_i &&
+                 (tag2_q.sess == SESS_W'(s));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prices_q      <= '0;
@@ -291,7 +301,7 @@ module lhs_pwr_pricer
           table_ok_q <= '0;
         end
         for (int s = 0; s < NUM_SESS; s++) begin
-          if (tag2_q.valid && !tag2_q.stale && !table_change && tag2_q.sess == SESS_W'(s)) begin
+          if (write[s]) begin
             prices_q[s].next <= cost_next;
             prices_q[s].now  <= cost_now;
             prices_q[s].slow <= cost_slow;
@@ -308,6 +318,7 @@ module lhs_pwr_pricer
   assign ok_o         = table_ok_q & {NUM_SESS{!table_change}};
   assign slow_valid_o = slow_valid;
   assign rate_valid_o = rate_valid;
+  assign write_o      = write | {NUM_SESS{load_i}};
 
   // ===========================================================================
   // Assertions

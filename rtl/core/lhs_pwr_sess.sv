@@ -19,6 +19,7 @@ module lhs_pwr_sess
   input  lhs_pwr_prices_t [NUM_SESS-1:0]      prices_i,
   input  logic [NUM_SESS-1:0]                 slow_valid_i,
   input  logic [NUM_SESS-1:0]                 rate_valid_i,
+  input  logic [NUM_SESS-1:0]                 price_write_i,
   input  lhs_pwr_prices_t [NUM_SESS-1:0]      shadow_prices_i,
   input  logic                                commit_apply_i,
 
@@ -113,6 +114,8 @@ module lhs_pwr_sess
   logic [NUM_SESS-1:0]             rebook_req;
   logic [NUM_SESS-1:0]             raise_req;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_amount;
+  logic [NUM_SESS-1:0][COST_W-1:0] raise_amount_q;
+  logic [NUM_SESS-1:0]             raise_fresh_q;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_held;
   logic [NUM_SESS-1:0][COST_W-1:0] now_held;
   logic [NUM_SESS-1:0][COST_W-1:0] slow_held;
@@ -153,14 +156,28 @@ module lhs_pwr_sess
       raise_req[s]  = live_q[s] && started_q[s] && confirmed_q[s] && !paused_q[s] &&
                       !outstanding_q[s] && !reprice_q[s] && rate_valid_i[s] &&
                       (div_q[s] > target_q[s]) && rate_ready_i[s] &&
-                      ramp_fits(raise_amount[s], allow_i, allow_busy_i) &&
-                      fits(raise_amount[s], room_i, room_busy_i);
+                      raise_fresh_q[s] && ramp_fits(raise_amount_q[s], allow_i, allow_busy_i) &&
+                      fits(raise_amount_q[s], room_i, room_busy_i);
     end
   end
 
   assign start_req_o    = start_req | resume_req | rebook_req;
   assign raise_req_o    = raise_req;
-  assign raise_amount_o = raise_amount;
+  assign raise_amount_o = raise_amount_q;
+
+  // The raise amount is computed a cycle ahead. It is used only while the
+  // holding and the next price are the ones it was computed from.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_amount_q <= '0;
+      raise_fresh_q  <= '0;
+    end else begin
+      raise_amount_q <= raise_amount;
+      for (int s = 0; s < NUM_SESS; s++) begin
+        raise_fresh_q[s] <= (held_d[s] == held_q[s]) && !price_write_i[s];
+      end
+    end
+  end
 
   // ===========================================================================
   // Throttles and pauses from the solver
@@ -437,6 +454,12 @@ module lhs_pwr_sess
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  for (genvar s = 0; s < NUM_SESS; s++) begin : g_assert
+    `LHS_ASSERT_I(a_raise_amount_exact,
+                  !raise_req[s] || raise_amount_q[s] == raise_amount[s],
+                  clk_i, rst_ni)
+  end
 
   `LHS_ASSERT_I(a_admit_one_hot, (admit_i & (admit_i - 1'b1)) == '0, clk_i, rst_ni)
   `LHS_ASSERT_I(a_admit_idle, (admit_i & live_q) == '0, clk_i, rst_ni)
