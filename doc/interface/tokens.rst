@@ -187,8 +187,11 @@ TOK-18
 
 TOK-19
   A grant fits when its budget amount is at most the headroom and its ramp amount
-  is at most the ramp allowance. The following table lists the amounts of each
-  grant.
+  is at most the ramp allowance. The headroom and the allowance are registered,
+  so no admission, resume, re-booking or raise is made in the cycle after a grant
+  with a nonzero budget amount, and no start grant, resume or raise in the cycle
+  after a grant with a nonzero ramp amount. The following table lists the
+  amounts of each grant.
 
   ====================  ============================  ============================
   Grant                 Budget amount                 Ramp amount
@@ -245,8 +248,8 @@ TOK-22a
   and one for the shadow tables, each taking one session per cycle. A session's
   prices are recomputed after any change of its covered divider, its pricing
   factor or the tables, and a raise, resume, re-booking or reservation of the
-  session waits until they are in. The wait is 4 cycles for one session alone
-  and at most ``NUM_SESS + 7`` cycles (31) when every session changes at once,
+  session waits until they are in. The wait is 5 cycles for one session alone
+  and at most ``NUM_SESS + 8`` cycles (32) when every session changes at once,
   plus one cycle for every admission or UP_LOADED of another session in the
   meantime, because a change of the pricing factor is served first. At a commit
   the shadow prices become the prices in force, so nothing waits after it.
@@ -303,12 +306,14 @@ TOK-25
   So nothing is paused while every session at divider 16 fits.
 
 TOK-26
-  The solver decides at edge 7 (counted as in TOK-6). The throttle and pause
-  messages for every affected engine are handed to the session table together in
-  the next cycle, or later for a partition whose control message slot is busy. A
-  session paused before its start grant loses its holding at once without a
-  message. A throttle is not sent to a session already at divider 16 or with a
-  throttle or pause unconfirmed.
+  The solver decides at edge 7 (counted as in TOK-6), or later while the
+  divider-16 price of a running session is still being recomputed after its
+  UP_LOADED (TOK-22a). The throttle and pause messages for every affected engine
+  are handed to the session table together in the next cycle, or later for a
+  partition whose control message slot is busy. A session paused before its
+  start grant loses its holding at once without a message. A throttle is not
+  sent to a session already at divider 16 or with a throttle or pause
+  unconfirmed.
 
 8.7 Reservations
 ----------------

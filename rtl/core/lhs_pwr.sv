@@ -60,9 +60,9 @@ module lhs_pwr
   localparam int unsigned ROOM_W     = TOTAL_W + 2;
   localparam int unsigned MODE_W     = 2;
 
-  // Grants are held for 16 cycles beyond the 256-cycle window, because the
-  // delay from a grant to its first shift period at the ports varies by up to
-  // 20 partition cycles (a full down FIFO and the wait for a rate point).
+  // A grant stays charged 16 cycles beyond the 256-cycle window, because the
+  // delay from a grant to its first shift period at the ports varies by about
+  // 10 cycles (a full down FIFO and the wait for a rate point).
   localparam int unsigned RAMP_MARGIN = 16;
   localparam int unsigned RAMP_HOLD   = RAMP_WINDOW + RAMP_MARGIN;
 
@@ -108,12 +108,16 @@ module lhs_pwr
   logic                            stop;
   logic [BUDGET_W-1:0]             shadow_budget;
   logic [TOTAL_W-1:0]              room_free;
-  logic signed [TOTAL_W+1:0]       room;
+  logic signed [ROOM_W-1:0]        room;
+  logic signed [ROOM_W-1:0]        room_base_q;
+  logic                            room_busy_q;
   logic signed [COST_W+1:0]        ramp_left;
+  logic                            ramp_busy;
 
   lhs_pwr_prices_t [NUM_SESS-1:0]  prices;
   logic [NUM_SESS-1:0]             slow_valid;
   logic [NUM_SESS-1:0]             rate_valid;
+  logic [NUM_SESS-1:0]             price_write;
   lhs_pwr_prices_t [NUM_SESS-1:0]  shadow_prices;
   logic [NUM_SESS-1:0]             shadow_slow_valid;
   logic [NUM_SESS-1:0]             shadow_rate_valid;
@@ -135,10 +139,13 @@ module lhs_pwr
     .prices_i         (prices),
     .slow_valid_i     (slow_valid),
     .rate_valid_i     (rate_valid),
+    .price_write_i    (price_write),
     .shadow_prices_i  (shadow_prices),
     .commit_apply_i   (commit_apply),
-    .room_i           (room),
+    .room_i           (room_base_q),
+    .room_busy_i      (room_busy_q),
     .allow_i          (ramp_left),
+    .allow_busy_i     (ramp_busy),
     .start_req_o      (start_req),
     .raise_req_o      (raise_req),
     .raise_amount_o   (raise_amount),
@@ -184,6 +191,7 @@ module lhs_pwr
   logic [NUM_SESS-1:0]               shadow_ok;
   lhs_pwr_price_key_t [NUM_SESS-1:0] unused_live_keys;
   logic [NUM_SESS-1:0]               unused_live_ok;
+  logic [NUM_SESS-1:0]               unused_shadow_write;
 
   lhs_pwr_pricer #(
     .NUM_SESS (NUM_SESS)
@@ -206,7 +214,8 @@ module lhs_pwr
     .keys_o        (unused_live_keys),
     .ok_o          (unused_live_ok),
     .slow_valid_o  (slow_valid),
-    .rate_valid_o  (rate_valid)
+    .rate_valid_o  (rate_valid),
+    .write_o       (price_write)
   );
 
   lhs_pwr_pricer #(
@@ -230,7 +239,8 @@ module lhs_pwr
     .keys_o        (shadow_keys),
     .ok_o          (shadow_ok),
     .slow_valid_o  (shadow_slow_valid),
-    .rate_valid_o  (shadow_rate_valid)
+    .rate_valid_o  (shadow_rate_valid),
+    .write_o       (unused_shadow_write)
   );
 
   // ===========================================================================
@@ -302,9 +312,12 @@ module lhs_pwr
   // Headroom and ramp allowance
   // ===========================================================================
 
-  logic signed [ROOM_W-1:0] room_base_q;
   logic [TOTAL_W-1:0]       ramp_spent;
 
+  // The headroom and the allowance are registered and leave out the grant of
+  // the last cycle. A grant that takes budget or ramp therefore waits while
+  // the last cycle's grant took the same, which keeps the subtraction off the
+  // grant path.
   assign room       = room_base_q - ROOM_W'(signed'({1'b0, grant1_q}));
   assign room_free  = (room > 0) ? TOTAL_W'(room) : '0;
 
@@ -315,11 +328,13 @@ module lhs_pwr
       grant1_q    <= '0;
       grant2_q    <= '0;
       room_base_q <= '0;
+      room_busy_q <= 1'b0;
     end else begin
       partial_q   <= partial_d;
       total_q     <= partial_sum;
       grant1_q    <= grant_amount;
       grant2_q    <= grant1_q;
+      room_busy_q <= (grant_amount != '0);
       room_base_q <= ROOM_W'(signed'({1'b0, budget_in_force})) -
                      ROOM_W'(signed'({1'b0, partial_sum})) -
                      ROOM_W'(signed'({1'b0, grant1_q}));
@@ -334,6 +349,7 @@ module lhs_pwr
     .step_i  (tables_i.ramp_step),
     .draw_i  (draw_amount),
     .allow_o (ramp_left),
+    .busy_o  (ramp_busy),
     .spent_o (ramp_spent)
   );
 
@@ -481,7 +497,8 @@ module lhs_pwr
   logic admit_reserved;
   logic admit_other;
 
-  assign admit_fit      = offer_valid_i && ($signed({2'b00, TOTAL_W'(offer_cost_i)}) <= room) &&
+  assign admit_fit      = offer_valid_i && !room_busy_q &&
+                          ($signed({2'b00, TOTAL_W'(offer_cost_i)}) <= room_base_q) &&
                           ((offer_part_hot & live) == '0) && (offer_part_hot != '0);
   assign admit_reserved = admit_fit && offer_reserved_i;
   assign admit_other    = admit_fit && !offer_reserved_i;
@@ -504,27 +521,19 @@ module lhs_pwr
     .admit_o           (grant_admit)
   );
 
-  // Budget and ramp amounts of the grant
+  // Budget and ramp amounts of the grant. At most one grant is made, so the
+  // amounts are ORed rather than chained through a priority mux.
   always_comb begin
-    grant_amount = '0;
+    grant_amount = grant_admit ? TOTAL_W'(offer_cost_i) : '0;
     draw_amount  = '0;
     for (int s = 0; s < NUM_SESS; s++) begin
-      if (grant_start[s] && !started[s] && !paused[s]) begin
-        draw_amount = held[s];
-      end
-      if (grant_start[s] && paused[s]) begin
-        grant_amount = TOTAL_W'(prices[s].slow);
-      end
-      if (grant_start[s] && started[s] && paused[s]) begin
-        draw_amount = prices[s].slow;
-      end
-      if (grant_raise[s]) begin
-        grant_amount = TOTAL_W'(raise_amount[s]);
-        draw_amount  = raise_amount[s];
-      end
-    end
-    if (grant_admit) begin
-      grant_amount = TOTAL_W'(offer_cost_i);
+      grant_amount = grant_amount |
+                     ((grant_start[s] && paused[s]) ? TOTAL_W'(prices[s].slow) : '0) |
+                     (grant_raise[s] ? TOTAL_W'(raise_amount[s]) : '0);
+      draw_amount  = draw_amount |
+                     ((grant_start[s] && !started[s] && !paused[s]) ? held[s] : '0) |
+                     ((grant_start[s] && started[s] && paused[s]) ? prices[s].slow : '0) |
+                     (grant_raise[s] ? raise_amount[s] : '0);
     end
   end
 
@@ -595,7 +604,7 @@ module lhs_pwr
                 !commit_apply || commit_exact <= TOTAL_W'(shadow_budget),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_draw_within_ramp,
-                draw_amount == '0 || $signed({2'b00, draw_amount}) <= ramp_left,
+                draw_amount == '0 || (!ramp_busy && $signed({2'b00, draw_amount}) <= ramp_left),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_no_grant_in_cut, !cut || (grant_amount == '0 && draw_amount == '0), clk_i, rst_ni)
 
@@ -626,7 +635,9 @@ module lhs_pwr
   `LHS_ASSERT_I(a_bound_covers_held, settling || held_exact <= held_bound, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Ramp amounts of the last RAMP_HOLD cycles, kept apart from the slot ring
+`ifndef FORMAL
+  // Ramp amounts of the last RAMP_HOLD cycles, kept apart from the slot ring.
+  // The history is left out of proofs, which check the ring in lhs_pwr_ramp.
   logic [RAMP_HOLD-1:0][COST_W-1:0]   ramp_history_q;
   logic [TOTAL_W-1:0]                 ramp_window_q;
   logic [TOTAL_W-1:0]                 ramp_window;
@@ -646,6 +657,7 @@ module lhs_pwr
   `LHS_ASSERT_I(a_ramp_rolling_window,
                 draw_amount == '0 || ramp_window <= TOTAL_W'(tables_i.ramp_step),
                 clk_i, rst_ni)
+`endif
 `endif
 
 endmodule

@@ -19,12 +19,15 @@ module lhs_pwr_sess
   input  lhs_pwr_prices_t [NUM_SESS-1:0]      prices_i,
   input  logic [NUM_SESS-1:0]                 slow_valid_i,
   input  logic [NUM_SESS-1:0]                 rate_valid_i,
+  input  logic [NUM_SESS-1:0]                 price_write_i,
   input  lhs_pwr_prices_t [NUM_SESS-1:0]      shadow_prices_i,
   input  logic                                commit_apply_i,
 
   // Headroom and ramp allowance of this cycle
   input  logic signed [TOTAL_W+1:0]           room_i,
+  input  logic                                room_busy_i,
   input  logic signed [COST_W+1:0]            allow_i,
+  input  logic                                allow_busy_i,
 
   // Requests and grants
   output logic [NUM_SESS-1:0]                 start_req_o,
@@ -111,6 +114,8 @@ module lhs_pwr_sess
   logic [NUM_SESS-1:0]             rebook_req;
   logic [NUM_SESS-1:0]             raise_req;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_amount;
+  logic [NUM_SESS-1:0][COST_W-1:0] raise_amount_q;
+  logic [NUM_SESS-1:0]             raise_fresh_q;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_held;
   logic [NUM_SESS-1:0][COST_W-1:0] now_held;
   logic [NUM_SESS-1:0][COST_W-1:0] slow_held;
@@ -118,13 +123,15 @@ module lhs_pwr_sess
   // Headroom and allowance go negative rather than saturate, which keeps a
   // clamp and its fan-out off the grant path
   function automatic logic fits(input logic [COST_W-1:0] amount,
-                                input logic signed [TOTAL_W+1:0] free);
-    return $signed({2'b00, TOTAL_W'(amount)}) <= free;
+                                input logic signed [TOTAL_W+1:0] free,
+                                input logic busy);
+    return !busy && ($signed({2'b00, TOTAL_W'(amount)}) <= free);
   endfunction
 
   function automatic logic ramp_fits(input logic [COST_W-1:0] amount,
-                                     input logic signed [COST_W+1:0] allow);
-    return $signed({2'b00, amount}) <= allow;
+                                     input logic signed [COST_W+1:0] allow,
+                                     input logic busy);
+    return !busy && ($signed({2'b00, amount}) <= allow);
   endfunction
 
   always_comb begin
@@ -140,22 +147,37 @@ module lhs_pwr_sess
       slow_held[s]    = (slow < held_q[s]) ? slow : held_q[s];
 
       start_req[s]  = live_q[s] && !started_q[s] && !paused_q[s] && iso_seen_q[s] &&
-                      rate_ready_i[s] && ramp_fits(held_q[s], allow_i);
+                      rate_ready_i[s] && ramp_fits(held_q[s], allow_i, allow_busy_i);
       resume_req[s] = live_q[s] && started_q[s] && paused_q[s] && !outstanding_q[s] &&
-                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(slow, allow_i) &&
-                      fits(slow, room_i);
+                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(slow, allow_i, allow_busy_i) &&
+                      fits(slow, room_i, room_busy_i);
       rebook_req[s] = live_q[s] && !started_q[s] && paused_q[s] && slow_valid_i[s] &&
-                      fits(slow, room_i);
+                      fits(slow, room_i, room_busy_i);
       raise_req[s]  = live_q[s] && started_q[s] && confirmed_q[s] && !paused_q[s] &&
                       !outstanding_q[s] && !reprice_q[s] && rate_valid_i[s] &&
                       (div_q[s] > target_q[s]) && rate_ready_i[s] &&
-                      ramp_fits(raise_amount[s], allow_i) && fits(raise_amount[s], room_i);
+                      raise_fresh_q[s] && ramp_fits(raise_amount_q[s], allow_i, allow_busy_i) &&
+                      fits(raise_amount_q[s], room_i, room_busy_i);
     end
   end
 
   assign start_req_o    = start_req | resume_req | rebook_req;
   assign raise_req_o    = raise_req;
-  assign raise_amount_o = raise_amount;
+  assign raise_amount_o = raise_amount_q;
+
+  // The raise amount is computed a cycle ahead. It is used only while the
+  // holding and the next price are the ones it was computed from.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_amount_q <= '0;
+      raise_fresh_q  <= '0;
+    end else begin
+      raise_amount_q <= raise_amount;
+      for (int s = 0; s < NUM_SESS; s++) begin
+        raise_fresh_q[s] <= (held_d[s] == held_q[s]) && !price_write_i[s];
+      end
+    end
+  end
 
   // ===========================================================================
   // Throttles and pauses from the solver
@@ -206,7 +228,11 @@ module lhs_pwr_sess
       target_d[s]      = target_q[s];
       div_d[s]         = div_q[s];
       held_d[s]        = held_q[s];
-      pause_wait_d[s]  = '0;
+
+      // An admission finds the partition idle, so the pause count needs no
+      // grant and stays off the grant path
+      pause_wait_d[s]  = !(live_q[s] && paused_q[s]) ? '0 :
+                         waited_q[s] ? pause_wait_q[s] : pause_wait_q[s] + WAIT_BOUND_W'(1);
 
       // Outgoing message
       msg          = '0;
@@ -339,9 +365,6 @@ module lhs_pwr_sess
           reprice_d[s]     = 1'b0;
         end
 
-        if (paused_q[s]) begin
-          pause_wait_d[s] = waited_q[s] ? pause_wait_q[s] : pause_wait_q[s] + WAIT_BOUND_W'(1);
-        end
       end
 
       if (end_i[s]) begin
@@ -431,6 +454,12 @@ module lhs_pwr_sess
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  for (genvar s = 0; s < NUM_SESS; s++) begin : g_assert
+    `LHS_ASSERT_I(a_raise_amount_exact,
+                  !raise_req[s] || raise_amount_q[s] == raise_amount[s],
+                  clk_i, rst_ni)
+  end
 
   `LHS_ASSERT_I(a_admit_one_hot, (admit_i & (admit_i - 1'b1)) == '0, clk_i, rst_ni)
   `LHS_ASSERT_I(a_admit_idle, (admit_i & live_q) == '0, clk_i, rst_ni)
