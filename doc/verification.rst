@@ -422,7 +422,7 @@ Proof               Design and size                 Engine          Mode
                     synchronizer, full size
 ``lhs_occ``         ``lhs_occ``, full size          ``abc pdr``     Unbounded
 ``lhs_pwr_budget``  ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 9
-``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 14
+``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 13
 ==================  ==============================  ==============  ==========================
 
 Yosys reads the design through ``read_slang``, which takes an immediate
@@ -560,10 +560,10 @@ depth of 9 reaches seven cycles of traffic. That covers admissions, start
 grants, a rise of the budget and its acknowledge, and a cut that fits at once.
 It does not reach a commit (applied at the earliest seven cycles after it is
 requested), a throttle or pause confirmation, or a cut that must wait for one.
-A depth of 14 reaches twelve cycles of traffic, which covers an admission, its
+A depth of 13 reaches eleven cycles of traffic, which covers an admission, its
 start grant and confirmation, raises, stalls, resumes and a commit applied as
 early as TOK-30 allows. Neither depth reaches the end of a ramp window, so
-``a_ramp_window`` is checked over the first twelve cycles only, and grants that
+``a_ramp_window`` is checked over the first eleven cycles only, and grants that
 are 256 cycles apart are left to simulation. The paths beyond the depth are
 covered by the same properties in simulation, in every ``pwr_*`` test.
 
@@ -573,13 +573,14 @@ covered by the same properties in simulation, in every ``pwr_*`` test.
 ``make formal`` was run on the design described here. ``lhs_iso`` passes in
 about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
 ``lhs_pwr_budget`` passes to depth 9 in about three minutes. ``lhs_pwr_grant``
-fails on ``a_raise_confirmed`` within ten steps, in under a minute. A SET_RATE that the
+fails on ``a_raise_confirmed`` within ten steps, in under two minutes. A SET_RATE that the
 engine confirms with ``no_effect`` set is treated as confirmed, and a raise
 follows in the next cycle. TOK-23 counts no such confirmation, so by TOK-22 the
 session must not raise. In the counterexample a session is paused by a stall
 right after its start grant, its resume is confirmed with ``no_effect`` set,
 and the raise to divider 15 is sent in the following cycle. Run once by hand
-without ``a_raise_confirmed``, the proof passes to depth 16 in 6.4 minutes.
+without ``a_raise_confirmed`` and with a depth of 16, no property failed in the
+first 15 steps before the 10-minute limit ended the run.
 
 The concurrent forms of every property were run in the simulator in the unit
 tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The

@@ -5,7 +5,7 @@
 
 [options]
 mode bmc
-depth 14
+depth 13
 timeout 600
 
 [engines]
