@@ -492,21 +492,28 @@ module lhs_eng_ctrl
                      || (!rate_req_q.pause && !rate_in_force_i.pause
                          && (rate_req_q.div > rate_in_force_i.div));
 
+  logic cycles_low_max_q;
+  logic cycles_max;
+
+  assign cycles_max = cycles_low_max_q && (cycles_q[CYCLES_W-1:CYCLES_W/2] == '1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_active_q <= 1'b0;
       stall_timer_q  <= '0;
       stalls_q       <= '0;
       throttles_q    <= '0;
-      cycles_q       <= '0;
-      cycles_run_q   <= 1'b0;
+      cycles_q         <= '0;
+      cycles_low_max_q <= 1'b0;
+      cycles_run_q     <= 1'b0;
     end else if ((state_q == C_IDLE) && start_i) begin
       stall_active_q <= 1'b0;
       stall_timer_q  <= '0;
       stalls_q       <= '0;
       throttles_q    <= '0;
-      cycles_q       <= '0;
-      cycles_run_q   <= 1'b0;
+      cycles_q         <= '0;
+      cycles_low_max_q <= 1'b0;
+      cycles_run_q     <= 1'b0;
     end else begin
       // One stall per blocked boundary: a pause keeps it and its time, so a
       // resume that finds the data still missing pauses again at once
@@ -534,8 +541,15 @@ module lhs_eng_ctrl
       end else if ((block_end && blk_final_q) || abort_now) begin
         cycles_run_q <= 1'b0;
       end
-      if (cycles_run_q && (cycles_q != '1)) begin
-        cycles_q <= cycles_q + 1'b1;
+      // The count saturates. The carry into the upper half and the
+      // saturation test come from a registered flag for a full lower half,
+      // so no 32-bit carry chain is left in one cycle.
+      if (cycles_run_q && !cycles_max) begin
+        cycles_q[CYCLES_W/2-1:0] <= cycles_q[CYCLES_W/2-1:0] + 1'b1;
+        cycles_low_max_q         <= &cycles_q[CYCLES_W/2-1:1] && !cycles_q[0];
+        if (cycles_low_max_q) begin
+          cycles_q[CYCLES_W-1:CYCLES_W/2] <= cycles_q[CYCLES_W-1:CYCLES_W/2] + 1'b1;
+        end
       end
     end
   end
@@ -675,6 +689,8 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_live_decode, live_q == (state_q != C_IDLE), clk_i, rst_ni)
   `LHS_ASSERT(a_abortable_decode, abortable_q == abortable, clk_i, rst_ni)
   `LHS_ASSERT(a_report_decode, report_req_q == (state_q == C_REPORT), clk_i, rst_ni)
+  `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_aborted_decode, aborted_req_q == (state_q == C_ABORT_SEND), clk_i, rst_ni)
   `LHS_ASSERT(a_flush_start, start_flush == ((state_q == C_ISO) && (state_d == C_ARM2)), clk_i,
               rst_ni)

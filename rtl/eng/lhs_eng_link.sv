@@ -204,23 +204,45 @@ module lhs_eng_link
   // An ABORT for a session that has its configuration but no START
   assign abort_config = msg_live && (kind == DN_ABORT) && !live_i && data_tag_ok;
 
+  // A configuration word never meets a session end, which comes only with a
+  // live session, nor an ABORT. The fields therefore load on the word alone,
+  // which keeps the report handshake off their enables.
+  logic cfg_write;
+  logic cfg_clear;
+
+  assign cfg_write = is_config && !live_i && !link_fall;
+  assign cfg_clear = link_fall || session_end_i || (abort_config && dispatch);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q        <= '0;
       cfg_tag_q    <= '0;
       cfg_words_q  <= '0;
       cfg_active_q <= 1'b0;
       load_q       <= 1'b0;
     end else begin
       load_q <= 1'b0;
-      if (link_fall || session_end_i || (abort_config && dispatch)) begin
+      if (cfg_clear) begin
         cfg_active_q <= 1'b0;
         cfg_words_q  <= '0;
-      end else if (is_config && !live_i) begin
+      end else if (cfg_write) begin
         if (config_new) begin
           cfg_tag_q    <= msg_q.tag;
           cfg_active_q <= 1'b1;
           cfg_words_q  <= WORD_W'(1);
+        end else begin
+          cfg_words_q <= cfg_words_q + 1'b1;
+          load_q      <= (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      if (cfg_write) begin
+        if (config_new) begin
           cfg_q.pattern_count <= word0.pattern_count;
           cfg_q.chain_len     <= word0.chain_len;
           cfg_q.window_exp    <= word0.window_exp;
@@ -229,7 +251,6 @@ module lhs_eng_link
           cfg_q.mask_mode     <= word0.mask_mode;
           cfg_q.mask_count    <= word0.mask_count;
         end else begin
-          cfg_words_q <= cfg_words_q + 1'b1;
           unique case (cfg_words_q)
             WORD_W'(1): begin
               cfg_q.dead_before <= word1.dead_before;
@@ -240,7 +261,6 @@ module lhs_eng_link
             WORD_W'(3): cfg_q.weight_seed <= word3.weight_seed;
             default:    cfg_q.mask_seed   <= msg_q.payload;
           endcase
-          load_q <= (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
         end
       end
 
@@ -571,6 +591,7 @@ module lhs_eng_link
   // ===========================================================================
 
   `LHS_ASSERT(a_conf_no_overflow, !(conf_full && conf_push), clk_i, rst_ni)
+  `LHS_ASSERT(a_cfg_write_alone, !(cfg_write && cfg_clear), clk_i, rst_ni)
   `LHS_ASSERT(a_iso_no_overflow, !(iso_full && iso_push && !iso_pop), clk_i, rst_ni)
   `LHS_ASSERT(a_up_only_when_up, up_valid |-> link_up, clk_i, rst_ni)
   `LHS_ASSERT(a_one_report, !(aborted_req_i && report_req_i), clk_i, rst_ni)

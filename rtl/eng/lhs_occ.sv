@@ -175,6 +175,11 @@ module lhs_occ
   logic [DIV_W-1:0]   new_div;
   logic [PHASE_W-1:0] next_step;
 
+  // The end-of-period and end-of-window compares are registered from the
+  // next phase, so the take and the enables behind it start from flops.
+  logic               at_last_q;
+  logic               at_win_last_q;
+
   // Out-of-range dividers run at the slowest rate
   assign new_div = ((rate_i.div < DIV_W'(DIV_MIN)) || (rate_i.div > DIV_W'(DIV_MAX)))
                  ? DIV_W'(DIV_MAX) : rate_i.div;
@@ -193,7 +198,7 @@ module lhs_occ
 
     unique case (mode_q)
       OCC_SHIFT: begin
-        if (phase_q == last_phase_q) begin
+        if (at_last_q) begin
           boundary = 1'b1;
         end else begin
           phase_d = next_step;
@@ -201,7 +206,7 @@ module lhs_occ
       end
 
       OCC_CAPT: begin
-        if (phase_q == win_last_q) begin
+        if (at_win_last_q) begin
           boundary = 1'b1;
         end else begin
           phase_d = next_step;
@@ -289,6 +294,8 @@ module lhs_occ
       shift_q      <= '0;
       full_q       <= 1'b0;
       half_q       <= 1'b0;
+      at_last_q     <= 1'b0;
+      at_win_last_q <= 1'b0;
     end else begin
       mode_q       <= mode_d;
       phase_q      <= phase_d;
@@ -299,13 +306,15 @@ module lhs_occ
       shift_q      <= shift_d;
       full_q       <= (mode_d == OCC_CAPT) && win_full_q[phase_d];
       half_q       <= (mode_d == OCC_CAPT) && win_half_q[phase_d];
+      at_last_q     <= (phase_d == last_phase_d);
+      at_win_last_q <= (phase_d == win_last_d);
     end
   end
 
   assign rate_o         = rate_q;
   assign apply_o        = rate_point;
   assign take_o         = take;
-  assign period_end_o   = (mode_q == OCC_SHIFT) && (phase_q == last_phase_q);
+  assign period_end_o   = (mode_q == OCC_SHIFT) && at_last_q;
   assign busy_o         = (mode_q != OCC_IDLE);
 
   assign scan_en_o      = scan_q;
@@ -328,5 +337,7 @@ module lhs_occ
   `LHS_ASSERT_I(a_div_range, (div_q >= DIV_W'(DIV_MIN)) && (div_q <= DIV_W'(DIV_MAX)),
                 clk_i, rst_ni)
   `LHS_ASSERT(a_take_at_boundary, take |-> boundary && !rate_i.pause, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_at_last, at_last_q == (phase_q == last_phase_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_at_win_last, at_win_last_q == (phase_q == win_last_q), clk_i, rst_ni)
 
 endmodule
