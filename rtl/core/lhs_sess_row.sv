@@ -295,6 +295,12 @@ module lhs_sess_row
 
   assign data_wr = data_valid_i && streaming && (data_msg_i.tag == tag_q);
 
+  logic [15:0] seed_cred_sum;
+  logic [15:0] exp_cred_sum;
+
+  assign seed_cred_sum = seed_cred_q + up_msg.payload[15:0];
+  assign exp_cred_sum  = exp_cred_q + up_msg.payload[15:0];
+
   always_comb begin
     state_d        = state_q;
     tag_d          = tag_q;
@@ -322,16 +328,17 @@ module lhs_sess_row
     rec_loaded_d   = rec_loaded_q || rec_load_i;
     rec_accepted_d = rec_accepted_q || rec_accept_i;
     stop_pend_d    = stop_pend_q && !stop_take_i;
-    seed_cred_d    = up_seed_cred ? up_msg.payload[15:0] : 16'd0;
-    exp_cred_d     = up_exp_cred ? up_msg.payload[15:0] : 16'd0;
+    seed_cred_d    = seed_take_i ? 16'd0 : seed_cred_q;
+    exp_cred_d     = exp_take_i ? 16'd0 : exp_cred_q;
 
-    // A take clears the count. It selects after the add, so the credit
-    // arbitration stays off the adder.
-    if (!seed_take_i) begin
-      seed_cred_d = seed_cred_q + seed_cred_d;
+    // A take clears the count. The sums start from the payload as it leaves
+    // the link and are picked by the message decode and the take, so neither
+    // the tag compare nor the credit arbitration sits in front of an adder.
+    if (up_seed_cred) begin
+      seed_cred_d = seed_take_i ? up_msg.payload[15:0] : seed_cred_sum;
     end
-    if (!exp_take_i) begin
-      exp_cred_d = exp_cred_q + exp_cred_d;
+    if (up_exp_cred) begin
+      exp_cred_d = exp_take_i ? up_msg.payload[15:0] : exp_cred_sum;
     end
 
     // Partition state from the engine, whatever the tag
