@@ -404,16 +404,22 @@ module lhs_eng_ctrl
     end else begin
       last_shift_q <= (shift_q == shift_last_q);
 
+      // The flush length loads in every cycle of the isolation wait, when no
+      // shift runs, so the flush start does not steer the adder
+      if (state_q == C_ISO) begin
+        shift_last_q <= cfg_i.chain_len + CHAIN_LEN_W'(3);
+      end else if (arm_go) begin
+        shift_last_q <= cfg_i.chain_len - 1'b1;
+      end
+
       if (start_flush) begin
         shift_q      <= '0;
-        shift_last_q <= cfg_i.chain_len + CHAIN_LEN_W'(3);
         blk_load_q   <= 1'b0;
         blk_unload_q <= 1'b0;
         blk_flush_q  <= 1'b1;
         blk_final_q  <= 1'b0;
       end else if (arm_go) begin
         shift_q      <= '0;
-        shift_last_q <= cfg_i.chain_len - 1'b1;
         blk_load_q   <= !arm_final;
         blk_unload_q <= (pattern_q != '0);
         blk_flush_q  <= 1'b0;

@@ -56,8 +56,6 @@ module lhs_sig_buf
   logic              snap_waiting;
   logic              exp_waiting;
   logic              compare;
-  logic [MISR_W-1:0] compare_snap;
-  logic [MISR_W-1:0] compare_exp;
   logic              pop;
   logic              store;
   logic [MISR_W-1:0] store_data;
@@ -68,8 +66,6 @@ module lhs_sig_buf
 
   always_comb begin
     compare      = 1'b0;
-    compare_snap = push_data_i;
-    compare_exp  = exp_data_i;
     pop          = 1'b0;
     store        = 1'b0;
     store_data   = push_data_i;
@@ -78,11 +74,9 @@ module lhs_sig_buf
     if (push_i && exp_valid_i) begin
       compare = 1'b1;
       if (snap_waiting) begin
-        compare_snap = head_data;
         pop          = 1'b1;
         store        = 1'b1;
       end else if (exp_waiting) begin
-        compare_exp = head_data;
         pop         = 1'b1;
         store       = 1'b1;
         store_data  = exp_data_i;
@@ -90,7 +84,6 @@ module lhs_sig_buf
     end else if (push_i) begin
       if (exp_waiting) begin
         compare     = 1'b1;
-        compare_exp = head_data;
         pop         = 1'b1;
       end else begin
         store     = 1'b1;
@@ -99,7 +92,6 @@ module lhs_sig_buf
     end else if (exp_valid_i) begin
       if (snap_waiting) begin
         compare      = 1'b1;
-        compare_snap = head_data;
         pop          = 1'b1;
       end else begin
         store      = 1'b1;
@@ -160,9 +152,6 @@ module lhs_sig_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_q   <= 1'b0;
-      cmp_snap_q    <= '0;
-      cmp_exp_q     <= '0;
-      cmp_window_q  <= '0;
       compared_q    <= '0;
       windows_q     <= '0;
       fail_q        <= 1'b0;
@@ -179,10 +168,7 @@ module lhs_sig_buf
       cmp_valid_q <= compare;
       credit_q    <= compare;
       if (compare) begin
-        cmp_snap_q   <= compare_snap;
-        cmp_exp_q    <= compare_exp;
-        cmp_window_q <= compared_q;
-        compared_q   <= compared_q + 1'b1;
+        compared_q <= compared_q + 1'b1;
       end
       if (push_i) begin
         windows_q <= windows_q + 1'b1;
@@ -191,6 +177,21 @@ module lhs_sig_buf
         fail_q        <= 1'b1;
         fail_window_q <= cmp_window_q;
       end
+    end
+  end
+
+  // The operands load in every cycle and are read only in the cycle after a
+  // compare. The waiting side of the buffer supplies its head, which needs
+  // no compare decode, so the link's message state stays off these enables.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_snap_q   <= '0;
+      cmp_exp_q    <= '0;
+      cmp_window_q <= '0;
+    end else begin
+      cmp_snap_q   <= snap_waiting ? head_data : push_data_i;
+      cmp_exp_q    <= exp_waiting ? head_data : exp_data_i;
+      cmp_window_q <= compared_q;
     end
   end
 
