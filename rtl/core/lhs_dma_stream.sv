@@ -156,22 +156,24 @@ module lhs_dma_stream
   assign seed_return = seed_credit_i && active_q;
   assign exp_return  = exp_credit_i && active_q;
 
+  // The returned credit is added first and the issued burst taken off last,
+  // so the issue, which comes through the read arbitration, only selects.
   always_comb begin
     seed_credit_sum = {1'b0, seed_credit_q};
     exp_credit_sum  = {1'b0, exp_credit_q};
-    if (issue_i && (burst_q.kind == RD_SEED)) begin
-      seed_credit_sum = seed_credit_sum - (SEED_CREDIT_W + 1)'(burst_q.len);
+    if (seed_return) begin
+      seed_credit_sum = seed_credit_sum + credit_count_i[SEED_CREDIT_W:0];
     end
-    if (issue_i && (burst_q.kind == RD_EXP)) begin
-      exp_credit_sum = exp_credit_sum - (EXP_CREDIT_W + 1)'(burst_q.len);
+    if (exp_return) begin
+      exp_credit_sum = exp_credit_sum + credit_count_i[EXP_CREDIT_W:0];
     end
     seed_credit_next = seed_credit_sum;
     exp_credit_next  = exp_credit_sum;
-    if (seed_return) begin
-      seed_credit_next = seed_credit_sum + credit_count_i[SEED_CREDIT_W:0];
+    if (issue_i && (burst_q.kind == RD_SEED)) begin
+      seed_credit_next = seed_credit_sum - (SEED_CREDIT_W + 1)'(burst_q.len);
     end
-    if (exp_return) begin
-      exp_credit_next = exp_credit_sum + credit_count_i[EXP_CREDIT_W:0];
+    if (issue_i && (burst_q.kind == RD_EXP)) begin
+      exp_credit_next = exp_credit_sum - (EXP_CREDIT_W + 1)'(burst_q.len);
     end
   end
 

@@ -295,11 +295,29 @@ module lhs_sess_row
 
   assign data_wr = data_valid_i && streaming && (data_msg_i.tag == tag_q);
 
+  // Credits are registered before they are added, because the message comes
+  // straight from the far side's FIFO storage, whose path is held to one
+  // engine period. A session end in the same cycle drops them.
+  logic [15:0] cred_pay_q;
+  logic        seed_pend_q;
+  logic        exp_pend_q;
   logic [15:0] seed_cred_sum;
   logic [15:0] exp_cred_sum;
 
-  assign seed_cred_sum = seed_cred_q + up_msg.payload[15:0];
-  assign exp_cred_sum  = exp_cred_q + up_msg.payload[15:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cred_pay_q  <= '0;
+      seed_pend_q <= 1'b0;
+      exp_pend_q  <= 1'b0;
+    end else begin
+      cred_pay_q  <= up_msg.payload[15:0];
+      seed_pend_q <= up_seed_cred && !end_now;
+      exp_pend_q  <= up_exp_cred && !end_now;
+    end
+  end
+
+  assign seed_cred_sum = seed_cred_q + cred_pay_q;
+  assign exp_cred_sum  = exp_cred_q + cred_pay_q;
 
   always_comb begin
     state_d        = state_q;
@@ -331,14 +349,12 @@ module lhs_sess_row
     seed_cred_d    = seed_take_i ? 16'd0 : seed_cred_q;
     exp_cred_d     = exp_take_i ? 16'd0 : exp_cred_q;
 
-    // A take clears the count. The sums start from the payload as it leaves
-    // the link and are picked by the message decode and the take, so neither
-    // the tag compare nor the credit arbitration sits in front of an adder.
-    if (up_seed_cred) begin
-      seed_cred_d = seed_take_i ? up_msg.payload[15:0] : seed_cred_sum;
+    // A take clears the count, and a registered credit is added after it
+    if (seed_pend_q) begin
+      seed_cred_d = seed_take_i ? cred_pay_q : seed_cred_sum;
     end
-    if (up_exp_cred) begin
-      exp_cred_d = exp_take_i ? up_msg.payload[15:0] : exp_cred_sum;
+    if (exp_pend_q) begin
+      exp_cred_d = exp_take_i ? cred_pay_q : exp_cred_sum;
     end
 
     // Partition state from the engine, whatever the tag
