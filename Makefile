@@ -185,16 +185,18 @@ GATE_DIR = $(BUILD_DIR)/gates
 
 .PHONY: gates
 
-# The netlists of lhs_core and lhs_eng leave reset from X with every control
-# output known, then the top-level plain-mode test runs with lhs_core as its
-# synthesized netlist and the engines as RTL.
-gates: synth-lhs_eng synth-lhs_core
+# The netlists of lhs_core and lhs_eng, synthesized into GATE_DIR, leave
+# reset from X with every control output known, then the top-level plain-mode
+# test runs with lhs_core as its synthesized netlist and the engines as RTL.
+gates:
+	@$(call SYNTH_BLOCK,lhs_eng,rtl/lhs_eng.f,syn/lhs_eng.sdc,$(GATE_DIR)/lhs_eng)
+	@$(call SYNTH_BLOCK,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(GATE_DIR)/lhs_core)
 	@status=0; \
 	echo "gate reset:"; \
-	$(call GATE_SIM,dv/gate/reset.f,$(SYN_DIR)/lhs_core/lhs_core.v $(SYN_DIR)/lhs_eng/lhs_eng.v,\
+	$(call GATE_SIM,dv/gate/reset.f,$(GATE_DIR)/lhs_core/lhs_core.v $(GATE_DIR)/lhs_eng/lhs_eng.v,\
 	  tb_gate_reset,$(GATE_DIR)/reset,) || status=1; \
 	echo "gate plain smoke:"; \
-	$(call GATE_SIM,dv/gate/top_core.f,$(SYN_DIR)/lhs_core/lhs_core.v,tb,\
+	$(call GATE_SIM,dv/gate/top_core.f,$(GATE_DIR)/lhs_core/lhs_core.v,tb,\
 	  $(GATE_DIR)/plain_smoke,+TEST=plain_smoke) || status=1; \
 	[ $$status -eq 0 ] && echo "gates passed" || { echo "gates FAILED"; exit 1; }
 
