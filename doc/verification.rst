@@ -32,11 +32,15 @@ Part                      Function
                           acknowledge with raises and cuts
 ``lhs_ras_sink``          RAS report sink with random back-pressure
 ``lhs_tap_driver``        Bit-level TMS and TDI, TDO sampled on the rising edge
+``lhs_rbb_link``          Hands TCK, TMS, TDI and TRST to OpenOCD through a
+                          remote bitbang server in ``tb.sv``, built on the
+                          DPI-C socket functions of the TAP unit testbench
 ``lhs_part_model``        One per partition. 256 chains of the programmed length
                           that shift on their group's enable while scan enable
                           is high and capture on either capture enable. Answers
                           quiesce requests after a random delay, never, or after
-                          the timeout
+                          the timeout. Counts chain-input toggles and books
+                          every pause by where it landed
 ``lhs_part_func``         Capture function and X sources of each partition,
                           shared by the partition models and the reference model
 ``lhs_ref_model``         Session model: stimulus, chain loads, capture,
@@ -116,14 +120,18 @@ TOK-5, TOK-7, cut-latency target  Cost drawn at the partition ports, priced at a
                                   cycles and 16 for the measurement)
 TOK-5                             HELD_TOTAL at or below BUDGET.ACKED, and ACKED equal to the level's
                                   budget
-TOK-20 (top_ramp)                 Cost at the ports at most four ramp steps above its lowest value in
-                                  the current and two previous 256-cycle windows
+TOK-20                            Cost at the ports, at the dividers shifted at, rises by at most
+                                  RAMP_STEP within any 256 cycles (every test)
 TOK-6, TOK-8 (two tests)          Acknowledge of a rise first sampled high 4 edges after the request
                                   is first sampled high, and first sampled low 3 edges after the
                                   request is first sampled low
-RST-1                             ``pwr_ack_o`` high at a central reset stays high until the request
-                                  is seen low, and is otherwise sampled low from the fourth edge of
-                                  the reset
+RST-1                             ``pwr_ack_o`` sampled low from the fourth edge of a central reset,
+                                  and from the first in top_reset_pwr_req. A request still high when
+                                  the reset ends is timed as a new request
+PAR-12, PAR-14, PAR-15, PAR-20    A stretched gap between shift periods of one load, before the
+                                  first pulse of a window, between its pairs or after its last pulse
+                                  is booked as a pause, by the load, unload or window part it landed
+                                  in
 \-                                A watchdog of central cycles (``+WATCHDOG``)
 ================================  ===================================================================
 
@@ -195,7 +203,7 @@ top_multi_random        Twelve random sessions on distinct partitions under rand
                         RAS and queue traffic
 top_reset_central       Central reset with sessions live, ID read in the first cycle after   RST-1, RST-2, REG-2,
                         it (executed at the third edge), RREADY and BREADY low until the     REG-21, SES-17, SES-21,
-                        internal reset is released and high from the third edge, every      PAR-6, MEM-8, MEM-18
+                        internal reset is released and high from the third edge, every       PAR-6, MEM-8, MEM-18
                         register at its reset value, held and idle partitions, RELEASE,
                         then a new session on the partition
 top_reset_engine        Engine reset in mid-shift, sequencer outputs unchanged, record       RST-3, PAR-8, SES-16,
@@ -237,15 +245,56 @@ top_record_lost         SLVERR on the writes to one ring slot: the record in the
                         unaffected
 top_reset_phases        Engine resets at random points of a session: ENGINE_RESET with       RST-3, PAR-8, SES-16,
                         the partition held once its sequencer left IDLE, or the normal       SES-17
-                        record; then RELEASE and a new session
-top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never more than    TOK-20, TOK-21
-                        four steps above its lowest value in the current and two previous
-                        256-cycle windows
+                        record; then RELEASE and a new session. One reset is placed
+                        inside a capture window after its first pulse, and the next
+                        session must see only its own windows
+top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never rising by    TOK-20, TOK-21
+                        more than RAMP_STEP within any 256 cycles
 top_periodic            A periodic timer with a period shorter than its session, stopped     REG-13 to REG-15
                         mid-period: records plus merged triggers equal the expiries, every
                         record against the model
 top_unfundable          A command whose start cost exceeds the ramp step, aged, with six     TOK-14, TOK-15, REG-11
                         others that complete, then cancelled
+top_all_masked          Memory masks with two all-ones entries over X sources, a mask PRPG   DP-12, DP-13, DP-17,
+                        with an all-ones MASK_SEED, all-ones reseeded mask seeds, and a      all-masked corner case
+                        session masked in every unload. The model must count the intended
+                        all-masked unloads
+top_pause_launch        400 patterns of three cells at divider 16 with FULL_HALF windows.    PAR-19, PAR-20, pause on
+                        60 cuts to level 0, each timed from a load start and steered by      the launch pulse corner
+                        where the previous pause landed, so pauses arrive around the         case
+                        full-rate pair. Pauses taken after its capture pulse, and landings
+                        on both sides of it, are required
+top_cut_oldest          Four sessions, a cut below the divider-16 price of the oldest. No    TOK-7, TOK-17, TOK-25,
+                        partition shifts or captures at the acknowledge, HELD_TOTAL read     cut below one session's
+                        above the budget before it and within it after, the oldest paused    slowest cost corner case
+                        with no tokens while a younger one that fits resumes, a pause seen
+                        at every partition, every session passes once the budget returns
+top_pause_random        Sixteen rounds of eight random sessions under repeated cuts, some    PAR-20, signature
+                        aimed at the end of a load. Pauses counted in the first load,        invariant
+                        overlapped loads and unloads, the final unload, windows and the
+                        flush. The first load, the final unload and windows must each
+                        take one
+top_toggle_rate         Chain length 64, eight patterns, every toggle mode with and          DP-5, DP-7, low-toggle
+                        without reseeding, one session per partition. Toggles counted at     target
+                        the ports over the whole session equal the model's count, and
+                        weight 1/4 is at most 25 %
+top_openocd             OpenOCD over remote bitbang (``jtag_rbb.c`` of the TAP unit          TAP-1, TAP-7, TAP-8,
+                        testbench): IDCODE, CGROUP[0] written and read back through          TAP-12, TAP-13, section
+                        REG_ACCESS, engine 0's debug segment through SIB 0 after a           9.9
+                        session. Fails when OpenOCD is missing or does not connect
+top_tap_error           REG_ACCESS accesses that APB refuses (unmapped read and write,       TAP-8, REG-4, REG-20
+                        write to ID, push to a full queue), each followed by a normal
+                        access. ERROR set with VALID, clear after the next access and
+                        while it starts, refused accesses without effect
+top_debug_prpg          Debug segment after a plain session with and without reseeding.      Section 9.9, PAR-30
+                        PRPG field against the model's PRPG after the last load step, MISR
+                        against the signature
+top_reset_pwr_req       Central resets with the budget request held: before its              RST-1, RST-2, REG-2,
+                        acknowledge, acknowledged, raised in the reset, and a cut pending    TOK-5
+                        with a session live. ID read in the first cycle after each reset,
+                        acknowledge low at every edge of the reset and high within 12
+                        edges after it, BUDGET.LEVEL the held level, partition held, a new
+                        session afterwards
 ======================  ===================================================================  ==========================
 
 4 Cover points
@@ -277,14 +326,63 @@ x_mask_reseed       Mask mode crossed with reseeding                            
 ========
 
 Every test of section 3 was run in the simulator on the seeds of
-``dv/top/tests.list``, and every test passes. None is marked known there.
+``dv/top/tests.list``. Every test passes except three, which are marked known
+there because the design they ran on predates the rules they check. The
+following table gives the first failing case of each.
+
+==================  =================================  ==========================  ==========================
+Test                Stimulus                           Expected                    Seen
+==================  =================================  ==========================  ==========================
+top_tap_error       REG_ACCESS read of the unmapped    Bit 34 (ERROR) captured 1   ERROR 0. The same for an
+                    address 0x130, then a read of ID   with VALID                  unmapped write, a write
+                                                                                   to ID and a push to a
+                                                                                   full queue
+top_debug_prpg      Plain session on partition 2, 17   Bits 111:48 equal to the    0x2F9939558F88B276, chain
+                    cells, 5 patterns, divider 8,      model's PRPG after the      inputs 0 to 63 of the
+                    then its segment through SIB 2     last load step,             last load step
+                                                       0x83B9B07F8F70F859
+top_reset_pwr_req   Request for level 3 acknowledged   ``pwr_ack_o`` low at every  ``pwr_ack_o`` high through
+                    and held high, central reset of    edge of the reset, high     the reset and never
+                    8 cycles                           again after it, BUDGET      raised again, BUDGET
+                                                       level field 3               reads 0x03FF03FF (level 0)
+==================  =================================  ==========================  ==========================
+
+The other phases of top_reset_pwr_req (a request not yet acknowledged, one
+raised in the reset, a cut pending) pass. So do the capture of VALID, BUSY and
+the read data in top_tap_error and the MISR field in top_debug_prpg.
+
+The following table gives the chain-input toggle rates that top_toggle_rate
+measured at the partition ports over whole sessions of 64 cells and 8
+patterns. The port count equals the model's in every session. The rates lie
+below the expected rates of DP-7 because the inputs hold during the final
+unload.
+
+=============  =================  =================  =================  =================
+Toggle mode    Seed 1, reseed     Seed 1, reseed on  Seed 2, reseed     Seed 2, reseed on
+               off                                   off
+=============  =================  =================  =================  =================
+Plain          44.43 %            44.38 %            44.60 %            44.55 %
+Weight 1/2     23.14 %            23.01 %            21.94 %            22.25 %
+Weight 1/4     10.83 %            10.20 %            11.18 %            12.51 %
+Weight 1/8     6.24 %             4.75 %             5.15 %             5.20 %
+=============  =================  =================  =================  =================
+
+In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken
+after the capture pulse of the full-rate pair. The ports cannot tell a pause
+that reached the engine on the launch pulse from one that reached it on the
+capture pulse, because both are taken at the capture pulse (PAR-19). In
+top_pause_random 43 and 47 cuts paused sessions 42 and 46 times, and each of
+the first load, the final unload and the windows took at least three pauses.
+top_openocd ran with OpenOCD 0.12.0. The tests of this paragraph and the
+table above were run in the simulator only, not in Verilator.
 
 The utilization target was measured once over the full 200,000 central cycles
 (``+WINDOW=200000``, seed 1, with all 24 partitions): granted tokens averaged
 0.997 of the budget. The list runs a 20,000-cycle window, so that the test
 stays within the runner's default timeout with two runs in parallel on a loaded
-machine. There, top_utilization takes about two minutes and top_plain_long,
-top_commit and top_periodic up to a minute. The others take less.
+machine. There, top_utilization and top_pause_random take two to three
+minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch and
+top_cut_oldest up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
 There, the design assertion ``a_div_range`` of ``lhs_occ`` fails in an engine
@@ -298,3 +396,241 @@ PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
 divider 16) is not made, because PAR-19 and PAR-21 allow a raise to be taken
 before the first shift.
+
+6 Formal proofs
+===============
+
+6.1 Proofs
+----------
+
+The partition sequencer, the clock-enable sequencer and the token manager are
+proved with SymbiYosys. Each proof is a harness in ``dv/formal`` that drives the
+unit from free inputs, constrained only as the interface specification
+constrains the unit's environment, and a ``.sby`` file that names the engine,
+the mode and the depth. ``make formal`` runs every proof of ``FORMAL_PROOFS``,
+prints one line per proof and ends with a line ``N passed, N failed``. A proof
+passes only when SymbiYosys ends with PASS, so a counterexample, an undecided or
+timed-out proof, a tool error or a missing ``.sby`` file fails. Each proof has a
+time limit of 5 minutes (``lhs_iso``, ``lhs_occ``) or 10 minutes (token manager).
+
+The following table lists the proofs.
+
+==================  ==============================  ==============  ==========================
+Proof               Design and size                 Engine          Mode
+==================  ==============================  ==============  ==========================
+``lhs_iso``         ``lhs_iso`` with its input      ``abc pdr``     Unbounded
+                    synchronizer, full size
+``lhs_occ``         ``lhs_occ``, full size          ``abc pdr``     Unbounded
+``lhs_pwr_budget``  ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 9
+``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 16
+==================  ==============================  ==============  ==========================
+
+Yosys reads the design through ``read_slang``, which takes an immediate
+assertion or a clocked assertion of one expression, with no implication or
+sequence. The properties of ``lhs_iso`` and ``lhs_occ`` are therefore written
+with ``LHS_ASSERT_I`` in the assertion block of each module. Under ``FORMAL``
+the macro gives an immediate assertion in a clocked block, and in simulation
+the same expression is a concurrent assertion, so every engine test runs them.
+Past values are taken with ``$past``. The token manager's properties are in a
+checker, ``lhs_pwr_props``, that sees only the ports of ``lhs_pwr``. It holds
+each property twice: a one-expression assertion under ``FORMAL`` and a
+concurrent assertion otherwise. ``dv/formal/lhs_pwr_props_bind.sv`` binds it
+into every ``lhs_pwr`` of the unit testbench (``dv/unit/pwr/tb_pwr.f``), so it
+runs at 24 sessions in every ``pwr_*`` test.
+
+6.2 Properties
+--------------
+
+The following table lists the properties proved.
+
+=============================  ===============  ===================================================
+Property                       Proof            Statement
+=============================  ===============  ===================================================
+``a_enables_isolated``         ``lhs_iso``      Scan, shift and capture enables at the partition
+                                                pins only while the quiesce request and the
+                                                synchronized acknowledge are high, the clamp is on
+                                                and the partition reset is low (PAR-3, PAR-7)
+``a_abort_held``               ``lhs_iso``      An abort or the loss of the engine in any live
+                                                state gives HELD at the next edge, with quiesce
+                                                request, clamp and partition reset high (PAR-6,
+                                                PAR-8)
+``a_held_until_release``       ``lhs_iso``      HELD is left only on RELEASE (PAR-6)
+``a_quiesce_count_start``,     ``lhs_iso``      QUIESCE starts its count at 0, the count rises by
+``a_quiesce_count_step``,                       one every cycle and never passes 65,534, and the
+``a_quiesce_count_bound``,                      last cycle without an acknowledge leads to HELD
+``a_quiesce_timeout``                           with the timeout flag set (PAR-4)
+``a_held_outputs``,            ``lhs_iso``      Sequencing outputs of each state (section 9.1)
+``a_idle_outputs``,
+``a_reset_clamped``,
+``a_clamp_quiesced``,
+``a_allow_needs_clamp``,
+``a_allow_only_ready``,
+``a_gate_isolated``
+``a_full_pair_i``,             ``lhs_occ``      The capture pulse of a full-rate pair follows its
+``a_half_pair_i``                               launch in the next cycle, and that of a half-rate
+                                                pair two cycles later, whatever the rate input,
+                                                unless the session stops (PAR-20)
+``a_shift_needs_scan``,        ``lhs_occ``      Shift enables only with scan enable, capture
+``a_capture_no_scan``,                          enables only without it and never both domains at
+``a_one_domain``,                               once, a hold only while paused, divider 4 to 16
+``a_hold_paused_i``,                            (PAR-13, PAR-14)
+``a_div_range``
+``a_total_within_acked``       ``lhs_pwr_       The sum of ``held_tokens_o`` never exceeds the
+                               budget``         acknowledged budget, which the checker follows from
+                                                the rises of ``pwr_ack_o`` (TOK-5)
+``a_rise_within_force``        ``lhs_pwr_       Outside the cycle after a commit, the holdings
+                               budget``         granted in a cycle fit under the budget in force of
+                                                that cycle (TOK-5, TOK-19)
+``a_ack_fits``                 ``lhs_pwr_       ``pwr_ack_o`` rises only while the held total fits
+                               budget``         the budget of the requested level (TOK-7)
+``a_all_or_nothing``           ``lhs_pwr_       A session holds nothing, or at least its price at
+                               grant``          the covered divider of TOK-4 with the factor of
+                                                TOK-2 under the tables in force
+``a_raise_confirmed``          ``lhs_pwr_       A raise is sent only after the start grant is
+                               grant``          confirmed and while no rate change of the session
+                                                is unconfirmed, a confirmation with ``no_effect``
+                                                set confirming nothing (TOK-22, TOK-23)
+``a_ramp_window``              ``lhs_pwr_       The ramp amounts of TOK-19 granted in any
+                               grant``          RAMP_WINDOW consecutive cycles (256) total at most
+                                                RAMP_STEP, checked while RAMP_STEP is unchanged
+                                                through the window
+=============================  ===============  ===================================================
+
+The checker reads the ramp amount of a grant at the ports: a start grant
+(SET_RATE with ``start`` set) draws the holding, and a resume or raise draws
+the rise of the holding in the next cycle. In the proof the solver picks the
+first cycle of the window. In simulation the checker keeps the amounts of the
+last 256 cycles. Because ``lhs_pwr`` still reloads the allowance at the fixed
+256-cycle grid of TOK-20, the bind sets ``RAMP_ROLLING`` to 0, and simulation
+checks each grid window instead. The proof checks the rolling rule.
+
+6.3 Environment
+---------------
+
+The harnesses constrain their inputs as follows. Every other input is free in
+every cycle.
+
+- ``fv_lhs_iso``: the power-on reset is asserted in the first cycle. The
+  engine reset, both resets later, the requests and the acknowledge are free.
+- ``fv_lhs_occ``: the reset is asserted in the first cycle. The capture
+  program is stable while the engine runs, and no operation is offered in the
+  first cycle after reset, while the window table loads.
+- ``fv_lhs_pwr``: the reset is asserted in the first two cycles only, which
+  flushes the request synchronizer and the acknowledge, since these have no
+  reset. Resets in mid-traffic are left to simulation (``pwr_reset``). The
+  power controller holds ``pwr_level_i`` from before its request until it sees
+  the acknowledge, raises a request only after the acknowledge has fallen, and
+  drops it only after seeing the acknowledge (section 8.2). The tables in force
+  change only at the edge after ``commit_apply_o``, to the shadow tables, and a
+  pending commit stays pending until it is applied. An offered command carries
+  its start cost (TOK-3). An engine reports UP_LOADED or UP_STALL only after
+  the start grant of its session (TOK-21, PAR-22). Confirmations, stalls,
+  session ends, ISO_STATUS, ``rate_ready_i``, the reservation inputs, the
+  configuration and the shadow tables are free.
+
+The token manager is proved at a reduced size: three sessions
+(``NUM_SESS = 3``), commands for partitions 0 to 2 only, and cost-table entries
+of 0 to 7. The entries are limited because, with full 10-bit entries, the
+solver had not decided the fifth cycle after reset after nine minutes, the
+price multipliers being the hard part. Prices at full width are checked in
+simulation (``pwr_price``, ``pwr_dr7``).
+
+6.4 Depth of the bounded proofs
+-------------------------------
+
+The token manager proofs are bounded, because ``abc pdr`` had not converged
+after five minutes at three sessions. The depth of each proof is what the solver
+decides in about three minutes. Counting from the first cycle after reset, a
+depth of 9 reaches seven cycles of traffic. That covers admissions, start
+grants, a rise of the budget and its acknowledge, and a cut that fits at once.
+It does not reach a commit (applied at the earliest seven cycles after it is
+requested), a throttle or pause confirmation, or a cut that must wait for one.
+A depth of 16 reaches fourteen cycles of traffic, which covers an admission, its
+start grant and confirmation, raises, stalls, resumes and an applied commit.
+Neither depth reaches a second ramp window, so ``a_ramp_window`` is checked
+over the first fourteen cycles only, and a grant pair across a grid boundary
+is left to simulation. The cut paths beyond the depth are covered by the same
+properties in simulation, in every ``pwr_*`` test.
+
+6.5 Status
+----------
+
+``make formal`` was run on the design described here. ``lhs_iso`` passes in
+about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
+``lhs_pwr_budget`` passes to depth 9 in under three minutes. ``lhs_pwr_grant``
+fails at step 9 on ``a_raise_confirmed``, in about 20 seconds. Run once more
+without that property, it fails at step 13 on ``a_all_or_nothing``. The two
+counterexamples are departures of ``lhs_pwr`` from the specification:
+
+- A SET_RATE that the engine confirms with ``no_effect`` set is treated as
+  confirmed, and a raise follows in the next cycle. TOK-23 counts no such
+  confirmation, so by TOK-22 the session must not raise.
+- A commit can be applied in the cycle in which the shadow tables change,
+  because the stability count compares registered copies and sees the change
+  one cycle late. The holdings are repriced under the previous shadow tables
+  while the new ones come into force, and a session holds less than its price
+  (2 against 3 in the counterexample). TOK-30 applies a commit no earlier than
+  7 cycles after the shadow tables last changed.
+
+The concurrent forms of every property were run in the simulator in the unit
+tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
+rolling form of ``a_ramp_window`` fails in simulation against the fixed grid of
+TOK-20 (for example 226 tokens within 256 cycles against a RAMP_STEP of 119 in
+``pwr_random`` seed 1), which is the gap that the known ``targets_ramp_release``
+failure describes. The simulation tests do not produce either counterexample
+above. Their engine model sets ``no_effect`` only on a message of an old epoch,
+which arrives after the stall that paused the session, and their software
+does not write the shadow tables while a commit is pending.
+
+7 Coverage and initial state
+============================
+
+7.1 Runs
+--------
+
+``make coverage`` runs every test of every ``tests.list`` under Verilator with
+line, branch and covergroup coverage, on the seeds of the lists. Each
+testbench is built once, and all of its tests run from that build. The figures
+are summed over the passing runs and given per module of ``rtl/lhs_top.f``.
+The target is 90 % of the lines and 90 % of the branches of every module.
+Points are left out only in ``dv/coverage/exclusions.txt``, each with its
+reason. The target fails on a module below 90 %, on a failing run, on a
+missing or unreadable coverage file, and on a cover point with a bin that was
+never hit. The uncovered lines of each module are written to
+``holes.txt`` in the output folder.
+
+Every Verilator run, in ``make coverage`` and in ``make test SIM=verilator``,
+starts from a random initial state. Every flop and memory of the design and
+the testbench takes a value drawn from the run's seed before time zero, so a
+flop that relies on an initial value fails there. The first fall of each
+reset acts on the flops behind it, as the level-sensitive reset does in
+silicon. Runs in the four-state simulator (``make test``) start from X.
+
+7.2 Cover points
+----------------
+
+Besides ``cg_record`` (section 4), the testbench samples the covergroups
+below. The record points are sampled once per checked record, the order and
+dead-cycle points only for records with status PASS or FAIL. The pause point
+is sampled when an engine's rate in force turns to pause, the cut point for
+every throttle or pause that the token manager sends during a cut, the ring
+point in every cycle in which a finished record waits for room in the ring,
+and the AXI point on every error response. CENTRAL_RESET has no bin, because a
+session live at a central reset leaves no record.
+
+==================  ===========================================================  ==========================
+Point               Bins                                                         Covergroup
+==================  ===========================================================  ==========================
+cp_record_status    Every status a record can carry: PASS, FAIL,                 ``cg_cover_record``
+                    BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT, SOFTWARE_ABORT,
+                    ENGINE_RESET, INVALID_STATE
+cp_capture_order    Every capture order                                          ``cg_cover_record``
+cp_dead_before      Dead cycles before the pairs, 0 to 7                         ``cg_cover_record``
+cp_dead_after       Dead cycles after the pairs, 0 to 7                          ``cg_cover_record``
+cp_pause_point      Pause in the first load, in an overlapped load and unload,   ``cg_cover_pause``
+                    in the final unload, in a capture window, at a pattern
+                    boundary
+cp_cut_action       Throttle, pause, and pause of the oldest running session     ``cg_cover_cut``
+cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
+cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
+==================  ===========================================================  ==========================

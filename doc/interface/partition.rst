@@ -351,9 +351,11 @@ PAR-31
 
 The debug segment is a 176-bit register in the ``tck_i`` domain. Capture-DR loads
 a snapshot of the engine state and Shift-DR shifts it out on ``dbg_tdo_o``, bit 0
-first. The snapshot is refreshed continuously through a four-phase handshake, so
-it is at most eight TCK cycles old when it is captured. The following table lists
-its fields.
+first. The snapshot is refreshed continuously through a four-phase handshake.
+With TCK at 50 MHz and the engine clock at 600 MHz it is at most 12 TCK cycles
+old when it is captured, and every capture holds one whole snapshot. After a TAP
+reset the segment reads as zero until the first snapshot has crossed. The
+following table lists its fields.
 
 =========  ====================================================================
 Bits       Field
@@ -369,6 +371,11 @@ Bits       Field
 15:14      Zero
 36:16      Pattern counter
 47:37      Zero
-111:48     Chain inputs 0 to 63
+111:48     Stimulus PRPG state, bit 48 holding PRPG bit 0
 175:112    MISR
 =========  ====================================================================
+
+The PRPG field holds the state whose phase shift gives the chain inputs of the
+next shift period. It is the seed after a load or a reseed and steps once per
+shift period. It keeps its value while the session is paused and after the
+session ends, and an engine reset clears it.

@@ -18,6 +18,7 @@ class lhs_env;
   lhs_part_model        parts[NUM_PART];
   lhs_part_func         funcs[NUM_PART];
   lhs_scoreboard        sb;
+  lhs_ramp_monitor      ramp_ports;
 
   // ===========================================================================
   // Software's copy of the programmed state
@@ -50,11 +51,29 @@ class lhs_env;
   bit                   token_check_enable;
   bit                   reg_poll_enable;
   bit                   tables_changing;
+
+  // TOK-20 limits the ramp amounts of any 272 cycles, and its 16 extra
+  // cycles cover the spread of the delay from grant to port (a full down
+  // FIFO and the wait for a rate point). The cost at the ports, priced at
+  // the dividers the partitions shift at, is therefore held to RAMP_STEP
+  // within any 256 cycles with no further slack.
+  localparam time     RAMP_WINDOW_PS = 256 * 3334;
+
+  // The cost is evaluated 40 cycles behind, once every period that covers
+  // the evaluated time has its exact divider and every gap is known to be
+  // a pause or not (lhs_ramp_part).
+  localparam time     RAMP_LAG_PS    = 40 * 3334;
+
   bit                   ramp_check;
-  longint unsigned      ramp_block;
-  int unsigned          ramp_min[3];
+  time                  ramp_t[$];
+  int unsigned          ramp_c[$];
+  time                  ramp_quiet_until;
+  int unsigned          ramp_step_q;
+  int unsigned          ramp_worst;
+
   int unsigned          pwr_acks;
   bit                   ack_timing_check;
+  bit                   ack_reset_strict;
   int unsigned          reg_token_checks;
 
   function new(virtual lhs_sys_if sys, virtual lhs_apb_if apb_vif, virtual lhs_axi_if axi_vif,
@@ -72,6 +91,7 @@ class lhs_env;
     ras  = new(ras_vif);
     tap  = new(tap_vif);
     sb   = new();
+    ramp_ports = new(this, part_vifs, 2 * RAMP_LAG_PS);
     for (int p = 0; p < NUM_PART; p++) begin
       funcs[p] = new(p, seed);
       parts[p] = new(part_vifs[p], p, funcs[p]);
@@ -84,6 +104,7 @@ class lhs_env;
     end
     sw_poll_gap        = 200;
     token_check_enable = 1'b1;
+    ramp_check         = 1'b1;
     alloc_ptr          = 32'h1000_0000;
     default_tables();
   endfunction
@@ -142,6 +163,7 @@ class lhs_env;
       pwr_timing();
       reserve_monitor();
     join_none
+    ramp_ports.start();
     for (int p = 0; p < NUM_PART; p++) begin
       automatic int q = p;
       if ($test$plusargs("NO_PART_MODELS")) begin
@@ -255,14 +277,12 @@ class lhs_env;
 
   // Cost drawn at the partition ports: every partition that shifted within
   // its last shift period is priced at its measured divider.
-  // With hold set, a partition keeps its cost through capture windows and
-  // short stalls (40 cycles), where it holds its tokens without shifting.
-  function int unsigned port_cost(bit hold = 1'b0);
+  function int unsigned port_cost();
     int unsigned total = 0;
     for (int p = 0; p < NUM_PART; p++) begin
       lhs_part_model pm = parts[p];
-      if (pm.cur_sess != null && (pm.shifting_run || hold) && pm.shift_period >= DIV_MIN
-          && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period) + (hold ? 40 : 0)) begin
+      if (pm.cur_sess != null && pm.shifting_run && pm.shift_period >= DIV_MIN
+          && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period)) begin
         int unsigned d = (pm.shift_period > DIV_MAX) ? DIV_MAX : pm.shift_period;
         total += session_cost(pm.cur_sess, d);
       end
@@ -292,7 +312,7 @@ class lhs_env;
       end
       now = port_cost();
       token_checks++;
-      ramp_step_check(port_cost(1'b1));
+      ramp_step_check($time - RAMP_LAG_PS, ramp_ports.cost_at($time - RAMP_LAG_PS));
       if (now > token_max_seen) begin
         token_max_seen = now;
       end
@@ -334,35 +354,61 @@ class lhs_env;
     end
   endtask
 
-  // TOK-20 at the ports: the drawing total rises by at most RAMP_STEP per
-  // 256-cycle window, and the ports show a grant up to one window late, so
-  // the cost seen now may exceed the lowest cost of the current and the two
-  // previous windows by at most four steps.
-  function void ramp_step_check(int unsigned now);
-    int unsigned floor_cost;
-    if (cycle / 256 != ramp_block) begin
-      ramp_block  = cycle / 256;
-      ramp_min[2] = ramp_min[1];
-      ramp_min[1] = ramp_min[0];
-      ramp_min[0] = now;
-    end else if (now < ramp_min[0]) begin
-      ramp_min[0] = now;
+  // ===========================================================================
+  // Ramp
+  // ===========================================================================
+
+  // A commit reprices sessions without a grant (TOK-20) and a central reset
+  // starts the allowance afresh, so the window restarts after either.
+  function void ramp_step_check(time t, int unsigned now);
+    int unsigned rise;
+    if (sys.rst_n !== 1'b1 || tables_changing || ramp_step != ramp_step_q) begin
+      ramp_step_q      = ramp_step;
+      ramp_quiet_until = $time;
+    end
+    if (t <= ramp_quiet_until) begin
+      ramp_t.delete();
+      ramp_c.delete();
+      return;
+    end
+
+    // Lowest cost of the window at the front
+    while (ramp_c.size() != 0 && ramp_c[$] >= now) begin
+      void'(ramp_t.pop_back());
+      void'(ramp_c.pop_back());
+    end
+    ramp_t.push_back(t);
+    ramp_c.push_back(now);
+    while (ramp_t[0] + RAMP_WINDOW_PS < t) begin
+      void'(ramp_t.pop_front());
+      void'(ramp_c.pop_front());
+    end
+    rise = now - ramp_c[0];
+    if (rise > ramp_worst) begin
+      ramp_worst = rise;
     end
     if (!ramp_check) begin
       return;
     end
-    floor_cost = ramp_min[0];
-    if (ramp_min[1] < floor_cost) floor_cost = ramp_min[1];
-    if (ramp_min[2] < floor_cost) floor_cost = ramp_min[2];
-    tb_check(now <= floor_cost + 4 * ramp_step,
-             $sformatf("TOK-20: cost at the ports rose from %0d to %0d within three windows, ramp step %0d",
-                       floor_cost, now, ramp_step));
+    tb_check(rise <= ramp_step,
+             $sformatf("TOK-20: cost at the ports rose from %0d at %0t to %0d at %0t, above RAMP_STEP %0d",
+                       ramp_c[0], ramp_t[0], now, t, ramp_step));
+
+    // One report for each rise
+    if (rise > ramp_step) begin
+      ramp_t.delete();
+      ramp_c.delete();
+    end
   endfunction
 
   // TOK-6, TOK-8: acknowledge timing in central edges, counting the first
   // edge that samples the request (or its fall) as edge 0. A rise is
   // acknowledged at edge 3 and first sampled high at edge 4 (TOK-6). The
   // acknowledge falls at edge 2 and is first sampled low at edge 3 (TOK-8).
+  // RST-1: pwr_ack_o is low while rst_ni is low, checked from the fourth
+  // edge of a reset, or from the first with ack_reset_strict set. A request
+  // still high when the reset ends is a new request, and its timing is not
+  // counted from an edge before the internal reset is released.
   task pwr_timing();
     longint unsigned e_req;
     longint unsigned e_low;
@@ -370,44 +416,25 @@ class lhs_env;
     bit              ack_seen;
     bit              low_seen;
     bit              is_rise;
+    bit              after_reset;
     longint unsigned edge_n;
     int unsigned     rst_edges;
-    bit              ack_held;
     forever begin
       @(posedge sys.clk_i);
       edge_n++;
-      // RST-1: an acknowledge that is high when the central reset is
-      // asserted stays high until the request is seen low. Otherwise it is
-      // low by the third rising edge of the reset, so sampled low from the
-      // fourth on.
       if (sys.rst_n !== 1'b1) begin
         rst_edges++;
-        if (rst_edges == 1) begin
-          ack_held = (pwr.vif.ack === 1'b1) && ack_seen;
-          if (ack_seen && !low_seen && pwr.vif.ack !== 1'b1) begin
-            tb_error("RST-1: pwr_ack_o dropped by the central reset while the request is high");
-          end
+        if (ack_reset_strict || rst_edges >= 4) begin
+          tb_check(pwr.vif.ack === 1'b0,
+                   $sformatf("RST-1: pwr_ack_o not low at rising edge %0d of the central reset", rst_edges));
         end
-        if (!ack_held) begin
-          req_seen = 1'b0;
-          ack_seen = 1'b0;
-          low_seen = 1'b0;
-          if (rst_edges >= 4) begin
-            tb_check(pwr.vif.ack === 1'b0,
-                     $sformatf("RST-1: pwr_ack_o high at rising edge %0d of the central reset", rst_edges));
-          end
-          continue;
-        end
-      end else begin
-        rst_edges = 0;
+        req_seen    = 1'b0;
+        ack_seen    = 1'b0;
+        low_seen    = 1'b0;
+        after_reset = 1'b1;
+        continue;
       end
-      if (ack_held) begin
-        if (pwr.vif.req === 1'b1) begin
-          tb_check(pwr.vif.ack === 1'b1, "RST-1: pwr_ack_o fell across the central reset before the request fell");
-          continue;
-        end
-        ack_held = 1'b0;
-      end
+      rst_edges = 0;
       if (pwr.vif.req === 1'b1 && !req_seen) begin
         req_seen = 1'b1;
         e_req    = edge_n;
@@ -416,7 +443,7 @@ class lhs_env;
       if (pwr.vif.ack === 1'b1 && req_seen && !ack_seen) begin
         ack_seen = 1'b1;
         pwr_acks++;
-        if (is_rise && ack_timing_check) begin
+        if (is_rise && ack_timing_check && !after_reset) begin
           tb_check(edge_n - e_req == 4,
                    $sformatf("TOK-6: rise acknowledged %0d edges after the request was sampled, expected 4",
                              edge_n - e_req));
@@ -433,9 +460,13 @@ class lhs_env;
         tb_check(!ack_timing_check || edge_n - e_low == 3,
                  $sformatf("TOK-8: acknowledge fell %0d edges after the request fell, expected 3",
                            edge_n - e_low));
-        req_seen = 1'b0;
-        ack_seen = 1'b0;
-        low_seen = 1'b0;
+        req_seen    = 1'b0;
+        ack_seen    = 1'b0;
+        low_seen    = 1'b0;
+        after_reset = 1'b0;
+      end
+      if (pwr.vif.req === 1'b0 && !req_seen) begin
+        after_reset = 1'b0;
       end
     end
   endtask

@@ -14,6 +14,7 @@ typedef class lhs_test_model;
 typedef class lhs_test_feature;
 typedef class lhs_test_util;
 typedef class lhs_test_regs;
+typedef class lhs_test_corner;
 
 // ===========================================================================
 // Base
@@ -41,6 +42,7 @@ class lhs_test_base;
     lhs_test_feature      t_feat;
     lhs_test_util         t_util;
     lhs_test_regs         t_regs;
+    lhs_test_corner       t_corner;
     case (name)
       "plain_smoke":    begin t_smoke  = new(env, name); return t_smoke;  end
       "plain_cases":    begin t_cases  = new(env, name); return t_cases;  end
@@ -76,7 +78,16 @@ class lhs_test_base;
       "reset_phases",
       "ramp",
       "cgroup":         begin t_feat   = new(env, name); return t_feat;   end
-      default:          return null;
+      "all_masked",
+      "pause_launch",
+      "cut_oldest",
+      "pause_random",
+      "toggle_rate",
+      "openocd",
+      "tap_error",
+      "debug_prpg",
+      "reset_pwr_req":  begin t_corner = new(env, name); return t_corner; end
+      default:          return lhs_cover_test(name, env);
     endcase
   endfunction
 
@@ -1333,6 +1344,31 @@ class lhs_test_feature extends lhs_test_base;
         repeat (2000) @(posedge env.sys.clk_i);
       end
     end
+
+    // Engine reset inside a capture window, after its first pulse. The
+    // session that follows must see only its own windows at the ports.
+    begin
+      lhs_session    s  = session(19, 8, 4);
+      lhs_part_model pm = env.parts[19];
+      logic [31:0]   v;
+      s.reset_ok = 1'b1;
+      env.launch(s);
+      while (!(pm.cur_sess == s && pm.session_shifted() && pm.in_window && pm.pulse_seq.len() != 0)
+             && s.t_record == 0) begin
+        @(posedge pm.vif.clk_i);
+      end
+      tb_check(s.t_record == 0, "reset_phases: the session ended before its first capture pulse");
+      env.engine_reset(19, tb_range(2, 20));
+      env.wait_records(1000000);
+      repeat (600) @(posedge env.sys.clk_i);
+      env.apb.rd(lhs_env::R_HELD, v);
+      tb_check(s.seen_status == STATUS_ENGINE_RESET && v[19] == 1'b1,
+               $sformatf("RST-3: reset in a capture window gave status %0d with HELD %0d",
+                         s.seen_status, v[19]));
+      env.sw_release(19);
+      repeat (2000) @(posedge env.sys.clk_i);
+    end
+
     begin
       lhs_session s = session(19, 8, 4);
       env.launch(s);
