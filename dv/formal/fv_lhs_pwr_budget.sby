@@ -12,7 +12,7 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -DFORMAL lhs_pkg.sv lhs_sync.sv lhs_hs_sync_dst.sv lhs_pwr_price.sv lhs_pwr_budget.sv lhs_pwr_solve.sv lhs_pwr_grant.sv lhs_pwr.sv lhs_pwr_props.sv fv_lhs_pwr.sv --top fv_lhs_pwr
+read_slang -DFORMAL lhs_pkg.sv lhs_sync.sv lhs_hs_sync_dst.sv lhs_pwr_price.sv lhs_pwr_budget.sv lhs_pwr_solve.sv lhs_pwr_grant.sv lhs_pwr_ramp.sv lhs_pwr_pricer.sv lhs_pwr_sess.sv lhs_pwr_commit.sv lhs_pwr.sv lhs_pwr_props.sv fv_lhs_pwr.sv --top fv_lhs_pwr
 prep -top fv_lhs_pwr
 async2sync
 
@@ -31,6 +31,10 @@ chformal -remove fv_lhs_pwr/*a_all_or_nothing fv_lhs_pwr/*a_raise_confirmed fv_l
 ../../rtl/core/lhs_pwr_budget.sv
 ../../rtl/core/lhs_pwr_solve.sv
 ../../rtl/core/lhs_pwr_grant.sv
+../../rtl/core/lhs_pwr_ramp.sv
+../../rtl/core/lhs_pwr_pricer.sv
+../../rtl/core/lhs_pwr_sess.sv
+../../rtl/core/lhs_pwr_commit.sv
 ../../rtl/core/lhs_pwr.sv
 lhs_pwr_props.sv
 fv_lhs_pwr.sv
