@@ -268,8 +268,8 @@ module lhs_pwr_sess
 
         // Confirmation of the newest rate change
         if (counted) begin
-          outstanding_d[s] = 1'b0;
           if (!rate_done_msg_i[s].no_effect) begin
+            outstanding_d[s] = 1'b0;
             unique case (kind_q[s])
               KIND_START: begin
                 confirmed_d[s] = 1'b1;
