@@ -486,10 +486,11 @@ Property                       Proof            Statement
 ``a_all_or_nothing``           ``lhs_pwr_       A session holds nothing, or at least its price at
                                grant``          the covered divider of TOK-4 with the factor of
                                                 TOK-2 under the tables in force
-``a_raise_confirmed``          ``lhs_pwr_       A raise is sent only after the start grant is
-                               grant``          confirmed and while no rate change of the session
-                                                is unconfirmed, a confirmation with ``no_effect``
-                                                set confirming nothing (TOK-22, TOK-23)
+``a_raise_confirmed``          ``lhs_pwr_       A raise is sent only after a SET_RATE of the
+                               grant``          session has been applied and while no rate change
+                                                of the session is unconfirmed, a confirmation with
+                                                ``no_effect`` set confirming nothing (TOK-22,
+                                                TOK-23)
 ``a_ramp_window``              ``lhs_pwr_       The ramp amounts of TOK-19 granted in any
                                grant``          RAMP_WINDOW consecutive cycles (256) total at most
                                                 RAMP_STEP, checked while RAMP_STEP is unchanged

@@ -231,9 +231,12 @@ TOK-21
 TOK-22
   A raise lowers the divider by exactly one step, to no less than the command's
   target divider (target dividers below 4 are taken as 4, above 16 as 16). A
-  raise is granted only after the engine has confirmed the start grant and while
-  no rate change of the session is unconfirmed. After a raise to ``d`` the
-  session holds ``max(held, price(p, m, d))``.
+  raise is granted only after the engine has applied a SET_RATE of the session
+  (a confirmation counted by TOK-23 since its admission) and while no rate
+  change of the session is unconfirmed. An engine applies no SET_RATE before
+  its start grant, so a pause that overtakes the start confirmation, whose
+  confirmation then counts instead, does not stop the session raising after its
+  resume. After a raise to ``d`` the session holds ``max(held, price(p, m, d))``.
 
   The ramp (TOK-20) is the only limit on how fast a session's rate rises. Every
   cycle of a gap between shift periods (a capture window with dead cycles, or a

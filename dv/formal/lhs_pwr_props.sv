@@ -143,9 +143,8 @@ module lhs_pwr_props
   logic         [NUM_SESS-1:0][DIV_W-1:0] covered_q;
   logic         [NUM_SESS-1:0]            waiting_q;
   logic         [NUM_SESS-1:0]            waiting_slow_q;
-  logic         [NUM_SESS-1:0]            waiting_start_q;
   logic         [NUM_SESS-1:0][SEQ_W-1:0] seq_q;
-  logic         [NUM_SESS-1:0]            start_done_q;
+  logic         [NUM_SESS-1:0]            applied_q;
 
   logic         [NUM_SESS-1:0]            admit_now;
   logic         [NUM_SESS-1:0]            live_now;
@@ -181,9 +180,8 @@ module lhs_pwr_props
       covered_q       <= {NUM_SESS{DIV_SLOW}};
       waiting_q       <= '0;
       waiting_slow_q  <= '0;
-      waiting_start_q <= '0;
       seq_q           <= '0;
-      start_done_q    <= '0;
+      applied_q       <= '0;
     end else begin
       for (int s = 0; s < NUM_SESS; s++) begin
         live_q[s]    <= live_now[s];
@@ -192,23 +190,20 @@ module lhs_pwr_props
         covered_q[s] <= covered_now[s];
         if (admit_now[s]) begin
           waiting_q[s]    <= 1'b0;
-          start_done_q[s] <= 1'b0;
+          applied_q[s]    <= 1'b0;
         end
 
         // A throttle or pause covers the fast rate until it is confirmed
         if (confirm[s]) begin
           waiting_q[s] <= 1'b0;
+          applied_q[s] <= 1'b1;
           if (waiting_slow_q[s]) begin
             covered_q[s] <= DIV_SLOW;
-          end
-          if (waiting_start_q[s]) begin
-            start_done_q[s] <= 1'b1;
           end
         end
         if (rate_req_o[s]) begin
           waiting_q[s]       <= 1'b1;
           waiting_slow_q[s]  <= rate_msg_o[s].rate.pause || (rate_msg_o[s].rate.div == DIV_SLOW);
-          waiting_start_q[s] <= rate_msg_o[s].start;
           seq_q[s]           <= rate_msg_o[s].seq;
           if (!rate_msg_o[s].rate.pause && rate_msg_o[s].rate.div < covered_now[s]) begin
             covered_q[s] <= rate_msg_o[s].rate.div;
@@ -224,7 +219,7 @@ module lhs_pwr_props
         if (end_i[s]) begin
           live_q[s]       <= 1'b0;
           waiting_q[s]    <= 1'b0;
-          start_done_q[s] <= 1'b0;
+          applied_q[s]    <= 1'b0;
           covered_q[s]    <= DIV_SLOW;
         end
       end
@@ -356,7 +351,7 @@ module lhs_pwr_props
       if (rst_ni) begin
         a_all_or_nothing: assert (held_tokens_o[s] == '0 ||
                                   (live_now[s] && held_tokens_o[s] >= price[s]));
-        a_raise_confirmed: assert (!raise[s] || (!waiting_q[s] && start_done_q[s]));
+        a_raise_confirmed: assert (!raise[s] || (!waiting_q[s] && applied_q[s]));
       end
     end
   end
@@ -386,7 +381,7 @@ module lhs_pwr_props
       else $error("session %0d holds %0d, its price is %0d", s, held_tokens_o[s], price[s]);
 
     a_raise_confirmed: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      raise[s] |-> !waiting_q[s] && start_done_q[s])
+      raise[s] |-> !waiting_q[s] && applied_q[s])
       else $error("session %0d raised with a rate change unconfirmed", s);
   end
 `endif

@@ -270,10 +270,8 @@ module lhs_pwr_sess
         if (counted) begin
           if (!rate_done_msg_i[s].no_effect) begin
             outstanding_d[s] = 1'b0;
+            confirmed_d[s]   = 1'b1;
             unique case (kind_q[s])
-              KIND_START: begin
-                confirmed_d[s] = 1'b1;
-              end
               KIND_THROTTLE: begin
                 div_d[s] = DIV_SLOW;
                 if (slow_valid_i[s] && !commit_apply_i) begin
@@ -287,7 +285,7 @@ module lhs_pwr_sess
                 held_d[s]   = '0;
                 div_d[s]    = DIV_SLOW;
               end
-              KIND_RESUME, KIND_RAISE: begin
+              KIND_START, KIND_RESUME, KIND_RAISE: begin
               end
               default: begin
               end

@@ -150,6 +150,8 @@ module tb_pwr;
   int       eng_div     [NUM_PART];
   int       eng_epoch   [NUM_PART];
   int       eng_min_div [NUM_PART];
+  bit       eng_hold    [NUM_PART];
+  bit       eng_refuse  [NUM_PART];
   int       ack_div     [NUM_PART];
   bit       ack_paused  [NUM_PART];
   rate_msg_t down_msg   [NUM_PART][$];
@@ -731,12 +733,13 @@ module tb_pwr;
           end
 
           // Apply the oldest rate message when it is due
-          if (down_msg[p].size() != 0 && cycle >= down_due[p][0]) begin
+          if (down_msg[p].size() != 0 && cycle >= down_due[p][0] && !eng_hold[p]) begin
             automatic rate_msg_t m = down_msg[p].pop_front();
             automatic rate_msg_t echo = m;
             void'(down_due[p].pop_front());
-            if (int'(m.epoch) != eng_epoch[p]) begin
+            if (int'(m.epoch) != eng_epoch[p] || (eng_refuse[p] && !m.start)) begin
               echo.no_effect = 1'b1;
+              eng_refuse[p]  = 1'b0;
             end else if (m.start) begin
               eng_started[p] = 1'b1;
               eng_div[p]     = DIV_MAX;
@@ -1213,6 +1216,76 @@ module tb_pwr;
     repeat (200) @(posedge clk);
   endtask
 
+  // Confirmations that overtake or refuse a rate change. Partition 0 is
+  // paused by a cut while its start grant is still unconfirmed, so the start
+  // confirmation arrives stale. Once resumed it must still raise to its
+  // target. Partition 1 confirms its first raise with no_effect, which leaves
+  // that raise unconfirmed, so no further raise may follow.
+  task automatic run_confirm();
+    int raises;
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd100;
+    end
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd40;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    reset_dut();
+
+    // Start grant of partition 0 held in the engine until the cut has paused it
+    eng_hold[0]   = 1'b1;
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 4;
+    wait_live(0);
+    forced_part = -1;
+    while (!started[0]) begin
+      @(posedge clk);
+    end
+    fork
+      pwr_request(1);
+      begin
+        while (n_pause == 0) begin
+          @(posedge clk);
+        end
+        repeat (5) @(posedge clk);
+        eng_hold[0] = 1'b0;
+      end
+    join
+    if (!eng_paused[0]) begin
+      fail("partition 0 not paused by the cut to 40");
+    end
+    pwr_request(0);
+    repeat (3000) @(posedge clk);
+    if (n_resume == 0 || eng_paused[0] || eng_div[0] != 4) begin
+      fail($sformatf("partition 0 paused %0d at divider %0d after its resume, model divider 4",
+                     eng_paused[0], eng_div[0]));
+    end
+
+    // The first raise of partition 1 is refused
+    eng_refuse[1] = 1'b1;
+    forced_part   = 1;
+    wait_live(1);
+    forced_part = -1;
+    raises = n_raise;
+    while (eng_refuse[1]) begin
+      @(posedge clk);
+      if (n_raise > raises + 1) begin
+        break;
+      end
+    end
+    repeat (1000) @(posedge clk);
+    if (n_raise != raises + 1 || eng_div[1] != DIV_MAX) begin
+      fail($sformatf("partition 1 got %0d raises after a refused one, divider %0d",
+                     n_raise - raises - 1, eng_div[1]));
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1242,6 +1315,8 @@ module tb_pwr;
       idle_until[p]   = 0;
       expect_held[p]  = 1'b0;
       expect_raise[p] = 1'b0;
+      eng_hold[p]     = 1'b0;
+      eng_refuse[p]   = 1'b0;
     end
 
     verbose = $test$plusargs("verbose");
@@ -1295,6 +1370,11 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_reserve();
+      end
+      "confirm": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_confirm();
       end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
