@@ -300,7 +300,10 @@ admission first, then pauses, newest first.
 TOK-25
   Let the sessions be ordered by admission, ``now(s)`` be the holding of ``s``
   and ``low(s)`` be ``price(p, m, 16)`` for a session that has its start grant and
-  is not paused, or its holding otherwise. For the new budget ``B``:
+  is not paused, or its holding otherwise. While that price is being recomputed
+  (TOK-22a), ``low(s)`` is the holding, so the solver assumes no saving for
+  ``s`` and throttles or pauses more than it would once the price is in. For
+  the new budget ``B``:
 
   * ``s`` is throttled to divider 16 if ``s`` and every older session at ``now``,
     with every newer session at ``low``, would not fit ``B``;
@@ -309,9 +312,8 @@ TOK-25
   So nothing is paused while every session at divider 16 fits.
 
 TOK-26
-  The solver decides at edge 7 (counted as in TOK-6), or later while the
-  divider-16 price of a running session is still being recomputed after its
-  UP_LOADED (TOK-22a). The throttle and pause messages for every affected engine
+  The solver decides at edge 7 (counted as in TOK-6), whether or not prices are
+  being recomputed. The throttle and pause messages for every affected engine
   are handed to the session table together in the next cycle, or later for a
   partition whose control message slot is busy. A session paused before its
   start grant loses its holding at once without a message. A throttle is not

@@ -433,7 +433,6 @@ module lhs_pwr
   logic [TOTAL_W-1:0]              solve_target;
   logic [NUM_SESS-1:0][COST_W-1:0] solve_now;
   logic [NUM_SESS-1:0][COST_W-1:0] solve_low;
-  logic                            solve_ready;
   logic                            solve_valid;
   logic [MODE_W-1:0]               solve_mode_out;
 
@@ -451,18 +450,16 @@ module lhs_pwr
       solve_target = TOTAL_W'(budget_in_force) - TOTAL_W'(reserve_cost_q);
     end
 
-    // Running sessions are priced at divider 16, the others at their holding
-    solve_ready = 1'b1;
+    // Running sessions are priced at divider 16, the others at their holding.
+    // A running session whose divider-16 price is still being recomputed also
+    // counts at its holding, so the solve never waits for a price.
     for (int s = 0; s < NUM_SESS; s++) begin
       if (solve_mode == SOLVE_COMMIT) begin
         solve_now[s] = (held[s] != '0) ? shadow_prices[s].now : '0;
         solve_low[s] = (held[s] != '0) ? shadow_prices[s].slow : '0;
       end else begin
         solve_now[s] = held[s];
-        solve_low[s] = (started[s] && !paused[s]) ? prices[s].slow : held[s];
-        if (live[s] && started[s] && !paused[s] && !slow_valid[s]) begin
-          solve_ready = 1'b0;
-        end
+        solve_low[s] = (started[s] && !paused[s] && slow_valid[s]) ? prices[s].slow : held[s];
       end
     end
   end
@@ -473,7 +470,7 @@ module lhs_pwr
   ) u_solve (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .valid_i       ((solve_mode != SOLVE_NONE) && solve_ready),
+    .valid_i       (solve_mode != SOLVE_NONE),
     .mode_i        (solve_mode),
     .allow_pause_i (solve_mode != SOLVE_RESERVE),
     .target_i      (solve_target),

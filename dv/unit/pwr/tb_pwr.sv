@@ -152,6 +152,8 @@ module tb_pwr;
   int       eng_min_div [NUM_PART];
   bit       eng_hold    [NUM_PART];
   bit       eng_refuse  [NUM_PART];
+  bit       eng_load    [NUM_PART];
+  bit       auto_load;
   int       ack_div     [NUM_PART];
   bit       ack_paused  [NUM_PART];
   rate_msg_t down_msg   [NUM_PART][$];
@@ -743,7 +745,7 @@ module tb_pwr;
             end else if (m.start) begin
               eng_started[p] = 1'b1;
               eng_div[p]     = DIV_MAX;
-              loaded_at[p]   = cycle + 10 + $urandom_range(0, 200);
+              loaded_at[p]   = auto_load ? cycle + 10 + $urandom_range(0, 200) : -1;
             end else if (m.rate.pause) begin
               eng_paused[p] = 1'b1;
             end else begin
@@ -759,6 +761,11 @@ module tb_pwr;
           end
 
           // First load complete
+          if (!up_used && eng_load[p]) begin
+            loaded[p]   <= 1'b1;
+            eng_load[p]  = 1'b0;
+            up_used = 1'b1;
+          end
           if (!up_used && cycle == loaded_at[p]) begin
             loaded[p] <= 1'b1;
             up_used = 1'b1;
@@ -1286,6 +1293,81 @@ module tb_pwr;
     end
   endtask
 
+  // Edge at which the first throttle of a cut is sampled, counting the first
+  // edge that samples the request as edge 0. With load set, sessions 0 to 3
+  // report UP_LOADED at edge 2, so their divider-16 prices are recomputed
+  // while the cut is solved.
+  task automatic cut_edge(int level, bit load, output int edge_seen);
+    int throttles;
+    edge_seen = -1;
+    fork
+      pwr_request(level);
+      begin
+        wait (pwr_req === 1'b1);
+        throttles = n_throttle;
+        for (int e = 0; e < 40; e++) begin
+          @(posedge clk);
+          #1;
+          if (e == 0 && load) begin
+            for (int p = 0; p < 4; p++) begin
+              eng_load[p] = 1'b1;
+            end
+          end
+          if (n_throttle != throttles) begin
+            edge_seen = e;
+            break;
+          end
+        end
+      end
+    join
+  endtask
+
+  // TOK-26: a cut is decided at edge 7 and its messages are sampled at edge
+  // 8, also while prices are being recomputed
+  task automatic run_cut_edge();
+    int plain_edge;
+    int load_edge;
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd300;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    auto_load              = 1'b0;
+    reset_dut();
+
+    // Four sessions at divider 8 hold 4 x 120 tokens, and 300 throttles three
+    for (int i = 0; i < 4; i++) begin
+      forced_part   = i;
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = 8;
+      wait_live(i);
+      forced_part = -1;
+      repeat (20) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    cut_edge(1, 1'b0, plain_edge);
+    pwr_request(0);
+    repeat (2000) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      if (eng_div[i] != 8) begin
+        fail($sformatf("partition %0d at divider %0d before the second cut", i, eng_div[i]));
+      end
+    end
+    cut_edge(1, 1'b1, load_edge);
+    $display("first throttle at edge %0d, with prices in flight at edge %0d", plain_edge, load_edge);
+    if (plain_edge != 8 || load_edge != 8) begin
+      fail($sformatf("first throttle at edges %0d and %0d, specified 8", plain_edge, load_edge));
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1317,7 +1399,9 @@ module tb_pwr;
       expect_raise[p] = 1'b0;
       eng_hold[p]     = 1'b0;
       eng_refuse[p]   = 1'b0;
+      eng_load[p]     = 1'b0;
     end
+    auto_load = 1'b1;
 
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("scenario=%s", scenario)) begin
@@ -1375,6 +1459,12 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_confirm();
+      end
+      "cut_edge": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        run_cut_edge();
       end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
