@@ -84,11 +84,11 @@ module lhs_pwr_pricer
   // Issue
   // ===========================================================================
 
-  // A session whose factor changed goes first, because its divider-16 price
-  // holds up the cut solver. Each class is served round-robin. The choice is
-  // made from the validity of the last cycle, which keeps the table compare
-  // off the issue path, so a written session stays in flight for one more
-  // cycle.
+  // A session whose factor changed goes first, because the cut solver assumes
+  // no saving for it until its divider-16 price is in. Each class is served
+  // round-robin. The choice is made from the validity of the last cycle,
+  // which keeps the table compare off the issue path, so a written session
+  // stays in flight for one more cycle.
   logic [NUM_SESS-1:0] slow_valid_q;
   logic [NUM_SESS-1:0] rate_valid_q;
   logic [NUM_SESS-1:0] in_flight;
