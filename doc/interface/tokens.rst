@@ -251,8 +251,11 @@ TOK-22a
   and one for the shadow tables, each taking one session per cycle. A session's
   prices are recomputed after any change of its covered divider, its pricing
   factor or the tables, and a raise, resume, re-booking or reservation of the
-  session waits until they are in. The wait is 5 cycles for one session alone
-  and at most ``NUM_SESS + 8`` cycles (32) when every session changes at once,
+  session waits until they are in. The wait is 5 cycles for one session alone,
+  or 8 cycles when a price of the session from before the change is still in
+  the pricing unit, because the session is picked again only once that price
+  has been written. It is at most ``NUM_SESS + 8`` cycles (32) when every
+  session changes at once,
   plus one cycle for every admission or UP_LOADED of another session in the
   meantime, because a change of the pricing factor is served first. At a commit
   the shadow prices become the prices in force, so nothing waits after it.
