@@ -156,7 +156,10 @@ TOK-15
   The oldest aged command that is eligible apart from its tokens (TOK-9) and
   fundable reserves. While it reserves, no other command is admitted and no raise
   is granted, and running sessions are throttled as in TOK-27 until its start
-  cost fits. An aged command blocked by a conflict group does not reserve.
+  cost fits. The reservation takes effect one cycle after the command starts to
+  reserve and ends one cycle after it stops, so one admission or raise can still
+  be granted in the first cycle in which the command reserves. An aged command
+  blocked by a conflict group does not reserve.
 
 TOK-16
   A session paused by a cut or a stall whose pause has lasted WAIT_BOUND cycles
