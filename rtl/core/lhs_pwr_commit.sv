@@ -102,14 +102,17 @@ module lhs_pwr_commit
   // ===========================================================================
 
   // The decision is registered and applied in the next cycle, unless the
-  // level, the shadow tables or a shadow price changed in between.
+  // level, the shadow tables or a shadow price changed in between. The counts
+  // see a change one cycle late, so the decision also checks the tables and
+  // prices of its own cycle.
   logic               commit_ok;
   logic               commit_ok_q;
   logic [LEVEL_W-1:0] commit_level_q;
 
   assign commit_ok = commit_pending_i && !cut_i && (settle_q == '0) &&
                      (commit_age_q == LAG_W'(COMMIT_LAG)) && (shadow_age_q == LAG_W'(COMMIT_LAG)) &&
-                     (shadow_steady_q == LAG_W'(COMMIT_LAG)) && solve_commit_i &&
+                     (shadow_steady_q == LAG_W'(COMMIT_LAG)) && !shadow_change && shadow_ready &&
+                     solve_commit_i &&
                      (solve_total_i <= TOTAL_W'(shadow_budget));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

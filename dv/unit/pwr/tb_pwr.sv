@@ -327,6 +327,8 @@ module tb_pwr;
   lhs_cmd_t    admit_cmd_last;
   int          fit_cycles;
   int          hold_sum;
+  lhs_tables_t shadow_seen;
+  int          shadow_at;
 
   // TOK-20: a grant at cycle c, with every ramp amount granted in cycles
   // c - 271 to c, stays within RAMP_STEP in force at c
@@ -598,7 +600,15 @@ module tb_pwr;
         end
       end
 
-      // Commit
+      // Commit, at least 7 cycles after the shadow tables last changed
+      if (shadow !== shadow_seen) begin
+        shadow_seen = shadow;
+        shadow_at   = cycle;
+      end
+      if (commit_apply && cycle - shadow_at < 7) begin
+        fail($sformatf("commit applied %0d cycles after the shadow tables changed",
+                       cycle - shadow_at));
+      end
       commit_now = commit_apply;
       if (commit_apply) begin
         automatic int repriced = 0;
@@ -1368,6 +1378,49 @@ module tb_pwr;
     repeat (200) @(posedge clk);
   endtask
 
+  // Shadow tables written while a commit is pending, from the cycle after
+  // COMMIT_PENDING rises to past the earliest commit. The budget of level 7
+  // is not the acknowledged one, so only the timing of the commit can change.
+  task automatic run_commit_write();
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget = '{default: 10'd1023};
+    tables.cap          = 10'd1023;
+    tables.ramp_step    = 10'd1023;
+    shadow              = tables;
+    run_min             = 200000;
+    run_max             = 200000;
+    reset_dut();
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 8;
+    wait_live(0);
+    forced_part = -1;
+    repeat (500) @(posedge clk);
+    for (int delay = 1; delay <= 12; delay++) begin
+      automatic lhs_tables_t next = tables;
+      automatic int          commits = n_commit;
+      next.cap = (tables.cap == 10'd1023) ? 10'd1000 : 10'd1023;
+      fork
+        commit(next);
+        begin
+          wait (commit_pending === 1'b1);
+          repeat (delay) @(posedge clk);
+          if (commit_pending) begin
+            shadow.level_budget[7] <= shadow.level_budget[7] ^ 10'd1;
+          end
+        end
+      join
+      if (n_commit != commits + 1) begin
+        fail($sformatf("commit with a write after %0d cycles not applied", delay));
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1402,6 +1455,7 @@ module tb_pwr;
       eng_load[p]     = 1'b0;
     end
     auto_load = 1'b1;
+    shadow_at = 0;
 
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("scenario=%s", scenario)) begin
@@ -1459,6 +1513,11 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_confirm();
+      end
+      "commit_write": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_commit_write();
       end
       "cut_edge": begin
         p_stall = 0;
