@@ -278,3 +278,55 @@ the specification.
        falls only on the confirmation of the newest change sent, in the
        current epoch.
      - model ``lhs_rate.m``
+
+4 Findings of the token manager review
+======================================
+
+The token manager was reviewed again after it was rebuilt around shared
+pricing units and a rolling ramp window. The table lists the findings in the
+same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - A cut pauses a session while its start grant is still unconfirmed. The
+       start confirmation then arrives stale and is not counted, the pause
+       confirmation is, and after its resume the session never raises and
+       runs at divider 16 to its end.
+     - medium
+     - Every counted confirmation without ``no_effect`` enables the raises of
+       the session, since an engine applies no rate change before its start
+       grant (TOK-22).
+     - ``pwr_confirm``
+   * - 25
+     - Running sessions report UP_LOADED just before a cut. The solver waits
+       for their divider-16 prices, which delays the decision by one cycle
+       for each of them plus three and can use up the margin of the cut
+       latency target.
+     - medium
+     - A session whose divider-16 price is not in counts at its holding, so
+       the cut is decided at edge 7 and may throttle or pause more (TOK-25,
+       TOK-26).
+     - ``pwr_cut_edge``
+   * - 26
+     - A session whose previous price is still in the pricing unit waits up
+       to 8 cycles for its new price, not the 5 that were stated.
+     - low
+     - The longer wait is stated (TOK-22a).
+     - none, figure from the pricing pipeline
+   * - 27
+     - The commit decision drives the load of the prices in force, every
+       holding and the handshake in one cycle and might not meet timing.
+     - low
+     - None yet. Synthesis of ``lhs_core`` with ideal clocks shows no token
+       manager endpoint within 100 ps of failing. By the layout estimate the
+       latest path of the core, with 121 ps to spare, runs from the tables in
+       force to the session registers of the token manager.
+     - ``make synth`` (``lhs_core``)

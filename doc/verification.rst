@@ -556,32 +556,29 @@ properties in simulation, in every ``pwr_*`` test.
 6.5 Status
 ----------
 
-``make formal`` was run on the design described here. ``lhs_iso`` passes in
-about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
-``lhs_pwr_budget`` passes to depth 9 in under three minutes. ``lhs_pwr_grant``
-fails at step 9 on ``a_raise_confirmed``, in about 20 seconds. Run once more
-without that property, it fails at step 13 on ``a_all_or_nothing``. The two
-counterexamples are departures of ``lhs_pwr`` from the specification:
+``make formal`` was run on the design described here, and all four proofs
+pass. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30 seconds,
+both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a minute.
+``lhs_pwr_grant`` passes to depth 16 in about 8 minutes on a loaded machine,
+close to its limit of 10, and its last step takes a third of that.
 
-- A SET_RATE that the engine confirms with ``no_effect`` set is treated as
-  confirmed, and a raise follows in the next cycle. TOK-23 counts no such
-  confirmation, so by TOK-22 the session must not raise.
-- A commit can be applied in the cycle in which the shadow tables change,
-  because the stability count compares registered copies and sees the change
-  one cycle late. The holdings are repriced under the previous shadow tables
-  while the new ones come into force, and a session holds less than its price
-  (2 against 3 in the counterexample). TOK-30 applies a commit no earlier than
-  7 cycles after the shadow tables last changed.
+Earlier runs of ``lhs_pwr_grant`` found a raise that followed a confirmation
+with ``no_effect`` set, which TOK-23 does not count. That confirmation now
+leaves the rate change unconfirmed. A commit could also be applied one cycle
+after the shadow tables changed, against TOK-30, because the counts of stable
+tables and prices see a change one cycle late. The commit is now decided only
+on tables and prices that are also unchanged in the cycle of the decision.
+The proof no longer reaches that case at depth 16, so ``pwr_commit_write``
+covers it in simulation by writing the shadow tables in every cycle of a
+pending commit, and the unit testbench checks the 7 cycles of TOK-30 at every
+commit. ``pwr_confirm`` confirms a raise with ``no_effect`` set.
 
 The concurrent forms of every property were run in the simulator in the unit
 tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
 rolling form of ``a_ramp_window`` fails in simulation against the fixed grid of
 TOK-20 (for example 226 tokens within 256 cycles against a RAMP_STEP of 119 in
 ``pwr_random`` seed 1), which is the gap that the known ``targets_ramp_release``
-failure describes. The simulation tests do not produce either counterexample
-above. Their engine model sets ``no_effect`` only on a message of an old epoch,
-which arrives after the stall that paused the session, and their software
-does not write the shadow tables while a commit is pending.
+failure describes.
 
 7 Coverage and initial state
 ============================
