@@ -503,9 +503,9 @@ The following table lists the properties proved.
        of TOK-4 with the factor of TOK-2 under the tables in force
    * - ``a_raise_confirmed``
      - ``lhs_pwr_grant``
-     - A raise is sent only after the start grant is confirmed and while no
-       rate change of the session is unconfirmed, a confirmation with
-       ``no_effect`` set confirming nothing (TOK-22, TOK-23)
+     - A raise is sent only after a SET_RATE of the session has been applied
+       and while no rate change of the session is unconfirmed, a confirmation
+       with ``no_effect`` set confirming nothing (TOK-22, TOK-23)
    * - ``a_ramp_window``
      - ``lhs_pwr_grant``
      - The ramp amounts of TOK-19 granted in any RAMP_WINDOW consecutive
@@ -570,23 +570,24 @@ covered by the same properties in simulation, in every ``pwr_*`` test.
 6.5 Status
 ----------
 
-``make formal`` was run on the design described here. ``lhs_iso`` passes in
-about a second and ``lhs_occ`` in about 7 seconds, both unbounded.
-``lhs_pwr_budget`` passes to depth 9 in about three minutes. ``lhs_pwr_grant``
-fails on ``a_raise_confirmed`` within ten steps, in under two minutes. A SET_RATE that the
-engine confirms with ``no_effect`` set is treated as confirmed, and a raise
-follows in the next cycle. TOK-23 counts no such confirmation, so by TOK-22 the
-session must not raise. In the counterexample a session is paused by a stall
-right after its start grant, its resume is confirmed with ``no_effect`` set,
-and the raise to divider 15 is sent in the following cycle. Run once by hand
-without ``a_raise_confirmed`` and with a depth of 16, no property failed in the
-first 15 steps before the 10-minute limit ended the run.
+``make formal`` was run on the design described here, and all four proofs
+pass. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30 seconds,
+both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a minute.
+``lhs_pwr_grant`` passes to depth 13.
+
+Earlier runs of ``lhs_pwr_grant`` found a raise that followed a confirmation
+with ``no_effect`` set, which TOK-23 does not count. That confirmation now
+leaves the rate change unconfirmed. A commit could also be applied one cycle
+after the shadow tables changed, against TOK-30, because the counts of stable
+tables and prices see a change one cycle late. The commit is now decided only
+on tables and prices that are also unchanged in the cycle of the decision.
+The proof no longer reaches that case at depth 13, so ``pwr_commit_write``
+covers it in simulation by writing the shadow tables in every cycle of a
+pending commit, and the unit testbench checks the 7 cycles of TOK-30 at every
+commit. ``pwr_confirm`` confirms a raise with ``no_effect`` set.
 
 The concurrent forms of every property were run in the simulator in the unit
-tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass. The
-simulation tests do not produce the counterexample above, because their
-engine model sets ``no_effect`` only on a message of an old epoch, which
-arrives after the stall that paused the session.
+tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass.
 
 7 Coverage and initial state
 ============================

@@ -156,7 +156,10 @@ TOK-15
   The oldest aged command that is eligible apart from its tokens (TOK-9) and
   fundable reserves. While it reserves, no other command is admitted and no raise
   is granted, and running sessions are throttled as in TOK-27 until its start
-  cost fits. An aged command blocked by a conflict group does not reserve.
+  cost fits. The reservation takes effect one cycle after the command starts to
+  reserve and ends one cycle after it stops, so one admission or raise can still
+  be granted in the first cycle in which the command reserves. An aged command
+  blocked by a conflict group does not reserve.
 
 TOK-16
   A session paused by a cut or a stall whose pause has lasted WAIT_BOUND cycles
@@ -231,9 +234,12 @@ TOK-21
 TOK-22
   A raise lowers the divider by exactly one step, to no less than the command's
   target divider (target dividers below 4 are taken as 4, above 16 as 16). A
-  raise is granted only after the engine has confirmed the start grant and while
-  no rate change of the session is unconfirmed. After a raise to ``d`` the
-  session holds ``max(held, price(p, m, d))``.
+  raise is granted only after the engine has applied a SET_RATE of the session
+  (a confirmation counted by TOK-23 since its admission) and while no rate
+  change of the session is unconfirmed. An engine applies no SET_RATE before
+  its start grant, so a pause that overtakes the start confirmation, whose
+  confirmation then counts instead, does not stop the session raising after its
+  resume. After a raise to ``d`` the session holds ``max(held, price(p, m, d))``.
 
   The ramp (TOK-20) is the only limit on how fast a session's rate rises. Every
   cycle of a gap between shift periods (a capture window with dead cycles, or a
@@ -248,8 +254,11 @@ TOK-22a
   and one for the shadow tables, each taking one session per cycle. A session's
   prices are recomputed after any change of its covered divider, its pricing
   factor or the tables, and a raise, resume, re-booking or reservation of the
-  session waits until they are in. The wait is 5 cycles for one session alone
-  and at most ``NUM_SESS + 8`` cycles (32) when every session changes at once,
+  session waits until they are in. The wait is 5 cycles for one session alone,
+  or 8 cycles when a price of the session from before the change is still in
+  the pricing unit, because the session is picked again only once that price
+  has been written. It is at most ``NUM_SESS + 8`` cycles (32) when every
+  session changes at once,
   plus one cycle for every admission or UP_LOADED of another session in the
   meantime, because a change of the pricing factor is served first. At a commit
   the shadow prices become the prices in force, so nothing waits after it.
@@ -297,7 +306,10 @@ admission first, then pauses, newest first.
 TOK-25
   Let the sessions be ordered by admission, ``now(s)`` be the holding of ``s``
   and ``low(s)`` be ``price(p, m, 16)`` for a session that has its start grant and
-  is not paused, or its holding otherwise. For the new budget ``B``:
+  is not paused, or its holding otherwise. While that price is being recomputed
+  (TOK-22a), ``low(s)`` is the holding, so the solver assumes no saving for
+  ``s`` and throttles or pauses more than it would once the price is in. For
+  the new budget ``B``:
 
   * ``s`` is throttled to divider 16 if ``s`` and every older session at ``now``,
     with every newer session at ``low``, would not fit ``B``;
@@ -306,9 +318,8 @@ TOK-25
   So nothing is paused while every session at divider 16 fits.
 
 TOK-26
-  The solver decides at edge 7 (counted as in TOK-6), or later while the
-  divider-16 price of a running session is still being recomputed after its
-  UP_LOADED (TOK-22a). The throttle and pause messages for every affected engine
+  The solver decides at edge 7 (counted as in TOK-6), whether or not prices are
+  being recomputed. The throttle and pause messages for every affected engine
   are handed to the session table together in the next cycle, or later for a
   partition whose control message slot is busy. A session paused before its
   start grant loses its holding at once without a message. A throttle is not

@@ -150,6 +150,10 @@ module tb_pwr;
   int       eng_div     [NUM_PART];
   int       eng_epoch   [NUM_PART];
   int       eng_min_div [NUM_PART];
+  bit       eng_hold    [NUM_PART];
+  bit       eng_refuse  [NUM_PART];
+  bit       eng_load    [NUM_PART];
+  bit       auto_load;
   int       ack_div     [NUM_PART];
   bit       ack_paused  [NUM_PART];
   rate_msg_t down_msg   [NUM_PART][$];
@@ -323,6 +327,8 @@ module tb_pwr;
   lhs_cmd_t    admit_cmd_last;
   int          fit_cycles;
   int          hold_sum;
+  lhs_tables_t shadow_seen;
+  int          shadow_at;
 
   // TOK-20: a grant at cycle c, with every ramp amount granted in cycles
   // c - 271 to c, stays within RAMP_STEP in force at c
@@ -594,7 +600,15 @@ module tb_pwr;
         end
       end
 
-      // Commit
+      // Commit, at least 7 cycles after the shadow tables last changed
+      if (shadow !== shadow_seen) begin
+        shadow_seen = shadow;
+        shadow_at   = cycle;
+      end
+      if (commit_apply && cycle - shadow_at < 7) begin
+        fail($sformatf("commit applied %0d cycles after the shadow tables changed",
+                       cycle - shadow_at));
+      end
       commit_now = commit_apply;
       if (commit_apply) begin
         automatic int repriced = 0;
@@ -731,16 +745,17 @@ module tb_pwr;
           end
 
           // Apply the oldest rate message when it is due
-          if (down_msg[p].size() != 0 && cycle >= down_due[p][0]) begin
+          if (down_msg[p].size() != 0 && cycle >= down_due[p][0] && !eng_hold[p]) begin
             automatic rate_msg_t m = down_msg[p].pop_front();
             automatic rate_msg_t echo = m;
             void'(down_due[p].pop_front());
-            if (int'(m.epoch) != eng_epoch[p]) begin
+            if (int'(m.epoch) != eng_epoch[p] || (eng_refuse[p] && !m.start)) begin
               echo.no_effect = 1'b1;
+              eng_refuse[p]  = 1'b0;
             end else if (m.start) begin
               eng_started[p] = 1'b1;
               eng_div[p]     = DIV_MAX;
-              loaded_at[p]   = cycle + 10 + $urandom_range(0, 200);
+              loaded_at[p]   = auto_load ? cycle + 10 + $urandom_range(0, 200) : -1;
             end else if (m.rate.pause) begin
               eng_paused[p] = 1'b1;
             end else begin
@@ -756,6 +771,11 @@ module tb_pwr;
           end
 
           // First load complete
+          if (!up_used && eng_load[p]) begin
+            loaded[p]   <= 1'b1;
+            eng_load[p]  = 1'b0;
+            up_used = 1'b1;
+          end
           if (!up_used && cycle == loaded_at[p]) begin
             loaded[p] <= 1'b1;
             up_used = 1'b1;
@@ -1213,6 +1233,194 @@ module tb_pwr;
     repeat (200) @(posedge clk);
   endtask
 
+  // Confirmations that overtake or refuse a rate change. Partition 0 is
+  // paused by a cut while its start grant is still unconfirmed, so the start
+  // confirmation arrives stale. Once resumed it must still raise to its
+  // target. Partition 1 confirms its first raise with no_effect, which leaves
+  // that raise unconfirmed, so no further raise may follow.
+  task automatic run_confirm();
+    int raises;
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd100;
+    end
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd40;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    reset_dut();
+
+    // Start grant of partition 0 held in the engine until the cut has paused it
+    eng_hold[0]   = 1'b1;
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 4;
+    wait_live(0);
+    forced_part = -1;
+    while (!started[0]) begin
+      @(posedge clk);
+    end
+    fork
+      pwr_request(1);
+      begin
+        while (n_pause == 0) begin
+          @(posedge clk);
+        end
+        repeat (5) @(posedge clk);
+        eng_hold[0] = 1'b0;
+      end
+    join
+    if (!eng_paused[0]) begin
+      fail("partition 0 not paused by the cut to 40");
+    end
+    pwr_request(0);
+    repeat (3000) @(posedge clk);
+    if (n_resume == 0 || eng_paused[0] || eng_div[0] != 4) begin
+      fail($sformatf("partition 0 paused %0d at divider %0d after its resume, model divider 4",
+                     eng_paused[0], eng_div[0]));
+    end
+
+    // The first raise of partition 1 is refused
+    eng_refuse[1] = 1'b1;
+    forced_part   = 1;
+    wait_live(1);
+    forced_part = -1;
+    raises = n_raise;
+    while (eng_refuse[1]) begin
+      @(posedge clk);
+      if (n_raise > raises + 1) begin
+        break;
+      end
+    end
+    repeat (1000) @(posedge clk);
+    if (n_raise != raises + 1 || eng_div[1] != DIV_MAX) begin
+      fail($sformatf("partition 1 got %0d raises after a refused one, divider %0d",
+                     n_raise - raises - 1, eng_div[1]));
+    end
+  endtask
+
+  // Edge at which the first throttle of a cut is sampled, counting the first
+  // edge that samples the request as edge 0. With load set, sessions 0 to 3
+  // report UP_LOADED at edge 2, so their divider-16 prices are recomputed
+  // while the cut is solved.
+  task automatic cut_edge(int level, bit load, output int edge_seen);
+    int throttles;
+    edge_seen = -1;
+    fork
+      pwr_request(level);
+      begin
+        wait (pwr_req === 1'b1);
+        throttles = n_throttle;
+        for (int e = 0; e < 40; e++) begin
+          @(posedge clk);
+          #1;
+          if (e == 0 && load) begin
+            for (int p = 0; p < 4; p++) begin
+              eng_load[p] = 1'b1;
+            end
+          end
+          if (n_throttle != throttles) begin
+            edge_seen = e;
+            break;
+          end
+        end
+      end
+    join
+  endtask
+
+  // TOK-26: a cut is decided at edge 7 and its messages are sampled at edge
+  // 8, also while prices are being recomputed
+  task automatic run_cut_edge();
+    int plain_edge;
+    int load_edge;
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd300;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    auto_load              = 1'b0;
+    reset_dut();
+
+    // Four sessions at divider 8 hold 4 x 120 tokens, and 300 throttles three
+    for (int i = 0; i < 4; i++) begin
+      forced_part   = i;
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = 8;
+      wait_live(i);
+      forced_part = -1;
+      repeat (20) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    cut_edge(1, 1'b0, plain_edge);
+    pwr_request(0);
+    repeat (2000) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      if (eng_div[i] != 8) begin
+        fail($sformatf("partition %0d at divider %0d before the second cut", i, eng_div[i]));
+      end
+    end
+    cut_edge(1, 1'b1, load_edge);
+    $display("first throttle at edge %0d, with prices in flight at edge %0d", plain_edge, load_edge);
+    if (plain_edge != 8 || load_edge != 8) begin
+      fail($sformatf("first throttle at edges %0d and %0d, specified 8", plain_edge, load_edge));
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Shadow tables written while a commit is pending, from the cycle after
+  // COMMIT_PENDING rises to past the earliest commit. The budget of level 7
+  // is not the acknowledged one, so only the timing of the commit can change.
+  task automatic run_commit_write();
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget = '{default: 10'd1023};
+    tables.cap          = 10'd1023;
+    tables.ramp_step    = 10'd1023;
+    shadow              = tables;
+    run_min             = 200000;
+    run_max             = 200000;
+    reset_dut();
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 8;
+    wait_live(0);
+    forced_part = -1;
+    repeat (500) @(posedge clk);
+    for (int delay = 1; delay <= 12; delay++) begin
+      automatic lhs_tables_t next = tables;
+      automatic int          commits = n_commit;
+      next.cap = (tables.cap == 10'd1023) ? 10'd1000 : 10'd1023;
+      fork
+        commit(next);
+        begin
+          wait (commit_pending === 1'b1);
+          repeat (delay) @(posedge clk);
+          if (commit_pending) begin
+            shadow.level_budget[7] <= shadow.level_budget[7] ^ 10'd1;
+          end
+        end
+      join
+      if (n_commit != commits + 1) begin
+        fail($sformatf("commit with a write after %0d cycles not applied", delay));
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1242,7 +1450,12 @@ module tb_pwr;
       idle_until[p]   = 0;
       expect_held[p]  = 1'b0;
       expect_raise[p] = 1'b0;
+      eng_hold[p]     = 1'b0;
+      eng_refuse[p]   = 1'b0;
+      eng_load[p]     = 1'b0;
     end
+    auto_load = 1'b1;
+    shadow_at = 0;
 
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("scenario=%s", scenario)) begin
@@ -1295,6 +1508,22 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_reserve();
+      end
+      "confirm": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_confirm();
+      end
+      "commit_write": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_commit_write();
+      end
+      "cut_edge": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        run_cut_edge();
       end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
