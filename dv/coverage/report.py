@@ -77,6 +77,14 @@ def parse_point(text):
     return fields
 
 
+def expand_lines(text):
+    lines = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
 def read_coverage(paths, problems):
     code = defaultdict(int)
     bins = defaultdict(int)
@@ -93,7 +101,12 @@ def read_coverage(paths, problems):
             fields = parse_point(match.group(1))
             count = int(match.group(2))
             kind = fields.get("t")
-            if kind in ("line", "branch"):
+            if kind == "line":
+                # A line point stands for a block, and S lists its lines
+                name = Path(fields["f"]).name
+                for line_number in expand_lines(fields.get("S", fields["l"])):
+                    code[(name, line_number, "", kind, "")] += count
+            elif kind == "branch":
                 key = (Path(fields["f"]).name, int(fields["l"]), fields.get("n", ""),
                        kind, fields.get("o", ""))
                 code[key] += count
