@@ -118,14 +118,16 @@ clean:
 # Coverage
 # ==============================================================================
 
-# Each testbench is built once with coverage, and a run may take this long
+# Limits in seconds of one testbench build and of one run, both with coverage
 COVER_TIMEOUT ?= 1800
+COVER_BUILD_TIMEOUT ?= 5400
 
 .PHONY: coverage
 
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage && rm -f $(BUILD_DIR)/coverage/verilator/results.json
 	-python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) --timeout $(COVER_TIMEOUT) \
+	  --build-timeout $(COVER_BUILD_TIMEOUT) \
 	  --out $(BUILD_DIR)/coverage $(if $(SEED),--seed $(SEED)) '$(TESTS)'
 	@python3 dv/coverage/report.py $(BUILD_DIR)/coverage/verilator \
 	  --holes $(BUILD_DIR)/coverage/holes.txt > $(BUILD_DIR)/coverage/report.txt; \

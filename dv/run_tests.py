@@ -31,6 +31,7 @@ import concurrent.futures
 import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -102,6 +103,19 @@ def judge(returncode, log):
     return True, ""
 
 
+def run_command(command, cwd, env, timeout):
+    """Run a command in its own process group, which a time-out ends whole."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output.decode(errors="replace"), False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return -1, output.decode(errors="replace"), True
+
+
 def sim_env(out_dir, run, coverage):
     env = dict(os.environ, SIM_BUILD_DIR=str(out_dir / "build" / run.bench))
     if coverage:
@@ -120,15 +134,11 @@ def build(bench_runs, simulator, out_dir, timeout, coverage):
     command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top, "1"]
     env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_ONLY="1")
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout)
-        log = result.stdout.decode(errors="replace")
-        ok = result.returncode == 0
-        reason = "" if ok else f"testbench did not build (see {work}/build.log)"
-    except subprocess.TimeoutExpired:
-        log = f"FATAL: build did not end after {timeout} s\n"
-        ok = False
+    code, log, timed_out = run_command(command, work, env, timeout)
+    ok = code == 0
+    reason = "" if ok else f"testbench did not build (see {work}/build.log)"
+    if timed_out:
+        log += f"\nFATAL: build did not end after {timeout} s\n"
         reason = f"testbench build took over {timeout} s"
     (work / "run.log").write_text(log)
     return run.bench, ok, reason, time.monotonic() - start
@@ -150,15 +160,9 @@ def execute(run, simulator, out_dir, timeout, coverage):
                    str(run.seed)] + run.plusargs
         env = sim_env(out_dir, run, coverage)
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout)
-        log = result.stdout.decode(errors="replace")
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        log = (expired.stdout or b"").decode(errors="replace")
+    code, log, timed_out = run_command(command, work, env, timeout)
+    if timed_out:
         log += f"\nFATAL: no end after {timeout} s\n"
-        code = -1
     elapsed = time.monotonic() - start
     (work / "run.log").write_text(log)
     passed, reason = judge(code, log)
