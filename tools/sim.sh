@@ -13,6 +13,8 @@
 #   SIM_BUILD_ONLY  1 to build and stop
 #   SIM_COVERAGE    1 for line, branch and covergroup coverage, written to
 #                   WORKDIR/coverage.dat at the end of the run
+#   SIM_START_STATE random (default) or zero, the value of every flop and
+#                   memory before time zero
 
 set -u
 
@@ -63,7 +65,12 @@ case "$simulator" in
       tail -n 3 build.log
       exit 0
     fi
-    run_options=(+verilator+seed+"$seed" +verilator+rand+reset+2)
+    case "${SIM_START_STATE:-random}" in
+      random) start_state=2 ;;
+      zero)   start_state=0 ;;
+      *)      echo "FATAL: unknown start state '$SIM_START_STATE' (random or zero)"; exit 2 ;;
+    esac
+    run_options=(+verilator+seed+"$seed" +verilator+rand+reset+"$start_state")
     if [ "${SIM_COVERAGE:-0}" = 1 ]; then
       run_options+=(+verilator+coverage+file+coverage.dat)
     fi
