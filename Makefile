@@ -122,11 +122,15 @@ clean:
 COVER_TIMEOUT ?= 1800
 COVER_BUILD_TIMEOUT ?= 5400
 
+# Start state of every flop in coverage runs. From a random state every
+# top-level run stops at time zero (doc/verification.rst, section 6).
+COVER_START_STATE ?= zero
+
 .PHONY: coverage
 
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage && rm -f $(BUILD_DIR)/coverage/verilator/results.json
-	-python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) --timeout $(COVER_TIMEOUT) \
+	-SIM_START_STATE=$(COVER_START_STATE) python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) --timeout $(COVER_TIMEOUT) \
 	  --build-timeout $(COVER_BUILD_TIMEOUT) \
 	  --out $(BUILD_DIR)/coverage $(if $(SEED),--seed $(SEED)) '$(TESTS)'
 	@python3 dv/coverage/report.py $(BUILD_DIR)/coverage/verilator \
