@@ -316,12 +316,14 @@ missing or unreadable coverage file, and on a cover point with a bin that was
 never hit. The uncovered lines of each module are written to
 ``holes.txt`` in the output folder.
 
-Every Verilator run, in ``make coverage`` and in ``make test SIM=verilator``,
-starts from a random initial state. Every flop and memory of the design and
-the testbench takes a value drawn from the run's seed before time zero, so a
-flop that relies on an initial value fails there. The first fall of each
-reset acts on the flops behind it, as the level-sensitive reset does in
-silicon. Runs in the four-state simulator (``make test``) start from X.
+A Verilator run of ``make test SIM=verilator`` starts from a random initial
+state. Every flop and memory of the design and the testbench takes a value
+drawn from the run's seed before time zero, so a flop that relies on an
+initial value fails there. The first fall of each reset acts on the flops
+behind it, as the level-sensitive reset does in silicon. ``make coverage``
+starts every flop at zero (``COVER_START_STATE=zero``), because from a random
+state the runs stop at time zero (section 6.3). Runs in the four-state
+simulator (``make test``) start from X.
 
 6.2 Cover points
 ----------------
@@ -351,3 +353,39 @@ cp_cut_action       Throttle, pause, and pause of the oldest running session    
 cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
 cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
 ==================  ===========================================================  ==========================
+
+6.3 Runs from a random start state
+----------------------------------
+
+Every test was run once from a random start state under Verilator, on the
+seeds of the lists. The simulator emulates the first fall of a reset that
+starts low by an edge at time zero, and it gives every clock a rising edge at
+time zero as well. At that edge the concurrent assertions sample the random
+state before any reset has acted. Of 225 runs, 57 passed and 3 were known
+failures. The following table lists the first error of the runs that failed.
+Each of these runs passes from a zero start state.
+
+==========================================  =========================================================
+Runs                                        First error, at time zero
+==========================================  =========================================================
+Every run of ``dv/top`` and ``dv/targets``  ``a_ras_no_overflow`` of ``lhs_log``, or
+                                            ``release_is_late`` of the engine's ``lhs_reset_sync``
+``eng_*`` (``tb_lhs_eng``)                  ``a_scan_not_in_reset`` of ``lhs_eng`` or
+                                            ``release_is_late``, because the testbench clocks the
+                                            engine before its first reset
+``eng_iso``                                 ``a_allow_only_ready`` of ``lhs_iso``
+``sched_*`` except one seed                 ``a_offer_one_hot`` of ``lhs_sched``
+``dma_*``, ``log_*``, ``regs_*`` except     The testbench's own check of the outputs in reset, made
+``regs_all``                                at the same edge as the reset
+``tap_*``                                   ``a_done_offered`` of ``lhs_tap`` or
+                                            ``a_tap_one_request`` of ``lhs_regs``
+``link_fifo`` seeds 1 to 3 and 6 to 8       Assertions of ``lhs_link_resync`` and ``lhs_link_fifo_rd``
+``hs_sync`` seeds 3 and 4, ``sync``,        Assertions of ``lhs_hs_sync_src`` and ``lhs_seed_ring``,
+``stim``                                    and the testbench's check of the synchronizer output
+==========================================  =========================================================
+
+Every failing run stopped at time zero, so these runs do not yet show whether
+a flop relies on its initial value after the resets have acted. To pass from a random state,
+the assertions must stay off until each reset has been seen asserted once, and
+the unit testbenches must assert their resets before the first clock edge.
+
