@@ -11,6 +11,8 @@
 # Environment, Verilator only:
 #   SIM_BUILD_DIR   build folder shared by every run of one testbench
 #   SIM_BUILD_ONLY  1 to build and stop
+#   SIM_BUILD_DONE  1 to run the build in SIM_BUILD_DIR as it is, so that a
+#                   source edited during a campaign does not rebuild it
 #   SIM_COVERAGE    1 for line, branch and covergroup coverage, written to
 #                   WORKDIR/coverage.dat at the end of the run
 #   SIM_START_STATE random (default) or zero, the value of every flop and
@@ -55,7 +57,9 @@ case "$simulator" in
 
     # Runs of one testbench share SIM_BUILD_DIR. The lock lets the first run
     # build while the others wait, then rebuild nothing.
-    if ! flock "$objdir/.lock" verilator "${options[@]}" -F "$filelist" \
+    if [ "${SIM_BUILD_DONE:-0}" = 1 ]; then
+      [ -x "$objdir/sim" ] || { echo "FATAL: no build in $objdir"; exit 1; }
+    elif ! flock "$objdir/.lock" verilator "${options[@]}" -F "$filelist" \
         --top-module "$top" -Mdir "$objdir" -o sim -j "$jobs" > build.log 2>&1; then
       cat build.log
       echo "FATAL: the testbench did not build"
