@@ -158,7 +158,7 @@ def execute(run, simulator, out_dir, timeout, coverage):
             return run, False, f"missing file list {run.filelist}", 0.0
         command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top,
                    str(run.seed)] + run.plusargs
-        env = sim_env(out_dir, run, coverage)
+        env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_DONE="1")
     start = time.monotonic()
     code, log, timed_out = run_command(command, work, env, timeout)
     if timed_out:
@@ -167,6 +167,12 @@ def execute(run, simulator, out_dir, timeout, coverage):
     (work / "run.log").write_text(log)
     passed, reason = judge(code, log)
     return run, passed, reason, elapsed
+
+
+def write_results(out_dir, results, errors, kept):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "results.json").write_text(json.dumps(
+        {"runs": kept + results, "list_errors": errors}, indent=1) + "\n")
 
 
 def report(run, ok, reason, elapsed, counts, results, out_dir):
@@ -203,6 +209,8 @@ def main():
                         help="seconds before a testbench build counts as failed")
     parser.add_argument("--coverage", action="store_true",
                         help="collect coverage in every simulator run")
+    parser.add_argument("--merge", action="store_true",
+                        help="keep the results.json entries of runs not run this time")
     args = parser.parse_args()
 
     runs, errors = parse_lists(args.seed)
@@ -218,6 +226,11 @@ def main():
     out_dir = Path(args.out).resolve() / args.sim
     counts = {"PASS": 0, "FAIL": 0, "KNOWN": 0}
     results = []
+    kept = []
+    labels = {r.label for r in runs}
+    if args.merge and (out_dir / "results.json").is_file():
+        old = json.loads((out_dir / "results.json").read_text())["runs"]
+        kept = [r for r in old if f"{r['name']}.s{r['seed']}" not in labels]
     workers = max(1, args.jobs)
 
     # Each testbench is built once, the one with most runs first, and its
@@ -242,6 +255,7 @@ def main():
                 result = future.result()
                 if isinstance(result[0], Run):
                     report(*result, counts, results, out_dir)
+                    write_results(out_dir, results, errors, kept)
                     continue
                 bench, ok, reason, elapsed = result
                 print(f"{'BUILT' if ok else 'NOBLD':5} {bench:32} {elapsed:6.1f} s"
@@ -254,9 +268,7 @@ def main():
                         report(run, False, reason, 0.0, counts, results, out_dir)
 
     failed = counts["FAIL"] + len(errors)
-    out_dir.mkdir(parents=True, exist_ok=True)
-    (out_dir / "results.json").write_text(json.dumps(
-        {"runs": results, "list_errors": errors}, indent=1) + "\n")
+    write_results(out_dir, results, errors, kept)
     if counts["KNOWN"]:
         print(f"{counts['KNOWN']} known failures, not counted")
     print(f"{counts['PASS']} passed, {failed} failed")

@@ -192,6 +192,16 @@ def main():
         else:
             failed += 1
     failed += len(results.get("list_errors", []))
+
+    # Every listed run must have a result
+    sys.path.insert(0, str(ROOT / "dv"))
+    from run_tests import parse_lists
+    listed, _errors = parse_lists(None)
+    have = {f"{r['name']}.s{r['seed']}" for r in results["runs"]}
+    for run in listed:
+        if run.label not in have and not run.known:
+            print(f"FAIL  {run.label} was not run")
+            failed += 1
     print(f"runs: {passed} passed, {failed} failed, {known} known failures not counted, "
           f"{len(coverage_files)} coverage files")
 
