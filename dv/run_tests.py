@@ -209,6 +209,8 @@ def main():
                         help="seconds before a testbench build counts as failed")
     parser.add_argument("--coverage", action="store_true",
                         help="collect coverage in every simulator run")
+    parser.add_argument("--reuse-builds", action="store_true",
+                        help="run on the testbench builds already in the output folder")
     parser.add_argument("--merge", action="store_true",
                         help="keep the results.json entries of runs not run this time")
     args = parser.parse_args()
@@ -242,7 +244,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = set()
         for key, bench_runs in sorted(benches.items(), key=lambda kv: -len(kv[1])):
-            if key:
+            if key and args.reuse_builds:
+                pending.update(pool.submit(execute, r, args.sim, out_dir, args.timeout,
+                                           args.coverage) for r in bench_runs)
+            elif key:
                 pending.add(pool.submit(build, bench_runs, args.sim, out_dir,
                                         args.build_timeout, args.coverage))
             else:
