@@ -254,7 +254,12 @@ def main():
         t = tally[name]
         stem = Path(name).stem
         if name in modules and t["line"][1] == 0:
-            check(False, f"{stem}: no line points in the coverage files")
+            # Instances and continuous assignments carry no points
+            procedural = re.search(r"^\s*(always\w*|initial|function|task)\b",
+                                   files[name].read_text(), re.MULTILINE)
+            check(not procedural and t["excluded"] == 0,
+                  f"{stem}: no line points" +
+                  ("" if procedural else ", and no procedural code to hold any"))
             continue
         if t["line"][1] == 0 and t["branch"][1] == 0:
             continue
