@@ -287,12 +287,7 @@ machine. There, top_utilization takes about two minutes and top_plain_long,
 top_commit and top_periodic up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
-There, the design assertion ``a_div_range`` of ``lhs_occ`` fails in an engine
-once its partition clock runs for a while after reset, before any session is
-pushed when every clock runs (``+ALL_CLOCKS``), and the four-state simulator
-does not report it. So every test that starts a session stops in Verilator,
-and the tests that start none (top_model_selftest, top_tap_idcode, top_regs,
-top_bad_desc) pass. No line or branch coverage has been collected yet.
+Section 6 gives the Verilator runs and their results.
 
 PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
@@ -388,4 +383,45 @@ Every failing run stopped at time zero, so these runs do not yet show whether
 a flop relies on its initial value after the resets have acted. To pass from a random state,
 the assertions must stay off until each reset has been seen asserted once, and
 the unit testbenches must assert their resets before the first clock edge.
+
+6.4 Coverage results
+--------------------
+
+The coverage figures below were measured by ``make coverage`` from a zero
+start state, on the seeds of the lists, with six runs in parallel. The run was
+completed in three parts on the same builds: the top-level and target runs, the
+unit runs, and the target runs that the first part had not reached. Line and
+branch points are summed over 213 passing runs. The total is 99.2 % of 1,575
+lines and 98.3 % of 1,000 branches. The following table lists the modules
+below 100 %. Every other module of ``rtl/lhs_top.f`` reaches 100 % of both.
+
+==================  ========  ==========  =================================================
+Module              Lines     Branches    Uncovered lines
+==================  ========  ==========  =================================================
+``lhs_log``         86.7 %    100 %       56 to 59, the returns of the severity function
+``lhs_dma_buf``     91.7 %    100 %       229 to 231, the returns of the kind function
+``lhs_tap_ctrl``    95.0 %    94.1 %      25, 32, 38
+``lhs_eng_ctrl``    98.1 %    95.0 %      190, 302, 307, 308, 520, 523
+``lhs_cmd_queue``   98.3 %    95.2 %      292, 293, 302
+``lhs_pwr``         99.4 %    96.8 %      628, 629, 641, 657
+``lhs_sched``       100 %     95.0 %      368
+``lhs_sess_check``  100 %     96.3 %      407, 457
+``lhs_sig_buf``     100 %     96.9 %      84
+``lhs_eng_link``    100 %     97.2 %      390
+``lhs_sess_row``    100 %     98.4 %      364
+==================  ========  ==========  =================================================
+
+The tests produce records of every status that the two functions of
+``lhs_log`` and ``lhs_dma_buf`` map, and mask and seed beats, yet Verilator
+counts no execution of these function bodies. The cause has not been found, and
+the lines are not excluded. ``lhs_log`` therefore misses the line target.
+
+Three cover points have a bin that was never hit: ``cp_record_status``
+(INVALID_STATE), ``cp_pause_point`` (a pause in a capture window) and
+``cp_cut_action`` (a throttle in a cut). ``top_cover_por_alone`` aims at
+INVALID_STATE. Two runs failed in the coverage run: ``top_abort_race`` seed 2,
+whose record of session 1 on partition 14 showed 4 capture windows at the
+ports where 3 were expected, and ``sync`` seeds 1 and 2, whose check of the
+synchronizer output fails at the edge that the simulator gives every clock at
+time zero.
 
