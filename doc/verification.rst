@@ -389,9 +389,11 @@ the unit testbenches must assert their resets before the first clock edge.
 
 The coverage figures below were measured by ``make coverage`` from a zero
 start state, on the seeds of the lists, with six runs in parallel. The run was
-completed in three parts on the same builds: the top-level and target runs, the
-unit runs, and the target runs that the first part had not reached. Line and
-branch points are summed over 213 passing runs. The total is 99.2 % of 1,575
+completed in parts on the same builds: the top-level and target runs, the unit
+runs, the target runs that the first part had not reached, and
+``top_cover_por_alone`` once more after a fix to its expected status. Both
+runs of ``targets_cut_latency`` were stopped after 19 minutes and count as
+failed. Line and branch points are summed over 214 passing runs. The total is 99.2 % of 1,575
 lines and 98.3 % of 1,000 branches. The following table lists the modules
 below 100 %. Every other module of ``rtl/lhs_top.f`` reaches 100 % of both.
 
@@ -416,10 +418,9 @@ The tests produce records of every status that the two functions of
 counts no execution of these function bodies. The cause has not been found, and
 the lines are not excluded. ``lhs_log`` therefore misses the line target.
 
-Three cover points have a bin that was never hit: ``cp_record_status``
-(INVALID_STATE), ``cp_pause_point`` (a pause in a capture window) and
-``cp_cut_action`` (a throttle in a cut). ``top_cover_por_alone`` aims at
-INVALID_STATE. Two runs failed in the coverage run: ``top_abort_race`` seed 2,
+Two cover points have a bin that was never hit: ``cp_pause_point`` (a pause
+in a capture window) and ``cp_cut_action`` (a throttle in a cut). Two tests
+failed in the coverage run: ``top_abort_race`` seed 2,
 whose record of session 1 on partition 14 showed 4 capture windows at the
 ports where 3 were expected, and ``sync`` seeds 1 and 2, whose check of the
 synchronizer output fails at the edge that the simulator gives every clock at
