@@ -58,9 +58,9 @@ class lhs_test_cover extends lhs_test_feature;
     lhs_session  victim = plain_session(5, 40, 40, 8, CAPTURE_FULL);
     int unsigned start;
     env.sb.check_loads = 1'b0;
-    victim.exp_status  = STATUS_INVALID_STATE;
     start = env.parts[5].shifts[0];
     env.launch(victim);
+    victim.exp_status = STATUS_INVALID_STATE;
     while (env.parts[5].shifts[0] < start + 20) begin
       @(posedge env.sys.clk_i);
     end
