@@ -387,9 +387,9 @@ the unit testbenches must assert their resets before the first clock edge.
 6.4 Coverage results
 --------------------
 
-The coverage figures below were measured by ``make coverage`` from a zero
-start state, on the seeds of the lists, with six runs in parallel. The run was
-completed in parts on the same builds: the top-level and target runs, the unit
+The coverage figures below were measured with the runner and report that
+``make coverage`` calls, from a zero start state, on the seeds of the lists,
+with six runs in parallel. The run was completed in parts on the same builds: the top-level and target runs, the unit
 runs, the target runs that the first part had not reached, and
 ``top_cover_por_alone`` once more after a fix to its expected status. Both
 runs of ``targets_cut_latency`` were stopped after 19 minutes and count as
