@@ -385,12 +385,7 @@ minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch and
 top_cut_oldest up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
-There, the design assertion ``a_div_range`` of ``lhs_occ`` fails in an engine
-once its partition clock runs for a while after reset, before any session is
-pushed when every clock runs (``+ALL_CLOCKS``), and the four-state simulator
-does not report it. So every test that starts a session stops in Verilator,
-and the tests that start none (top_model_selftest, top_tap_idcode, top_regs,
-top_bad_desc) pass. No line or branch coverage has been collected yet.
+Section 6 gives the Verilator runs and their results.
 
 PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
@@ -606,12 +601,14 @@ missing or unreadable coverage file, and on a cover point with a bin that was
 never hit. The uncovered lines of each module are written to
 ``holes.txt`` in the output folder.
 
-Every Verilator run, in ``make coverage`` and in ``make test SIM=verilator``,
-starts from a random initial state. Every flop and memory of the design and
-the testbench takes a value drawn from the run's seed before time zero, so a
-flop that relies on an initial value fails there. The first fall of each
-reset acts on the flops behind it, as the level-sensitive reset does in
-silicon. Runs in the four-state simulator (``make test``) start from X.
+A Verilator run of ``make test SIM=verilator`` starts from a random initial
+state. Every flop and memory of the design and the testbench takes a value
+drawn from the run's seed before time zero, so a flop that relies on an
+initial value fails there. The first fall of each reset acts on the flops
+behind it, as the level-sensitive reset does in silicon. ``make coverage``
+starts every flop at zero (``COVER_START_STATE=zero``), because from a random
+state the runs stop at time zero (section 6.3). Runs in the four-state
+simulator (``make test``) start from X.
 
 7.2 Cover points
 ----------------
@@ -641,3 +638,81 @@ cp_cut_action       Throttle, pause, and pause of the oldest running session    
 cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
 cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
 ==================  ===========================================================  ==========================
+
+6.3 Runs from a random start state
+----------------------------------
+
+Every test was run once from a random start state under Verilator, on the
+seeds of the lists. The simulator emulates the first fall of a reset that
+starts low by an edge at time zero, and it gives every clock a rising edge at
+time zero as well. At that edge the concurrent assertions sample the random
+state before any reset has acted. Of 225 runs, 57 passed and 3 were known
+failures. The following table lists the first error of the runs that failed.
+Each of these runs passes from a zero start state.
+
+==========================================  =========================================================
+Runs                                        First error, at time zero
+==========================================  =========================================================
+Every run of ``dv/top`` and ``dv/targets``  ``a_ras_no_overflow`` of ``lhs_log``, or
+                                            ``release_is_late`` of the engine's ``lhs_reset_sync``
+``eng_*`` (``tb_lhs_eng``)                  ``a_scan_not_in_reset`` of ``lhs_eng`` or
+                                            ``release_is_late``, because the testbench clocks the
+                                            engine before its first reset
+``eng_iso``                                 ``a_allow_only_ready`` of ``lhs_iso``
+``sched_*`` except one seed                 ``a_offer_one_hot`` of ``lhs_sched``
+``dma_*``, ``log_*``, ``regs_*`` except     The testbench's own check of the outputs in reset, made
+``regs_all``                                at the same edge as the reset
+``tap_*``                                   ``a_done_offered`` of ``lhs_tap`` or
+                                            ``a_tap_one_request`` of ``lhs_regs``
+``link_fifo`` seeds 1 to 3 and 6 to 8       Assertions of ``lhs_link_resync`` and ``lhs_link_fifo_rd``
+``hs_sync`` seeds 3 and 4, ``sync``,        Assertions of ``lhs_hs_sync_src`` and ``lhs_seed_ring``,
+``stim``                                    and the testbench's check of the synchronizer output
+==========================================  =========================================================
+
+Every failing run stopped at time zero, so these runs do not yet show whether
+a flop relies on its initial value after the resets have acted. To pass from a random state,
+the assertions must stay off until each reset has been seen asserted once, and
+the unit testbenches must assert their resets before the first clock edge.
+
+6.4 Coverage results
+--------------------
+
+The coverage figures below were measured with the runner and report that
+``make coverage`` calls, from a zero start state, on the seeds of the lists,
+with six runs in parallel. The run was completed in parts on the same builds: the top-level and target runs, the unit
+runs, the target runs that the first part had not reached, and
+``top_cover_por_alone`` once more after a fix to its expected status. Both
+runs of ``targets_cut_latency`` were stopped after 19 minutes and count as
+failed. Line and branch points are summed over 214 passing runs. The total is 99.2 % of 1,575
+lines and 98.3 % of 1,000 branches. The following table lists the modules
+below 100 %. Every other module of ``rtl/lhs_top.f`` reaches 100 % of both.
+
+==================  ========  ==========  =================================================
+Module              Lines     Branches    Uncovered lines
+==================  ========  ==========  =================================================
+``lhs_log``         86.7 %    100 %       56 to 59, the returns of the severity function
+``lhs_dma_buf``     91.7 %    100 %       229 to 231, the returns of the kind function
+``lhs_tap_ctrl``    95.0 %    94.1 %      25, 32, 38
+``lhs_eng_ctrl``    98.1 %    95.0 %      190, 302, 307, 308, 520, 523
+``lhs_cmd_queue``   98.3 %    95.2 %      292, 293, 302
+``lhs_pwr``         99.4 %    96.8 %      628, 629, 641, 657
+``lhs_sched``       100 %     95.0 %      368
+``lhs_sess_check``  100 %     96.3 %      407, 457
+``lhs_sig_buf``     100 %     96.9 %      84
+``lhs_eng_link``    100 %     97.2 %      390
+``lhs_sess_row``    100 %     98.4 %      364
+==================  ========  ==========  =================================================
+
+The tests produce records of every status that the two functions of
+``lhs_log`` and ``lhs_dma_buf`` map, and mask and seed beats, yet Verilator
+counts no execution of these function bodies. The cause has not been found, and
+the lines are not excluded. ``lhs_log`` therefore misses the line target.
+
+Two cover points have a bin that was never hit: ``cp_pause_point`` (a pause
+in a capture window) and ``cp_cut_action`` (a throttle in a cut). Two tests
+failed in the coverage run: ``top_abort_race`` seed 2,
+whose record of session 1 on partition 14 showed 4 capture windows at the
+ports where 3 were expected, and ``sync`` seeds 1 and 2, whose check of the
+synchronizer output fails at the edge that the simulator gives every clock at
+time zero.
+

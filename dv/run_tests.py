@@ -31,6 +31,7 @@ import concurrent.futures
 import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -102,6 +103,19 @@ def judge(returncode, log):
     return True, ""
 
 
+def run_command(command, cwd, env, timeout):
+    """Run a command in its own process group, which a time-out ends whole."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output.decode(errors="replace"), False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return -1, output.decode(errors="replace"), True
+
+
 def sim_env(out_dir, run, coverage):
     env = dict(os.environ, SIM_BUILD_DIR=str(out_dir / "build" / run.bench))
     if coverage:
@@ -120,15 +134,11 @@ def build(bench_runs, simulator, out_dir, timeout, coverage):
     command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top, "1"]
     env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_ONLY="1")
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout)
-        log = result.stdout.decode(errors="replace")
-        ok = result.returncode == 0
-        reason = "" if ok else f"testbench did not build (see {work}/build.log)"
-    except subprocess.TimeoutExpired:
-        log = f"FATAL: build did not end after {timeout} s\n"
-        ok = False
+    code, log, timed_out = run_command(command, work, env, timeout)
+    ok = code == 0
+    reason = "" if ok else f"testbench did not build (see {work}/build.log)"
+    if timed_out:
+        log += f"\nFATAL: build did not end after {timeout} s\n"
         reason = f"testbench build took over {timeout} s"
     (work / "run.log").write_text(log)
     return run.bench, ok, reason, time.monotonic() - start
@@ -148,21 +158,21 @@ def execute(run, simulator, out_dir, timeout, coverage):
             return run, False, f"missing file list {run.filelist}", 0.0
         command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top,
                    str(run.seed)] + run.plusargs
-        env = sim_env(out_dir, run, coverage)
+        env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_DONE="1")
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=timeout)
-        log = result.stdout.decode(errors="replace")
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        log = (expired.stdout or b"").decode(errors="replace")
+    code, log, timed_out = run_command(command, work, env, timeout)
+    if timed_out:
         log += f"\nFATAL: no end after {timeout} s\n"
-        code = -1
     elapsed = time.monotonic() - start
     (work / "run.log").write_text(log)
     passed, reason = judge(code, log)
     return run, passed, reason, elapsed
+
+
+def write_results(out_dir, results, errors, kept):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "results.json").write_text(json.dumps(
+        {"runs": kept + results, "list_errors": errors}, indent=1) + "\n")
 
 
 def report(run, ok, reason, elapsed, counts, results, out_dir):
@@ -199,6 +209,10 @@ def main():
                         help="seconds before a testbench build counts as failed")
     parser.add_argument("--coverage", action="store_true",
                         help="collect coverage in every simulator run")
+    parser.add_argument("--reuse-builds", action="store_true",
+                        help="run on the testbench builds already in the output folder")
+    parser.add_argument("--merge", action="store_true",
+                        help="keep the results.json entries of runs not run this time")
     args = parser.parse_args()
 
     runs, errors = parse_lists(args.seed)
@@ -214,6 +228,11 @@ def main():
     out_dir = Path(args.out).resolve() / args.sim
     counts = {"PASS": 0, "FAIL": 0, "KNOWN": 0}
     results = []
+    kept = []
+    labels = {r.label for r in runs}
+    if args.merge and (out_dir / "results.json").is_file():
+        old = json.loads((out_dir / "results.json").read_text())["runs"]
+        kept = [r for r in old if f"{r['name']}.s{r['seed']}" not in labels]
     workers = max(1, args.jobs)
 
     # Each testbench is built once, the one with most runs first, and its
@@ -225,7 +244,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = set()
         for key, bench_runs in sorted(benches.items(), key=lambda kv: -len(kv[1])):
-            if key:
+            if key and args.reuse_builds:
+                pending.update(pool.submit(execute, r, args.sim, out_dir, args.timeout,
+                                           args.coverage) for r in bench_runs)
+            elif key:
                 pending.add(pool.submit(build, bench_runs, args.sim, out_dir,
                                         args.build_timeout, args.coverage))
             else:
@@ -238,6 +260,7 @@ def main():
                 result = future.result()
                 if isinstance(result[0], Run):
                     report(*result, counts, results, out_dir)
+                    write_results(out_dir, results, errors, kept)
                     continue
                 bench, ok, reason, elapsed = result
                 print(f"{'BUILT' if ok else 'NOBLD':5} {bench:32} {elapsed:6.1f} s"
@@ -250,9 +273,7 @@ def main():
                         report(run, False, reason, 0.0, counts, results, out_dir)
 
     failed = counts["FAIL"] + len(errors)
-    out_dir.mkdir(parents=True, exist_ok=True)
-    (out_dir / "results.json").write_text(json.dumps(
-        {"runs": results, "list_errors": errors}, indent=1) + "\n")
+    write_results(out_dir, results, errors, kept)
     if counts["KNOWN"]:
         print(f"{counts['KNOWN']} known failures, not counted")
     print(f"{counts['PASS']} passed, {failed} failed")

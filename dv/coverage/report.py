@@ -77,6 +77,14 @@ def parse_point(text):
     return fields
 
 
+def expand_lines(text):
+    lines = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
 def read_coverage(paths, problems):
     code = defaultdict(int)
     bins = defaultdict(int)
@@ -93,7 +101,12 @@ def read_coverage(paths, problems):
             fields = parse_point(match.group(1))
             count = int(match.group(2))
             kind = fields.get("t")
-            if kind in ("line", "branch"):
+            if kind == "line":
+                # A line point stands for a block, and S lists its lines
+                name = Path(fields["f"]).name
+                for line_number in expand_lines(fields.get("S", fields["l"])):
+                    code[(name, line_number, "", kind, "")] += count
+            elif kind == "branch":
                 key = (Path(fields["f"]).name, int(fields["l"]), fields.get("n", ""),
                        kind, fields.get("o", ""))
                 code[key] += count
@@ -179,6 +192,16 @@ def main():
         else:
             failed += 1
     failed += len(results.get("list_errors", []))
+
+    # Every listed run must have a result
+    sys.path.insert(0, str(ROOT / "dv"))
+    from run_tests import parse_lists
+    listed, _errors = parse_lists(None)
+    have = {f"{r['name']}.s{r['seed']}" for r in results["runs"]}
+    for run in listed:
+        if run.label not in have and not run.known:
+            print(f"FAIL  {run.label} was not run")
+            failed += 1
     print(f"runs: {passed} passed, {failed} failed, {known} known failures not counted, "
           f"{len(coverage_files)} coverage files")
 
@@ -231,7 +254,12 @@ def main():
         t = tally[name]
         stem = Path(name).stem
         if name in modules and t["line"][1] == 0:
-            check(False, f"{stem}: no line points in the coverage files")
+            # Instances and continuous assignments carry no points
+            procedural = re.search(r"^\s*(always\w*|initial|function|task)\b",
+                                   files[name].read_text(), re.MULTILINE)
+            check(not procedural and t["excluded"] == 0,
+                  f"{stem}: no line points" +
+                  ("" if procedural else ", and no procedural code to hold any"))
             continue
         if t["line"][1] == 0 and t["branch"][1] == 0:
             continue
