@@ -639,7 +639,7 @@ cp_ring_full        A record held back by a full ring                           
 cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
 ==================  ===========================================================  ==========================
 
-6.3 Runs from a random start state
+7.3 Runs from a random start state
 ----------------------------------
 
 Every test was run once from a random start state under Verilator, on the
@@ -674,7 +674,7 @@ a flop relies on its initial value after the resets have acted. To pass from a r
 the assertions must stay off until each reset has been seen asserted once, and
 the unit testbenches must assert their resets before the first clock edge.
 
-6.4 Coverage results
+7.4 Coverage results
 --------------------
 
 The coverage figures below were measured with the runner and report that
