@@ -116,7 +116,9 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
      - The oldest eligible command that fits is admitted. An aged reservation
        throttles running sessions, newest first, until its cost fits, and
        never pauses them.
-     - ``sched_order``, ``targets_utilization`` (98.1 % of the budget against 85 %)
+     - ``sched_order``, ``targets_utilization`` (97.02 % of the budget over
+       10,000 cycles), ``make utilization`` (95.85 % over 200,000 cycles,
+       against 85 %)
    * - 11
      - A cut decoded at the start of a long capture window takes effect after
        72 partition cycles. The latency budget also left out the wait for a
@@ -125,7 +127,9 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
      - Dead cycles are 0 to 7. A pause may be taken in a dead cycle but never
        inside a capture pair. The solve takes at most 6 central cycles, and
        the budget includes the FIFO wait.
-     - ``eng_pause_capture`` (pause never inside a pair), ``targets_cut_latency`` (worst 41.6 partition cycles against 64)
+     - ``eng_pause_capture`` (pause never inside a pair), ``top_pause_launch``,
+       proof ``lhs_occ``, ``targets_cut_latency`` (worst 38.7 partition cycles
+       against 64)
    * - 12
      - A 16-beat read burst into a 4-entry link FIFO stalls the R channel.
        Engines that stall for seeds return to full rate in one cycle, a
@@ -140,9 +144,12 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
        random scan patterns, so 90 % stuck-at coverage of the scheduler
        cannot be reached.
      - medium
-     - The scheduler registers its per-entry eligible bits before selection.
-       It is graded as soon as it exists and adjusted before it is frozen.
-     - ``make grade`` (stuck-at grading of ``lhs_sched``, see the grading report)
+     - The scheduler registers its per-partition free state, its fit and age
+       checks and its per-entry eligibility before selection, so a candidate
+       is an AND of a few flops, and carries test points that act only in
+       test mode.
+     - ``make grade`` (96.34 % in plain mode after 8,192 patterns against
+       90 %, every low-toggle weight higher)
 
 2 Findings of the second review
 ===============================
@@ -167,11 +174,12 @@ them in the same form.
      - high
      - Admission books the start cost against the budget only. The start
        grant, which lets an isolated engine begin shifting, is charged to the
-       ramp allowance of its window, and no raise is granted before the
-       engine confirms the start grant.
+       ramp, and no raise is granted before the engine has applied a rate
+       change of the session. The ramp is a rolling window: the amounts
+       granted in any 272 cycles stay within RAMP_STEP (TOK-20).
      - model ``lhs_rate.m`` (no raise before the start grant is confirmed),
-       ``targets_ramp_window``. The stricter sliding-window check
-       ``targets_ramp_release`` fails and is listed as known
+       ``targets_ramp_window``, ``targets_ramp_release`` (sliding 256-cycle
+       windows at the ports), ``pwr_ramp``, proof ``lhs_pwr_grant``
    * - 15
      - An engine reset clears the central end of its link asynchronously, so
        flops that feed the session table and the token count can go
@@ -181,10 +189,13 @@ them in the same form.
      - Each link half is reset only by its own domain. The pointers and the
        resynchronization counters survive a reset of one domain alone, and
        the link comes back through a stop-and-go request on Gray counters.
+       No clear crosses between the domains: each half clears its counters,
+       echoes and pointer on its own clock while it sees the peer held.
        Signals from the engine into the partition sequencer are one-hot
        levels whose reset value is safe, and pass a synchronizer on the
        power-on reset.
-     - model ``lhs_link_reset.m``, ``link_fifo``, ``eng_engine_reset``
+     - model ``lhs_link_reset.m``, ``link_fifo`` (reset edges together and
+       one cycle apart), ``eng_engine_reset``
    * - 16
      - A low-toggle session is priced at its low-toggle factor, but its flush
        toggles half of all chain inputs, so twelve such flushes together draw
@@ -205,9 +216,8 @@ them in the same form.
        the new epoch, which is charged to the ramp. The central side releases
        the holding when the stall is reported.
      - model ``lhs_rate.m`` (stalled engine resumes, engine draws no more
-       than it holds), ``eng_stall``, ``eng_stall_raise``. The top-level
-       ``targets_stall_raise`` fails on a raise-spacing check and is listed as
-       known
+       than it holds), ``eng_stall``, ``eng_stall_raise``,
+       ``targets_stall_raise``, ``targets_stall_ramp``
    * - 18
      - A paused session never resumes while smaller commands keep arriving,
        because it is never aged and a request that does not fit blocks
@@ -269,6 +279,16 @@ the specification.
      - A side serves no request for two ticks after its reset, until its
        synchronizers hold fresh values.
      - model ``lhs_link_reset.m``
+   * - 28
+     - A link half's clear arrives from the other domain as a runt pulse when
+       one domain leaves reset as the other enters it, and leaves the cleared
+       flops at any value. The half then reads a slot that was not written
+       since the clear.
+     - high
+     - No clear crosses between the domains. Each half exports synchronized
+       pending and held flags and clears its own counters, echoes and pointer
+       on its own clock while it sees the peer held.
+     - model ``lhs_link_reset.m`` (cleared flops start undefined), ``link_fifo``
    * - 23
      - A rate change arrives while an earlier one waits for its shift
        boundary, or with an abort or a long stall. Without a rule, one of the
@@ -330,3 +350,37 @@ same form.
        latest path of the core, with 121 ps to spare, runs from the tables in
        force to the session registers of the token manager.
      - ``make synth`` (``lhs_core``)
+
+5 Findings of the proofs
+========================
+
+The proofs of the token manager (``make formal``) found two departures from
+the specification. The table lists them in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - A session is paused by a stall right after its start grant. Its resume
+       is confirmed with ``no_effect`` set, and a raise is sent in the next
+       cycle, although TOK-23 counts no such confirmation.
+     - medium
+     - A confirmation with ``no_effect`` set leaves the rate change
+       unconfirmed.
+     - proof ``lhs_pwr_grant`` (``a_raise_confirmed``), ``pwr_confirm``
+   * - 30
+     - A commit is applied one cycle after the shadow tables change, because
+       the counts of stable tables and prices see the change one cycle late.
+       Holdings are repriced under the previous shadow tables, and a session
+       holds less than its price.
+     - medium
+     - A commit is decided only on tables and prices that are also unchanged
+       in the cycle of the decision (TOK-30).
+     - ``pwr_commit_write`` (the unit testbench checks the 7 cycles of TOK-30
+       at every commit)
