@@ -95,6 +95,7 @@ module tb_lhs_sync;
   logic [GRAY_W-1:0] gray_seen  [$];
   logic [GRAY_W-1:0] gray_last;
   bit                gray_known = 1'b0;
+  bit                reset_seen = 1'b0;
   int                errors  = 0;
   int                checks  = 0;
   int                changes = 0;
@@ -105,6 +106,7 @@ module tb_lhs_sync;
   endfunction
 
   always @(negedge dst_rst_n) begin
+    reset_seen = 1'b1;
     level_seen.delete();
     gray_seen.delete();
     #0.001;
@@ -113,38 +115,42 @@ module tb_lhs_sync;
     end
   end
 
+  // Checks start at the first reset, because the outputs hold no known value
+  // before it
   always @(posedge dst_clk) begin
-    if (!dst_rst_n) begin
-      if (level_q !== LEVEL_INIT || gray_q !== '0) begin
-        fail("outputs left their reset values during reset");
-      end
-    end else begin
-      if (level_seen.size() < STAGES) begin
+    if (reset_seen) begin
+      if (!dst_rst_n) begin
         if (level_q !== LEVEL_INIT || gray_q !== '0) begin
-          fail("outputs changed before the reset value had passed through");
+          fail("outputs left their reset values during reset");
         end
       end else begin
-        if (level_q !== level_seen[0]) begin
-          fail($sformatf("level %b, expected %b", level_q, level_seen[0]));
+        if (level_seen.size() < STAGES) begin
+          if (level_q !== LEVEL_INIT || gray_q !== '0) begin
+            fail("outputs changed before the reset value had passed through");
+          end
+        end else begin
+          if (level_q !== level_seen[0]) begin
+            fail($sformatf("level %b, expected %b", level_q, level_seen[0]));
+          end
+          if (gray_q !== gray_seen[0]) begin
+            fail($sformatf("gray %h, expected %h", gray_q, gray_seen[0]));
+          end
+          if (gray_known &&
+              from_gray(gray_q) - from_gray(gray_last) > GRAY_W'(2 * STAGES + 4)) begin
+            fail("gray count went backwards");
+          end
+          gray_known = 1'b1;
+          if (gray_q != gray_last) begin
+            changes++;
+          end
+          gray_last = gray_q;
+          checks++;
+          void'(level_seen.pop_front());
+          void'(gray_seen.pop_front());
         end
-        if (gray_q !== gray_seen[0]) begin
-          fail($sformatf("gray %h, expected %h", gray_q, gray_seen[0]));
-        end
-        if (gray_known &&
-            from_gray(gray_q) - from_gray(gray_last) > GRAY_W'(2 * STAGES + 4)) begin
-          fail("gray count went backwards");
-        end
-        gray_known = 1'b1;
-        if (gray_q != gray_last) begin
-          changes++;
-        end
-        gray_last = gray_q;
-        checks++;
-        void'(level_seen.pop_front());
-        void'(gray_seen.pop_front());
+        level_seen.push_back(level_d);
+        gray_seen.push_back(gray_d);
       end
-      level_seen.push_back(level_d);
-      gray_seen.push_back(gray_d);
     end
   end
 
