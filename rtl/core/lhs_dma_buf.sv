@@ -224,13 +224,15 @@ module lhs_dma_buf
   assign pick_word = mem_q[pick][pick_ptr[BEAT_W-1:0]];
   assign pick_err  = beat_err_q[pick][pick_ptr[BEAT_W-1:0]];
 
-  function automatic logic [3:0] msg_kind(input rd_kind_e kind);
-    case (kind)
-      RD_MASK: return 4'(DN_MASK);
-      RD_SEED: return 4'(DN_SEED);
-      default: return 4'(DN_EXPECTED);
+  logic [3:0] pick_kind;
+
+  always_comb begin
+    case (info_q[pick].kind)
+      RD_MASK: pick_kind = 4'(DN_MASK);
+      RD_SEED: pick_kind = 4'(DN_SEED);
+      default: pick_kind = 4'(DN_EXPECTED);
     endcase
-  endfunction
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +255,7 @@ module lhs_dma_buf
         out_slot_q        <= pick;
         out_index_q       <= pick_ptr;
         out_part_q        <= info_q[pick].part;
-        out_msg_q.kind    <= msg_kind(info_q[pick].kind);
+        out_msg_q.kind    <= pick_kind;
         out_msg_q.tag     <= info_q[pick].tag;
         out_msg_q.payload <= pick_word;
       end

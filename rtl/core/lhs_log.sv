@@ -47,20 +47,6 @@ module lhs_log
   localparam int unsigned RAS_CNT_W  = 4;
 
   // ===========================================================================
-  // Severity of a session report
-  // ===========================================================================
-
-  function automatic severity_e status_severity(input status_e status);
-    case (status)
-      STATUS_BAD_DESCRIPTOR,
-      STATUS_QUIESCE_TIMEOUT: return SEV_WARN;
-      STATUS_SOFTWARE_ABORT:  return SEV_INFO;
-      STATUS_INVALID_STATE:   return SEV_FATAL;
-      default:                return SEV_ERROR;
-    endcase
-  endfunction
-
-  // ===========================================================================
   // Ring pointers
   // ===========================================================================
 
@@ -172,9 +158,23 @@ module lhs_log
   lhs_ras_t session_report;
   lhs_ras_t lost_report;
 
+  severity_e session_severity;
+
+  // Severity of a session report. A case in a process rather than a function,
+  // because line coverage counts no execution of a function's returns.
+  always_comb begin
+    case (done_rec.status)
+      STATUS_BAD_DESCRIPTOR,
+      STATUS_QUIESCE_TIMEOUT: session_severity = SEV_WARN;
+      STATUS_SOFTWARE_ABORT:  session_severity = SEV_INFO;
+      STATUS_INVALID_STATE:   session_severity = SEV_FATAL;
+      default:                session_severity = SEV_ERROR;
+    endcase
+  end
+
   always_comb begin
     session_report            = '0;
-    session_report.severity   = status_severity(done_rec.status);
+    session_report.severity   = session_severity;
     session_report.part       = done_rec.part;
     session_report.event_code = RAS_SESSION;
     session_report.status     = done_rec.status;
