@@ -35,10 +35,14 @@ module tb_lhs_log;
   // ===========================================================================
 
   logic   clk   = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #1.667 clk = !clk;
+
+  // The reset falls from 1 before the first clock edge, so the flops start
+  // from their reset values whatever their initial state
+  initial #0.1 rst_n = 1'b0;
 
   logic [AXI_ID_W-1:0]        awid;
   logic [AXI_ADDR_W-1:0]      awaddr;
