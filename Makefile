@@ -58,8 +58,16 @@ NO_INLINE_WAIVERS = folders=$$(sed -e 's/^-F *//' $$list | xargs -n1 dirname | \
                       false; \
                     fi
 
+# Every RTL file of the build's folders is formatted as rtl/lint/verible.flags
+# sets. The constant tables are left as their generator writes them.
+FORMATTER       = verible-verilog-format --flagfile=rtl/lint/verible.flags
+RTL_SOURCES     = find $$folders \( -name '*.sv' -o -name '*.svh' \) ! -name 'lhs_tables_pkg.sv'
+FORMAT_CHECK    = folders=$$(sed -e 's/^-F *//' $$list | xargs -n1 dirname | \
+                    sed -e "s|^|$$(dirname $$list)/|" | sort -u); \
+                  $(FORMATTER) --verify --inplace $$($(RTL_SOURCES))
+
 PARAMS_OF_REST  = params=$$(echo $$rest | tr ',' ' ' | sed -e 's/\([^ ]*=[^ ]*\)/-G\1/g')
-BUILD_CMD_LINT  = list=$$rest; $(NO_INLINE_WAIVERS) && \
+BUILD_CMD_LINT  = list=$$rest; $(NO_INLINE_WAIVERS) && ( $(FORMAT_CHECK) ) && \
                   $(call LINT_VERILATOR,$$list,$$top,) && \
                   $(call LINT_SLANG,$$list,$$top,)
 COMMON_CMD_LINT = $(PARAMS_OF_REST); \
@@ -73,12 +81,13 @@ COMMON_CMD_ELAB = $(PARAMS_OF_REST); \
 # Targets
 # ==============================================================================
 
-.PHONY: help lint lint-common test elab elab-common clean
+.PHONY: help lint format lint-common test elab elab-common clean
 
 help:
 	@echo "Targets:"
-	@echo "  lint          Verilator -Wall and slang on every shipped build"
+	@echo "  lint          formatting, Verilator -Wall and slang on every shipped build"
 	@echo "  lint-common   the same on each wrapper of rtl/common alone"
+	@echo "  format        format the RTL as rtl/lint/verible.flags sets"
 	@echo "  test          every test of dv/**/tests.list (SIM=verilator for Verilator,"
 	@echo "                TESTS=regex to filter by name, SEED=n to override the seeds)"
 	@echo "  elab          elaboration check of every shipped build: no latch but the"
@@ -103,6 +112,9 @@ help:
 
 lint:
 	$(call run_checks,lint,$(BUILD_DIR)/lint,$(BUILDS),$(BUILD_CMD_LINT))
+
+format:
+	$(FORMATTER) --inplace $$(folders="rtl/common rtl/core rtl/eng rtl/top rtl/macros"; $(RTL_SOURCES))
 
 lint-common:
 	$(call run_checks,lint,$(BUILD_DIR)/lint-common,$(COMMON_TOPS),$(COMMON_CMD_LINT))

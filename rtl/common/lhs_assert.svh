@@ -23,16 +23,16 @@
   name: assume property (@(posedge (clk)) disable iff (!(rst_n)) (prop))      \
     else $error("assumption %m failed");
 
-`define LHS_COVER(name, prop, clk, rst_n)                                     \
+`define LHS_COVER(name, prop, clk, rst_n) \
   name: cover property (@(posedge (clk)) disable iff (!(rst_n)) (prop));
 
-`define LHS_ASSERT_KNOWN(name, sig, clk, rst_n)                               \
+`define LHS_ASSERT_KNOWN(name, sig, clk, rst_n) \
   `LHS_ASSERT(name, !$isunknown(sig), clk, rst_n)
 
-`define LHS_ASSERT_KNOWN_IF(name, sig, valid, clk, rst_n)                     \
+`define LHS_ASSERT_KNOWN_IF(name, sig, valid, clk, rst_n) \
   `LHS_ASSERT(name, (valid) |-> !$isunknown(sig), clk, rst_n)
 
-`define LHS_ASSERT_STABLE(name, valid, ready, data, clk, rst_n)               \
+`define LHS_ASSERT_STABLE(name, valid, ready, data, clk, rst_n) \
   `LHS_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(data), clk, rst_n)
 
 `else
@@ -88,7 +88,7 @@
 
 `define LHS_ASSERT_I(name, expr, clk, rst_n) `LHS_ASSERT(name, expr, clk, rst_n)
 `define LHS_ASSUME_I(name, expr, clk, rst_n) `LHS_ASSUME(name, expr, clk, rst_n)
-`define LHS_COVER_I(name, expr, clk, rst_n)  `LHS_COVER(name, expr, clk, rst_n)
+`define LHS_COVER_I(name, expr, clk, rst_n) `LHS_COVER(name, expr, clk, rst_n)
 
 `endif
 

@@ -15,7 +15,7 @@ module lhs_hs_sync #(
   input  logic                  src_clk_i,
   input  logic                  src_rst_ni,
   input  logic                  src_valid_i,
-  input  logic [WIDTH-1:0]      src_data_i,
+  input  logic [     WIDTH-1:0] src_data_i,
   output logic                  src_ready_o,
   output logic                  src_done_o,
   output logic [RESP_WIDTH-1:0] src_resp_o,
@@ -24,49 +24,49 @@ module lhs_hs_sync #(
   input  logic                  dst_clk_i,
   input  logic                  dst_rst_ni,
   output logic                  dst_valid_o,
-  output logic [WIDTH-1:0]      dst_data_o,
+  output logic [     WIDTH-1:0] dst_data_o,
   input  logic                  dst_ready_i,
   input  logic [RESP_WIDTH-1:0] dst_resp_i
 );
 
   logic                  req;
   logic                  ack;
-  logic [WIDTH-1:0]      data;
+  logic [     WIDTH-1:0] data;
   logic [RESP_WIDTH-1:0] resp;
 
   lhs_hs_sync_src #(
-    .WIDTH         (WIDTH),
-    .RESP_WIDTH    (RESP_WIDTH),
-    .SETTLE_CYCLES (SETTLE_CYCLES),
-    .GAP_CYCLES    (GAP_CYCLES)
+    .WIDTH        (WIDTH),
+    .RESP_WIDTH   (RESP_WIDTH),
+    .SETTLE_CYCLES(SETTLE_CYCLES),
+    .GAP_CYCLES   (GAP_CYCLES)
   ) u_src (
-    .clk_i   (src_clk_i),
-    .rst_ni  (src_rst_ni),
-    .valid_i (src_valid_i),
-    .data_i  (src_data_i),
-    .ready_o (src_ready_o),
-    .done_o  (src_done_o),
-    .resp_o  (src_resp_o),
-    .req_o   (req),
-    .data_o  (data),
-    .ack_i   (ack),
-    .resp_i  (resp)
+    .clk_i  (src_clk_i),
+    .rst_ni (src_rst_ni),
+    .valid_i(src_valid_i),
+    .data_i (src_data_i),
+    .ready_o(src_ready_o),
+    .done_o (src_done_o),
+    .resp_o (src_resp_o),
+    .req_o  (req),
+    .data_o (data),
+    .ack_i  (ack),
+    .resp_i (resp)
   );
 
   lhs_hs_sync_dst #(
-    .WIDTH      (WIDTH),
-    .RESP_WIDTH (RESP_WIDTH)
+    .WIDTH     (WIDTH),
+    .RESP_WIDTH(RESP_WIDTH)
   ) u_dst (
-    .clk_i   (dst_clk_i),
-    .rst_ni  (dst_rst_ni),
-    .req_i   (req),
-    .data_i  (data),
-    .ack_o   (ack),
-    .resp_o  (resp),
-    .valid_o (dst_valid_o),
-    .data_o  (dst_data_o),
-    .ready_i (dst_ready_i),
-    .resp_i  (dst_resp_i)
+    .clk_i  (dst_clk_i),
+    .rst_ni (dst_rst_ni),
+    .req_i  (req),
+    .data_i (data),
+    .ack_o  (ack),
+    .resp_o (resp),
+    .valid_o(dst_valid_o),
+    .data_o (dst_data_o),
+    .ready_i(dst_ready_i),
+    .resp_i (dst_resp_i)
   );
 
 endmodule

@@ -9,16 +9,16 @@ module lhs_hs_sync_dst #(
   parameter int unsigned WIDTH      = 8,
   parameter int unsigned RESP_WIDTH = 1
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic                  req_i,
-  input  logic [WIDTH-1:0]      data_i,
+  input  logic [     WIDTH-1:0] data_i,
   output logic                  ack_o,
   output logic [RESP_WIDTH-1:0] resp_o,
 
   output logic                  valid_o,
-  output logic [WIDTH-1:0]      data_o,
+  output logic [     WIDTH-1:0] data_o,
   input  logic                  ready_i,
   input  logic [RESP_WIDTH-1:0] resp_i
 );
@@ -30,13 +30,13 @@ module lhs_hs_sync_dst #(
   logic req_sync;
 
   lhs_sync #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b0)
+    .WIDTH      (1),
+    .RESET_VALUE(1'b0)
   ) u_req_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (req_i),
-    .q_o    (req_sync)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (req_i),
+    .q_o   (req_sync)
   );
 
   // ===========================================================================
@@ -52,7 +52,7 @@ module lhs_hs_sync_dst #(
   logic                  ack_q;
   logic                  pending_q;
   logic                  withdrawn_q;
-  logic [WIDTH-1:0]      data_q;
+  logic [     WIDTH-1:0] data_q;
   logic [RESP_WIDTH-1:0] resp_q;
   logic                  capture;
   logic                  answer;

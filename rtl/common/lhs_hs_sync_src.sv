@@ -11,17 +11,17 @@ module lhs_hs_sync_src #(
   parameter int unsigned SETTLE_CYCLES = 16,
   parameter int unsigned GAP_CYCLES    = 8
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  logic                  valid_i,
-  input  logic [WIDTH-1:0]      data_i,
+  input  logic [     WIDTH-1:0] data_i,
   output logic                  ready_o,
   output logic                  done_o,
   output logic [RESP_WIDTH-1:0] resp_o,
 
   output logic                  req_o,
-  output logic [WIDTH-1:0]      data_o,
+  output logic [     WIDTH-1:0] data_o,
   input  logic                  ack_i,
   input  logic [RESP_WIDTH-1:0] resp_i
 );
@@ -35,13 +35,13 @@ module lhs_hs_sync_src #(
   logic ack_sync;
 
   lhs_sync #(
-    .WIDTH       (1),
-    .RESET_VALUE (1'b1)
+    .WIDTH      (1),
+    .RESET_VALUE(1'b1)
   ) u_ack_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (ack_i),
-    .q_o    (ack_sync)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (ack_i),
+    .q_o   (ack_sync)
   );
 
   // ===========================================================================
@@ -62,9 +62,9 @@ module lhs_hs_sync_src #(
 
   logic                  req_q;
   logic                  done_q;
-  logic [SETTLE_W-1:0]   settle_q;
+  logic [  SETTLE_W-1:0] settle_q;
   logic                  settled;
-  logic [WIDTH-1:0]      data_q;
+  logic [     WIDTH-1:0] data_q;
   logic [RESP_WIDTH-1:0] resp_q;
   logic                  accept;
   logic                  finish;

@@ -8,13 +8,13 @@
 module lhs_link_fifo_rd
   import lhs_pkg::*;
 (
-  input  logic      clk_i,
-  input  logic      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  output logic      rd_valid_o,
-  output lhs_msg_t  rd_data_o,
-  input  logic      rd_ready_i,
-  output logic      link_up_o,
+  output logic     rd_valid_o,
+  output lhs_msg_t rd_data_o,
+  input  logic     rd_ready_i,
+  output logic     link_up_o,
 
   input  link_fwd_t fwd_i,
   output link_bwd_t bwd_o
@@ -48,12 +48,12 @@ module lhs_link_fifo_rd
   logic ptr_clear;
 
   lhs_link_resync u_resync (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .peer_ctrl_i (fwd_i.ctrl),
-    .ctrl_o      (bwd_o.ctrl),
-    .ptr_clear_o (ptr_clear),
-    .link_up_o   (link_up_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .peer_ctrl_i(fwd_i.ctrl),
+    .ctrl_o     (bwd_o.ctrl),
+    .ptr_clear_o(ptr_clear),
+    .link_up_o  (link_up_o)
   );
 
   // ===========================================================================
@@ -63,13 +63,13 @@ module lhs_link_fifo_rd
   logic [LINK_PTR_W-1:0] wptr_gray_sync;
 
   lhs_sync #(
-    .WIDTH       (LINK_PTR_W),
-    .RESET_VALUE ('0)
+    .WIDTH      (LINK_PTR_W),
+    .RESET_VALUE('0)
   ) u_wptr_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (fwd_i.wptr_gray),
-    .q_o    (wptr_gray_sync)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (fwd_i.wptr_gray),
+    .q_o   (wptr_gray_sync)
   );
 
   // ===========================================================================
@@ -132,17 +132,19 @@ module lhs_link_fifo_rd
   // Access
   `LHS_ASSERT(read_only_when_up, pop |-> link_up_o, clk_i, rst_ni)
   `LHS_ASSERT_KNOWN_IF(data_known, rd_data_o, rd_valid_o, clk_i, rst_ni)
-  `LHS_ASSERT(offer_held, rd_valid_o && !rd_ready_i |=>
-              !link_up_o || (rd_valid_o && $stable(rd_data_o)), clk_i, rst_ni)
+  `LHS_ASSERT(offer_held, rd_valid_o && !rd_ready_i |=> !link_up_o || (rd_valid_o && $stable
+                          (rd_data_o)), clk_i, rst_ni)
 
   // Pointer
-  `LHS_ASSERT(ptr_gray_step_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
-              $countones(rptr_gray_q ^ $past(rptr_gray_q)) == int'($past(pop)), clk_i, rst_ni)
-  `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
-              rptr_bin == $past(rptr_bin) + LINK_PTR_W'($past(pop)), clk_i, rst_ni)
-  `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |->
-              rptr_gray_q == $past(rptr_gray_q) || rptr_gray_q == '0 || $isunknown($past(rptr_gray_q)),
-              clk_i, rst_ni)
+  `LHS_ASSERT(ptr_gray_step_in_up, past_valid_q && $past(link_up_o) && link_up_o |-> $countones
+                                   (rptr_gray_q ^ $past(rptr_gray_q)) == int'($past(pop)), clk_i,
+              rst_ni)
+  `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o)
+                                   && link_up_o |-> rptr_bin == $past(rptr_bin) + LINK_PTR_W'($past
+                                   (pop)), clk_i, rst_ni)
+  `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |-> rptr_gray_q == $past
+                                   (rptr_gray_q) || rptr_gray_q == '0 || $isunknown
+                                   ($past(rptr_gray_q)), clk_i, rst_ni)
 
   `LHS_COVER(backpressure_seen, rd_valid_o && !rd_ready_i, clk_i, rst_ni)
 

@@ -8,13 +8,13 @@
 module lhs_link_fifo_wr
   import lhs_pkg::*;
 (
-  input  logic      clk_i,
-  input  logic      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic      wr_valid_i,
-  input  lhs_msg_t  wr_data_i,
-  output logic      wr_ready_o,
-  output logic      link_up_o,
+  input  logic     wr_valid_i,
+  input  lhs_msg_t wr_data_i,
+  output logic     wr_ready_o,
+  output logic     link_up_o,
 
   output link_fwd_t fwd_o,
   input  link_bwd_t bwd_i
@@ -48,12 +48,12 @@ module lhs_link_fifo_wr
   logic ptr_clear;
 
   lhs_link_resync u_resync (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .peer_ctrl_i (bwd_i.ctrl),
-    .ctrl_o      (fwd_o.ctrl),
-    .ptr_clear_o (ptr_clear),
-    .link_up_o   (link_up_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .peer_ctrl_i(bwd_i.ctrl),
+    .ctrl_o     (fwd_o.ctrl),
+    .ptr_clear_o(ptr_clear),
+    .link_up_o  (link_up_o)
   );
 
   // ===========================================================================
@@ -63,23 +63,23 @@ module lhs_link_fifo_wr
   logic [LINK_PTR_W-1:0] rptr_gray_sync;
 
   lhs_sync #(
-    .WIDTH       (LINK_PTR_W),
-    .RESET_VALUE ('0)
+    .WIDTH      (LINK_PTR_W),
+    .RESET_VALUE('0)
   ) u_rptr_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (bwd_i.rptr_gray),
-    .q_o    (rptr_gray_sync)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (bwd_i.rptr_gray),
+    .q_o   (rptr_gray_sync)
   );
 
   // ===========================================================================
   // Write pointer and storage
   // ===========================================================================
 
-  logic [LINK_PTR_W-1:0]     wptr_gray_q;
-  logic [LINK_PTR_W-1:0]     wptr_gray_d;
-  logic [LINK_PTR_W-1:0]     wptr_bin;
-  logic [LINK_PTR_W-1:0]     fill;
+  logic     [LINK_PTR_W-1:0] wptr_gray_q;
+  logic     [LINK_PTR_W-1:0] wptr_gray_d;
+  logic     [LINK_PTR_W-1:0] wptr_bin;
+  logic     [LINK_PTR_W-1:0] fill;
   lhs_msg_t [LINK_DEPTH-1:0] mem_q;
   logic                      push;
 
@@ -143,13 +143,15 @@ module lhs_link_fifo_wr
   `LHS_ASSERT_KNOWN_IF(data_known, wr_data_i, push, clk_i, rst_ni)
 
   // Pointer
-  `LHS_ASSERT(ptr_gray_step_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
-              $countones(wptr_gray_q ^ $past(wptr_gray_q)) == int'($past(push)), clk_i, rst_ni)
-  `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o) && link_up_o |->
-              wptr_bin == $past(wptr_bin) + LINK_PTR_W'($past(push)), clk_i, rst_ni)
-  `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |->
-              wptr_gray_q == $past(wptr_gray_q) || wptr_gray_q == '0 || $isunknown($past(wptr_gray_q)),
-              clk_i, rst_ni)
+  `LHS_ASSERT(ptr_gray_step_in_up, past_valid_q && $past(link_up_o) && link_up_o |-> $countones
+                                   (wptr_gray_q ^ $past(wptr_gray_q)) == int'($past(push)), clk_i,
+              rst_ni)
+  `LHS_ASSERT(ptr_counts_up_in_up, past_valid_q && $past(link_up_o)
+                                   && link_up_o |-> wptr_bin == $past(wptr_bin) + LINK_PTR_W'($past
+                                   (push)), clk_i, rst_ni)
+  `LHS_ASSERT(ptr_held_or_cleared, past_valid_q && !$past(link_up_o) |-> wptr_gray_q == $past
+                                   (wptr_gray_q) || wptr_gray_q == '0 || $isunknown
+                                   ($past(wptr_gray_q)), clk_i, rst_ni)
 
   `LHS_COVER(full_seen, link_up_o && !wr_ready_o, clk_i, rst_ni)
 

@@ -8,14 +8,14 @@
 module lhs_link_resync
   import lhs_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   input  link_ctrl_t peer_ctrl_i,
   output link_ctrl_t ctrl_o,
 
-  output logic       ptr_clear_o,
-  output logic       link_up_o
+  output logic ptr_clear_o,
+  output logic link_up_o
 );
 
   typedef enum logic [2:0] {
@@ -26,10 +26,10 @@ module lhs_link_resync
     PHASE_UP       = 3'd4
   } link_phase_e;
 
-  localparam int unsigned        REQ_W        = 2;
-  localparam int unsigned        COUNT_W      = 2;
+  localparam int unsigned REQ_W = 2;
+  localparam int unsigned COUNT_W = 2;
   localparam logic [COUNT_W-1:0] SETTLE_TICKS = 2'd2;
-  localparam logic [COUNT_W-1:0] HOLD_TICKS   = 2'd2;
+  localparam logic [COUNT_W-1:0] HOLD_TICKS = 2'd2;
 
   // ===========================================================================
   // Gray code functions
@@ -43,22 +43,28 @@ module lhs_link_resync
   // Peer state seen in this domain
   // ===========================================================================
 
-  logic [REQ_W-1:0]      peer_stop;
-  logic [REQ_W-1:0]      peer_go;
-  logic [REQ_W-1:0]      peer_echo_stop;
-  logic [REQ_W-1:0]      peer_echo_go;
-  logic                  peer_pending;
-  logic                  peer_held;
+  logic [REQ_W-1:0] peer_stop;
+  logic [REQ_W-1:0] peer_go;
+  logic [REQ_W-1:0] peer_echo_stop;
+  logic [REQ_W-1:0] peer_echo_go;
+  logic             peer_pending;
+  logic             peer_held;
 
   lhs_sync #(
-    .WIDTH       (4 * REQ_W + 2),
-    .RESET_VALUE ('0)
+    .WIDTH      (4 * REQ_W + 2),
+    .RESET_VALUE('0)
   ) u_ctrl_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    ({peer_ctrl_i.stop, peer_ctrl_i.go, peer_ctrl_i.echo_stop, peer_ctrl_i.echo_go,
-              peer_ctrl_i.pending, peer_ctrl_i.held}),
-    .q_o    ({peer_stop, peer_go, peer_echo_stop, peer_echo_go, peer_pending, peer_held})
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .d_i({
+      peer_ctrl_i.stop,
+      peer_ctrl_i.go,
+      peer_ctrl_i.echo_stop,
+      peer_ctrl_i.echo_go,
+      peer_ctrl_i.pending,
+      peer_ctrl_i.held
+    }),
+    .q_o({peer_stop, peer_go, peer_echo_stop, peer_echo_go, peer_pending, peer_held})
   );
 
   // ===========================================================================
@@ -95,23 +101,23 @@ module lhs_link_resync
   // Resynchronization
   // ===========================================================================
 
-  link_phase_e        phase_q;
-  link_phase_e        phase_d;
-  logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_d;
-  logic               stopped_q;
-  logic               stopped_d;
-  logic [REQ_W-1:0]   stop_q;
-  logic [REQ_W-1:0]   stop_d;
-  logic [REQ_W-1:0]   go_q;
-  logic [REQ_W-1:0]   go_d;
-  logic [REQ_W-1:0]   echo_stop_q;
-  logic [REQ_W-1:0]   echo_stop_d;
-  logic [REQ_W-1:0]   echo_go_q;
-  logic [REQ_W-1:0]   echo_go_d;
-  logic               serve_stop;
-  logic               serve_go;
-  logic               ptr_clear;
+  link_phase_e               phase_q;
+  link_phase_e               phase_d;
+  logic        [COUNT_W-1:0] count_q;
+  logic        [COUNT_W-1:0] count_d;
+  logic                      stopped_q;
+  logic                      stopped_d;
+  logic        [  REQ_W-1:0] stop_q;
+  logic        [  REQ_W-1:0] stop_d;
+  logic        [  REQ_W-1:0] go_q;
+  logic        [  REQ_W-1:0] go_d;
+  logic        [  REQ_W-1:0] echo_stop_q;
+  logic        [  REQ_W-1:0] echo_stop_d;
+  logic        [  REQ_W-1:0] echo_go_q;
+  logic        [  REQ_W-1:0] echo_go_d;
+  logic                      serve_stop;
+  logic                      serve_go;
+  logic                      ptr_clear;
 
   // The synchronizers refill during SETTLE, so no request is served there
   assign serve_stop = !hold && (phase_q != PHASE_SETTLE) && (peer_stop != echo_stop_q);
@@ -223,9 +229,9 @@ module lhs_link_resync
     end
   end
 
-  assign link_up_o = (phase_q == PHASE_UP);
+  assign link_up_o        = (phase_q == PHASE_UP);
 
-  assign ptr_clear_o = ptr_clear || clear;
+  assign ptr_clear_o      = ptr_clear || clear;
 
   // ===========================================================================
   // Crossing outputs
@@ -260,26 +266,30 @@ module lhs_link_resync
 
   // Hold and clear
   `LHS_ASSERT(down_while_held, hold |=> !link_up_o, clk_i, rst_ni)
-  `LHS_ASSERT(known_once_cleared, !pending_q |-> !$isunknown({stop_q, go_q, echo_stop_q,
-              echo_go_q}), clk_i, rst_ni)
+  `LHS_ASSERT(known_once_cleared, !pending_q |-> !$isunknown({stop_q, go_q, echo_stop_q, echo_go_q}
+                                                                ), clk_i, rst_ni)
 
   // Requests and echoes
-  `LHS_ASSERT(stop_gray_step, !past_valid_q || $past(clear) || $past(pending_q) ||
-              $countones(stop_q ^ $past(stop_q)) <= 1, clk_i, rst_ni)
-  `LHS_ASSERT(go_gray_step, !past_valid_q || $past(clear) || $past(pending_q) ||
-              $countones(go_q ^ $past(go_q)) <= 1, clk_i, rst_ni)
-  `LHS_ASSERT(stop_raised_after_settle, past_valid_q && !$past(clear) && !$past(pending_q) &&
-              stop_q != $past(stop_q) |-> $past(phase_q) == PHASE_SETTLE, clk_i, rst_ni)
-  `LHS_ASSERT(go_raised_after_stop, past_valid_q && !$past(clear) && !$past(pending_q) &&
-              go_q != $past(go_q) |-> $past(phase_q) == PHASE_ASK_STOP, clk_i, rst_ni)
-  `LHS_ASSERT(echo_stop_follows_peer, past_valid_q && !$past(clear) && !$past(pending_q) &&
-              echo_stop_q != $past(echo_stop_q) |-> echo_stop_q == $past(peer_stop), clk_i, rst_ni)
-  `LHS_ASSERT(echo_go_follows_peer, past_valid_q && !$past(clear) && !$past(pending_q) &&
-              echo_go_q != $past(echo_go_q) |-> echo_go_q == $past(peer_go), clk_i, rst_ni)
+  `LHS_ASSERT(stop_gray_step, !past_valid_q || $past(clear) || $past(pending_q) || $countones
+              (stop_q ^ $past(stop_q)) <= 1, clk_i, rst_ni)
+  `LHS_ASSERT(go_gray_step, !past_valid_q || $past(clear) || $past(pending_q) || $countones
+              (go_q ^ $past(go_q)) <= 1, clk_i, rst_ni)
+  `LHS_ASSERT(stop_raised_after_settle, past_valid_q && !$past(clear) && !$past(pending_q)
+                                        && stop_q != $past(stop_q) |-> $past(phase_q)
+                                        == PHASE_SETTLE, clk_i, rst_ni)
+  `LHS_ASSERT(go_raised_after_stop, past_valid_q && !$past(clear) && !$past(pending_q)
+                                    && go_q != $past(go_q) |-> $past(phase_q) == PHASE_ASK_STOP,
+              clk_i, rst_ni)
+  `LHS_ASSERT(echo_stop_follows_peer, past_valid_q && !$past(clear) && !$past(pending_q)
+                                      && echo_stop_q != $past(echo_stop_q) |-> echo_stop_q == $past
+                                      (peer_stop), clk_i, rst_ni)
+  `LHS_ASSERT(echo_go_follows_peer,
+              past_valid_q && !$past(clear) && !$past(pending_q) && echo_go_q != $past(echo_go_q)
+              |-> echo_go_q == $past(peer_go), clk_i, rst_ni)
 
   `LHS_COVER(stop_served_in_up, link_up_o && serve_stop, clk_i, rst_ni)
   `LHS_COVER(held_by_peer, hold && !pending_q, clk_i, rst_ni)
-  `LHS_COVER(stop_served_while_asking, serve_stop &&
-             (phase_q == PHASE_ASK_STOP || phase_q == PHASE_ASK_GO), clk_i, rst_ni)
+  `LHS_COVER(stop_served_while_asking,
+             serve_stop && (phase_q == PHASE_ASK_STOP || phase_q == PHASE_ASK_GO), clk_i, rst_ni)
 
 endmodule

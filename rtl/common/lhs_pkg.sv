@@ -9,68 +9,68 @@ package lhs_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned NUM_PART        = 24;
-  localparam int unsigned PART_W          = 5;
-  localparam int unsigned NUM_CHAINS      = 256;
-  localparam int unsigned NUM_GROUPS      = 16;
-  localparam int unsigned GROUP_W         = 4;
-  localparam int unsigned CHAINS_PER_GRP  = 16;
-  localparam int unsigned MAX_CHAIN_LEN   = 1024;
-  localparam int unsigned CHAIN_LEN_W     = 11;
-  localparam int unsigned MAX_PATTERNS    = 1 << 20;
-  localparam int unsigned PATTERN_W       = 21;
-  localparam int unsigned DIV_MIN         = 4;
-  localparam int unsigned DIV_MAX         = 16;
-  localparam int unsigned DIV_W           = 5;
-  localparam int unsigned PRPG_W          = 64;
-  localparam int unsigned MISR_W          = 64;
-  localparam int unsigned WEIGHT_PRPG_W   = 32;
-  localparam int unsigned SEED_DEPTH      = 512;
-  localparam int unsigned SEED_ADDR_W     = 9;
-  localparam int unsigned MASK_DEPTH      = 64;
-  localparam int unsigned MASK_ADDR_W     = 6;
-  localparam int unsigned MASK_COUNT_W    = 7;
-  localparam int unsigned SIG_DEPTH       = 32;
-  localparam int unsigned SIG_ADDR_W      = 5;
-  localparam int unsigned WINDOW_EXP_MAX  = 20;
-  localparam int unsigned WINDOW_EXP_W    = 5;
-  localparam int unsigned QUEUE_DEPTH     = 16;
-  localparam int unsigned QUEUE_IDX_W     = 4;
-  localparam int unsigned NUM_CGROUPS     = 8;
-  localparam int unsigned NUM_LEVELS      = 8;
-  localparam int unsigned LEVEL_W         = 3;
-  localparam int unsigned NUM_MODES       = 4;
+  localparam int unsigned NUM_PART = 24;
+  localparam int unsigned PART_W = 5;
+  localparam int unsigned NUM_CHAINS = 256;
+  localparam int unsigned NUM_GROUPS = 16;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned CHAINS_PER_GRP = 16;
+  localparam int unsigned MAX_CHAIN_LEN = 1024;
+  localparam int unsigned CHAIN_LEN_W = 11;
+  localparam int unsigned MAX_PATTERNS = 1 << 20;
+  localparam int unsigned PATTERN_W = 21;
+  localparam int unsigned DIV_MIN = 4;
+  localparam int unsigned DIV_MAX = 16;
+  localparam int unsigned DIV_W = 5;
+  localparam int unsigned PRPG_W = 64;
+  localparam int unsigned MISR_W = 64;
+  localparam int unsigned WEIGHT_PRPG_W = 32;
+  localparam int unsigned SEED_DEPTH = 512;
+  localparam int unsigned SEED_ADDR_W = 9;
+  localparam int unsigned MASK_DEPTH = 64;
+  localparam int unsigned MASK_ADDR_W = 6;
+  localparam int unsigned MASK_COUNT_W = 7;
+  localparam int unsigned SIG_DEPTH = 32;
+  localparam int unsigned SIG_ADDR_W = 5;
+  localparam int unsigned WINDOW_EXP_MAX = 20;
+  localparam int unsigned WINDOW_EXP_W = 5;
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_IDX_W = 4;
+  localparam int unsigned NUM_CGROUPS = 8;
+  localparam int unsigned NUM_LEVELS = 8;
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned NUM_MODES = 4;
 
   // ===========================================================================
   // Tokens
   // ===========================================================================
 
   // base 0..1023, factor 0..15 eighths, rate 16..64: largest price is 7,673
-  localparam int unsigned BUDGET_W        = 10;
-  localparam int unsigned BASE_W          = 10;
-  localparam int unsigned FACTOR_W        = 4;
-  localparam int unsigned RATE_W          = 7;
-  localparam int unsigned COST_W          = 13;
-  localparam int unsigned TOTAL_W         = 18;
-  localparam int unsigned RAMP_WINDOW     = 256;
-  localparam int unsigned WAIT_BOUND_W    = 24;
-  localparam int unsigned QUIESCE_TO_W    = 16;
+  localparam int unsigned BUDGET_W = 10;
+  localparam int unsigned BASE_W = 10;
+  localparam int unsigned FACTOR_W = 4;
+  localparam int unsigned RATE_W = 7;
+  localparam int unsigned COST_W = 13;
+  localparam int unsigned TOTAL_W = 18;
+  localparam int unsigned RAMP_WINDOW = 256;
+  localparam int unsigned WAIT_BOUND_W = 24;
+  localparam int unsigned QUIESCE_TO_W = 16;
 
   // rate(d) = ceil(256 / d) for d = 4 .. 16
-  localparam logic [RATE_W-1:0] RATE_TABLE [DIV_MIN:DIV_MAX] = '{
-    7'd64,  // 4
-    7'd52,  // 5
-    7'd43,  // 6
-    7'd37,  // 7
-    7'd32,  // 8
-    7'd29,  // 9
-    7'd26,  // 10
-    7'd24,  // 11
-    7'd22,  // 12
-    7'd20,  // 13
-    7'd19,  // 14
-    7'd18,  // 15
-    7'd16   // 16
+  localparam logic [RATE_W-1:0] RATE_TABLE[DIV_MIN:DIV_MAX] = '{
+      7'd64,  // 4
+      7'd52,  // 5
+      7'd43,  // 6
+      7'd37,  // 7
+      7'd32,  // 8
+      7'd29,  // 9
+      7'd26,  // 10
+      7'd24,  // 11
+      7'd22,  // 12
+      7'd20,  // 13
+      7'd19,  // 14
+      7'd18,  // 15
+      7'd16  // 16
   };
 
   function automatic logic [RATE_W-1:0] rate_of(input logic [DIV_W-1:0] div);
@@ -88,26 +88,26 @@ package lhs_pkg;
   // Bus widths
   // ===========================================================================
 
-  localparam int unsigned APB_ADDR_W      = 12;
-  localparam int unsigned APB_DATA_W      = 32;
-  localparam int unsigned AXI_ADDR_W      = 32;
-  localparam int unsigned AXI_DATA_W      = 64;
-  localparam int unsigned AXI_STRB_W      = 8;
-  localparam int unsigned AXI_ID_W        = 2;
-  localparam int unsigned AXI_MAX_OUTST   = 4;
-  localparam int unsigned AXI_MAX_BURST   = 16;
-  localparam int unsigned RECORD_BEATS    = 4;
-  localparam int unsigned RECORD_BYTES    = 32;
-  localparam int unsigned DESC_WORDS      = 8;
-  localparam int unsigned DESC_BYTES      = 64;
-  localparam int unsigned CONFIG_WORDS    = 5;
-  localparam int unsigned MASK_BEATS      = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_STRB_W = 8;
+  localparam int unsigned AXI_ID_W = 2;
+  localparam int unsigned AXI_MAX_OUTST = 4;
+  localparam int unsigned AXI_MAX_BURST = 16;
+  localparam int unsigned RECORD_BEATS = 4;
+  localparam int unsigned RECORD_BYTES = 32;
+  localparam int unsigned DESC_WORDS = 8;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned CONFIG_WORDS = 5;
+  localparam int unsigned MASK_BEATS = 4;
 
-  localparam logic [1:0] AXI_RESP_OKAY    = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY  = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR  = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR  = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR   = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
   // ===========================================================================
   // Modes
@@ -121,9 +121,9 @@ package lhs_pkg;
   } toggle_mode_e;
 
   typedef enum logic [1:0] {
-    MASK_NONE    = 2'd0,
-    MASK_MEMORY  = 2'd1,
-    MASK_PRPG    = 2'd2
+    MASK_NONE   = 2'd0,
+    MASK_MEMORY = 2'd1,
+    MASK_PRPG   = 2'd2
   } mask_mode_e;
 
   typedef enum logic [1:0] {
@@ -237,36 +237,36 @@ package lhs_pkg;
 
   typedef struct packed {
     // beat 3
-    logic [MISR_W-1:0]      signature;
+    logic [MISR_W-1:0]    signature;
     // beat 2
-    logic [7:0]             reserved2;
-    logic [7:0]             flush_chain;
-    logic [5:0]             reserved2b;
-    logic [PATTERN_W-1:0]   windows;
-    logic [PATTERN_W-1:0]   fail_window;
+    logic [7:0]           reserved2;
+    logic [7:0]           flush_chain;
+    logic [5:0]           reserved2b;
+    logic [PATTERN_W-1:0] windows;
+    logic [PATTERN_W-1:0] fail_window;
     // beat 1
-    logic [15:0]            stalls;
-    logic [15:0]            throttles;
-    logic [31:0]            cycles;
+    logic [15:0]          stalls;
+    logic [15:0]          throttles;
+    logic [31:0]          cycles;
     // beat 0
-    logic [10:0]            reserved0;
-    logic [PATTERN_W-1:0]   patterns;
-    logic [12:0]            reserved0b;
-    logic                   flush_run;
-    logic                   flush_pass;
-    logic                   pass;
-    logic [3:0]             tag;
-    status_e                status;
-    logic [2:0]             reserved0c;
-    logic [PART_W-1:0]      part;
+    logic [10:0]          reserved0;
+    logic [PATTERN_W-1:0] patterns;
+    logic [12:0]          reserved0b;
+    logic                 flush_run;
+    logic                 flush_pass;
+    logic                 pass;
+    logic [3:0]           tag;
+    status_e              status;
+    logic [2:0]           reserved0c;
+    logic [PART_W-1:0]    part;
   } lhs_record_t;
 
   // ===========================================================================
   // Link messages
   // ===========================================================================
 
-  localparam int unsigned TAG_W      = 4;
-  localparam int unsigned SEQ_W      = 8;
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned SEQ_W = 8;
   localparam int unsigned LINK_DEPTH = 4;
   localparam int unsigned LINK_PTR_W = 3;
 
@@ -408,11 +408,11 @@ package lhs_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [NUM_PART-1:0][BASE_W-1:0]      base;
-    logic [NUM_MODES-1:0][FACTOR_W-1:0]   factor;
-    logic [NUM_LEVELS-1:0][BUDGET_W-1:0]  level_budget;
-    logic [BUDGET_W-1:0]                  cap;
-    logic [BUDGET_W-1:0]                  ramp_step;
+    logic [NUM_PART-1:0][BASE_W-1:0]     base;
+    logic [NUM_MODES-1:0][FACTOR_W-1:0]  factor;
+    logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget;
+    logic [BUDGET_W-1:0]                 cap;
+    logic [BUDGET_W-1:0]                 ramp_step;
   } lhs_tables_t;
 
   typedef struct packed {
@@ -436,13 +436,13 @@ package lhs_pkg;
 
   // Readback of one session-table row
   typedef struct packed {
-    logic [DIV_W-1:0]  div;
-    logic              paused;
-    logic              link_up;
-    logic [TAG_W-1:0]  tag;
-    iso_state_e        iso;
-    logic              held;
-    row_state_e        row;
+    logic [DIV_W-1:0] div;
+    logic             paused;
+    logic             link_up;
+    logic [TAG_W-1:0] tag;
+    iso_state_e       iso;
+    logic             held;
+    row_state_e       row;
   } lhs_part_status_t;
 
   // Token manager state for readback

@@ -14,8 +14,8 @@ module lhs_ram_sp #(
   input  logic              req_i,
   input  logic              we_i,
   input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
 );
 
   // rdata_o is valid in the cycle after a read request (req_i high, we_i low)
@@ -34,12 +34,12 @@ module lhs_ram_sp #(
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
       fakeram_256x64 u_macro (
-        .clk     (clk_i),
-        .ce_in   (req_i && (addr_i[ADDR_W-1] == 1'(b))),
-        .we_in   (we_i),
-        .addr_in (addr_i[ADDR_W-2:0]),
-        .wd_in   (wdata_i),
-        .rd_out  (bank_rdata[b])
+        .clk    (clk_i),
+        .ce_in  (req_i && (addr_i[ADDR_W-1] == 1'(b))),
+        .we_in  (we_i),
+        .addr_in(addr_i[ADDR_W-2:0]),
+        .wd_in  (wdata_i),
+        .rd_out (bank_rdata[b])
       );
     end
 
@@ -58,12 +58,12 @@ module lhs_ram_sp #(
     // =========================================================================
 
     fakeram7_64x256 u_macro (
-      .clk     (clk_i),
-      .ce_in   (req_i),
-      .we_in   (we_i),
-      .addr_in (addr_i),
-      .wd_in   (wdata_i),
-      .rd_out  (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (req_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
 
   end else if (BITS <= 4096) begin : g_flops
@@ -72,7 +72,7 @@ module lhs_ram_sp #(
     // Up to 4,096 bits: flops
     // =========================================================================
 
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -100,7 +100,7 @@ module lhs_ram_sp #(
   // ===========================================================================
 
   `LHS_ASSERT(controls_known, req_i === 1'b1 |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
-  `LHS_ASSERT(address_in_range, req_i === 1'b1 |-> {1'b0, addr_i} < (ADDR_W + 1)'(DEPTH),
-              clk_i, 1'b1)
+  `LHS_ASSERT(address_in_range, req_i === 1'b1 |-> {1'b0, addr_i} < (ADDR_W + 1)'(DEPTH), clk_i,
+              1'b1)
 
 endmodule

@@ -6,9 +6,9 @@
 `include "lhs_assert.svh"
 
 module lhs_sync #(
-  parameter int unsigned      WIDTH       = 1,
-  parameter int unsigned      STAGES      = 2,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+  parameter int unsigned             WIDTH       = 1,
+  parameter int unsigned             STAGES      = 2,
+  parameter logic        [WIDTH-1:0] RESET_VALUE = '0
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,

@@ -8,34 +8,34 @@
 module lhs_cmd_queue
   import lhs_pkg::*;
 (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Software push and cancel
-  input  logic                                       push_i,
-  input  lhs_cmd_t                                   push_cmd_i,
-  input  logic                                       cancel_i,
-  input  logic [PART_W-1:0]                          cancel_part_i,
-  output logic                                       cancel_conflict_o,
-  output logic                                       full_o,
-  output logic [QUEUE_IDX_W:0]                       count_o,
+  input  logic                     push_i,
+  input  lhs_cmd_t                 push_cmd_i,
+  input  logic                     cancel_i,
+  input  logic     [   PART_W-1:0] cancel_part_i,
+  output logic                     cancel_conflict_o,
+  output logic                     full_o,
+  output logic     [QUEUE_IDX_W:0] count_o,
 
   // Periodic timers
-  input  logic [NUM_PART-1:0][31:0]                  period_i,
-  input  logic [NUM_PART-1:0]                        period_wr_i,
-  input  lhs_cmd_t [NUM_PART-1:0]                    template_i,
-  output logic [15:0]                                merged_o,
-  output logic [15:0]                                dropped_o,
-  output logic                                       drop_o,
+  input  logic     [NUM_PART-1:0][31:0] period_i,
+  input  logic     [NUM_PART-1:0]       period_wr_i,
+  input  lhs_cmd_t [NUM_PART-1:0]       template_i,
+  output logic     [        15:0]       merged_o,
+  output logic     [        15:0]       dropped_o,
+  output logic                          drop_o,
 
   // Scheduler
-  output logic [QUEUE_DEPTH-1:0]                     q_valid_o,
-  output lhs_cmd_t [QUEUE_DEPTH-1:0]                 q_cmd_o,
-  output logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0]    q_older_o,
-  output logic [QUEUE_DEPTH-1:0]                     q_alloc_o,
-  input  logic                                       q_remove_i,
-  input  logic [QUEUE_IDX_W-1:0]                     q_remove_idx_i,
-  input  logic [QUEUE_DEPTH-1:0]                     q_inflight_i
+  output logic     [QUEUE_DEPTH-1:0]                  q_valid_o,
+  output lhs_cmd_t [QUEUE_DEPTH-1:0]                  q_cmd_o,
+  output logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older_o,
+  output logic     [QUEUE_DEPTH-1:0]                  q_alloc_o,
+  input  logic                                        q_remove_i,
+  input  logic     [QUEUE_IDX_W-1:0]                  q_remove_idx_i,
+  input  logic     [QUEUE_DEPTH-1:0]                  q_inflight_i
 );
 
   // ===========================================================================
@@ -50,10 +50,10 @@ module lhs_cmd_queue
   logic     [QUEUE_DEPTH-1:0]                  alloc_q;
   logic     [QUEUE_DEPTH-1:0]                  alloc_d;
 
-  logic [QUEUE_DEPTH-1:0] remove_mask;
-  logic [QUEUE_DEPTH-1:0] cancel_match;
-  logic [QUEUE_DEPTH-1:0] cancel_mask;
-  logic [QUEUE_DEPTH-1:0] leaving;
+  logic     [QUEUE_DEPTH-1:0]                  remove_mask;
+  logic     [QUEUE_DEPTH-1:0]                  cancel_match;
+  logic     [QUEUE_DEPTH-1:0]                  cancel_mask;
+  logic     [QUEUE_DEPTH-1:0]                  leaving;
 
   always_comb begin
     remove_mask = '0;
@@ -141,11 +141,11 @@ module lhs_cmd_queue
 
   logic [NUM_PART-1:0] pending_q;
   logic [NUM_PART-1:0] pending_d;
-  logic [PART_W-1:0]   last_q;
+  logic [  PART_W-1:0] last_q;
   logic                pick_valid;
-  logic [PART_W-1:0]   pick_part;
+  logic [  PART_W-1:0] pick_part;
   logic                trig_valid_q;
-  logic [PART_W-1:0]   trig_part_q;
+  logic [  PART_W-1:0] trig_part_q;
   logic                pend_merge;
   logic [NUM_PART-1:0] pick_mask;
 
@@ -172,7 +172,7 @@ module lhs_cmd_queue
     end
   end
 
-  assign pending_d = (pending_q & ~pick_mask) | expire;
+  assign pending_d  = (pending_q & ~pick_mask) | expire;
 
   // An expiry that finds its partition still pending folds into that trigger
   assign pend_merge = |(expire & pending_q & ~pick_mask);
@@ -197,11 +197,11 @@ module lhs_cmd_queue
   // Trigger merge or insert
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0] staying_match;
-  logic                   trig_merge;
-  logic                   trig_insert;
-  logic                   trig_drop;
-  lhs_cmd_t               trig_cmd;
+  logic     [QUEUE_DEPTH-1:0] staying_match;
+  logic                       trig_merge;
+  logic                       trig_insert;
+  logic                       trig_drop;
+  lhs_cmd_t                   trig_cmd;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -211,7 +211,7 @@ module lhs_cmd_queue
 
   assign trig_merge  = trig_valid_q && ((|staying_match) || (push_i && (push_cmd_i.part == trig_part_q)));
   assign trig_insert = trig_valid_q && !trig_merge && any_free && !(push_i && (low_free == high_free));
-  assign trig_drop   = trig_valid_q && !trig_merge && !trig_insert;
+  assign trig_drop = trig_valid_q && !trig_merge && !trig_insert;
 
   always_comb begin
     trig_cmd = '0;
@@ -281,7 +281,7 @@ module lhs_cmd_queue
 
   logic [15:0] merged_q;
   logic [15:0] dropped_q;
-  logic [1:0]  merge_count;
+  logic [ 1:0] merge_count;
   logic [15:0] merged_inc1;
   logic [15:0] merged_inc2;
 

@@ -9,44 +9,44 @@ module lhs_dma_buf
   import lhs_pkg::*;
   import lhs_dma_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Slot allocation
-  input  logic                                alloc_i,
-  input  logic [SLOT_W-1:0]                   alloc_slot_i,
-  input  dma_slot_t                           alloc_info_i,
-  output logic [NUM_SLOTS-1:0]                slot_valid_o,
-  output dma_slot_t [NUM_SLOTS-1:0]           slot_info_o,
+  input  logic                      alloc_i,
+  input  logic      [   SLOT_W-1:0] alloc_slot_i,
+  input  dma_slot_t                 alloc_info_i,
+  output logic      [NUM_SLOTS-1:0] slot_valid_o,
+  output dma_slot_t [NUM_SLOTS-1:0] slot_info_o,
 
   // AXI4 read data
-  input  logic [AXI_ID_W-1:0]                 axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]               axi_rdata_i,
-  input  logic [1:0]                          axi_rresp_i,
-  input  logic                                axi_rlast_i,
-  input  logic                                axi_rvalid_i,
-  output logic                                axi_rready_o,
+  input  logic [  AXI_ID_W-1:0] axi_rid_i,
+  input  logic [AXI_DATA_W-1:0] axi_rdata_i,
+  input  logic [           1:0] axi_rresp_i,
+  input  logic                  axi_rlast_i,
+  input  logic                  axi_rvalid_i,
+  output logic                  axi_rready_o,
 
   // Session end
-  input  logic                                stream_stop_i,
-  input  logic [PART_W-1:0]                   stream_stop_part_i,
+  input logic              stream_stop_i,
+  input logic [PART_W-1:0] stream_stop_part_i,
 
   // Descriptor words
-  output logic                                desc_valid_o,
-  output logic [PART_W-1:0]                   desc_part_o,
-  output logic [63:0]                         desc_word_o,
-  output logic [2:0]                          desc_index_o,
-  output logic                                desc_err_o,
+  output logic              desc_valid_o,
+  output logic [PART_W-1:0] desc_part_o,
+  output logic [      63:0] desc_word_o,
+  output logic [       2:0] desc_index_o,
+  output logic              desc_err_o,
 
   // Stream words to the links
-  output logic                                data_valid_o,
-  output logic [PART_W-1:0]                   data_part_o,
-  output lhs_msg_t                            data_msg_o,
-  input  logic [NUM_PART-1:0]                 data_room_i,
+  output logic                    data_valid_o,
+  output logic     [  PART_W-1:0] data_part_o,
+  output lhs_msg_t                data_msg_o,
+  input  logic     [NUM_PART-1:0] data_room_i,
 
   // Read errors
-  output logic                                read_err_o,
-  output logic [PART_W-1:0]                   read_err_part_o
+  output logic              read_err_o,
+  output logic [PART_W-1:0] read_err_part_o
 );
 
   localparam int unsigned SLOT_BEATS = AXI_MAX_BURST;
@@ -59,7 +59,7 @@ module lhs_dma_buf
   // RREADY is high from the first cycle after reset on.
   logic                  rready_q;
   logic                  r_valid_q;
-  logic [SLOT_W-1:0]     r_slot_q;
+  logic [    SLOT_W-1:0] r_slot_q;
   logic [AXI_DATA_W-1:0] r_data_q;
   logic                  r_err_q;
   logic                  r_last_q;
@@ -94,18 +94,18 @@ module lhs_dma_buf
   // Slot table
   // ===========================================================================
 
-  logic      [NUM_SLOTS-1:0]                valid_q;
-  dma_slot_t [NUM_SLOTS-1:0]                info_q;
-  logic      [NUM_SLOTS-1:0]                drop_q;
-  logic      [NUM_SLOTS-1:0]                err_seen_q;
-  logic      [NUM_SLOTS-1:0][LEN_W-1:0]     recv_q;
-  logic      [NUM_SLOTS-1:0][LEN_W-1:0]     rdptr_q;
-  logic      [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
+  logic      [ NUM_SLOTS-1:0]                valid_q;
+  dma_slot_t [ NUM_SLOTS-1:0]                info_q;
+  logic      [ NUM_SLOTS-1:0]                drop_q;
+  logic      [ NUM_SLOTS-1:0]                err_seen_q;
+  logic      [ NUM_SLOTS-1:0][    LEN_W-1:0] recv_q;
+  logic      [ NUM_SLOTS-1:0][    LEN_W-1:0] rdptr_q;
+  logic      [ NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
 
   // Beat storage is a flop array (4,096 bits) because it takes an R beat and
   // gives a forwarded word in the same cycle, which a single-port RAM cannot.
-  logic [AXI_DATA_W-1:0] mem_q [NUM_SLOTS][SLOT_BEATS];
-  logic [SLOT_BEATS-1:0] beat_err_q [NUM_SLOTS];
+  logic      [AXI_DATA_W-1:0]                mem_q      [NUM_SLOTS] [SLOT_BEATS];
+  logic      [SLOT_BEATS-1:0]                beat_err_q [NUM_SLOTS];
 
   assign slot_valid_o = valid_q;
   assign slot_info_o  = info_q;
@@ -115,7 +115,7 @@ module lhs_dma_buf
   // ===========================================================================
 
   logic                 err_evt;
-  logic [PART_W-1:0]    err_part;
+  logic [   PART_W-1:0] err_part;
   logic [NUM_SLOTS-1:0] drop_set;
   logic                 alloc_drop;
 
@@ -150,25 +150,25 @@ module lhs_dma_buf
   // Forwarding selection
   // ===========================================================================
 
-  logic                  out_valid_q;
-  logic [SLOT_W-1:0]     out_slot_q;
-  logic [LEN_W-1:0]      out_index_q;
-  logic [PART_W-1:0]     out_part_q;
-  lhs_msg_t              out_msg_q;
-  logic                  present;
-  logic                  accept;
+  logic                         out_valid_q;
+  logic     [       SLOT_W-1:0] out_slot_q;
+  logic     [        LEN_W-1:0] out_index_q;
+  logic     [       PART_W-1:0] out_part_q;
+  lhs_msg_t                     out_msg_q;
+  logic                         present;
+  logic                         accept;
 
   // Room indexed by every value of a partition field, so no index runs past
   // the end of data_room_i
-  logic [(1 << PART_W)-1:0] room_all;
+  logic     [(1 << PART_W)-1:0] room_all;
 
-  assign room_all = {{((1 << PART_W) - NUM_PART){1'b0}}, data_room_i};
+  assign room_all = {{((1 << PART_W) - NUM_PART) {1'b0}}, data_room_i};
 
   // A presented word whose slot has moved on (it was not taken in the cycle
   // before) is withdrawn, so order holds without a combinational room path.
   assign present = out_valid_q && valid_q[out_slot_q] && !drop_q[out_slot_q] &&
                    (rdptr_q[out_slot_q] == out_index_q);
-  assign accept  = present && room_all[out_part_q];
+  assign accept = present && room_all[out_part_q];
 
   logic [NUM_SLOTS-1:0][LEN_W-1:0] next_ptr;
   logic [NUM_SLOTS-1:0]            oldest;
@@ -195,7 +195,7 @@ module lhs_dma_buf
   logic [SLOT_W-1:0] pick;
   logic              pick_desc;
   logic              pick_data;
-  logic [LEN_W-1:0]  pick_ptr;
+  logic [ LEN_W-1:0] pick_ptr;
 
   always_comb begin
     pick      = '0;
@@ -210,7 +210,7 @@ module lhs_dma_buf
     end else begin
       // Round robin: first eligible slot after the last one picked
       for (int k = NUM_SLOTS; k >= 1; k--) begin
-        if (elig_data[SLOT_W'(last_pick_q + SLOT_W'(k))]) begin
+        if (elig_data[SLOT_W'(last_pick_q+SLOT_W'(k))]) begin
           pick = last_pick_q + SLOT_W'(k);
         end
       end
@@ -344,18 +344,22 @@ module lhs_dma_buf
 
   `LHS_ASSERT(a_rready_never_low, !axi_rvalid_i || axi_rready_o, clk_i, rst_ni)
   `LHS_ASSERT(a_r_slot_held, !r_valid_q || valid_q[r_slot_q], clk_i, rst_ni)
-  `LHS_ASSERT(a_r_within_burst, !r_valid_q || (recv_q[r_slot_q] < info_q[r_slot_q].len), clk_i, rst_ni)
-  `LHS_ASSERT(a_r_last, !r_valid_q || (r_last_q == (recv_q[r_slot_q] == (info_q[r_slot_q].len - LEN_W'(1)))),
+  `LHS_ASSERT(a_r_within_burst, !r_valid_q || (recv_q[r_slot_q] < info_q[r_slot_q].len), clk_i,
+              rst_ni)
+  `LHS_ASSERT(a_r_last,
+              !r_valid_q || (r_last_q == (recv_q[r_slot_q] == (info_q[r_slot_q].len - LEN_W'(1)))),
               clk_i, rst_ni)
   `LHS_ASSERT(a_alloc_free_slot, !alloc_i || !valid_q[alloc_slot_i], clk_i, rst_ni)
-  `LHS_ASSERT(a_alloc_len, !alloc_i || ((alloc_info_i.len != '0) && (alloc_info_i.len <= LEN_W'(SLOT_BEATS))),
+  `LHS_ASSERT(a_alloc_len,
+              !alloc_i || ((alloc_info_i.len != '0) && (alloc_info_i.len <= LEN_W'(SLOT_BEATS))),
               clk_i, rst_ni)
   `LHS_ASSERT(a_data_part, !data_valid_o || (data_part_o < PART_W'(NUM_PART)), clk_i, rst_ni)
   `LHS_ASSERT(a_desc_part, !desc_valid_o || (desc_part_o < PART_W'(NUM_PART)), clk_i, rst_ni)
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_assert
-    `LHS_ASSERT(a_ptr_order, !valid_q[s] || ((rdptr_q[s] <= recv_q[s]) && (recv_q[s] <= info_q[s].len)),
-                clk_i, rst_ni)
+    `LHS_ASSERT(a_ptr_order,
+                !valid_q[s] || ((rdptr_q[s] <= recv_q[s]) && (recv_q[s] <= info_q[s].len)), clk_i,
+                rst_ni)
   end
 
 endmodule

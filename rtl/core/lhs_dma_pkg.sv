@@ -11,22 +11,22 @@ package lhs_dma_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned NUM_SLOTS        = AXI_MAX_OUTST;
-  localparam int unsigned SLOT_W           = 2;
-  localparam int unsigned BEAT_W           = 4;
-  localparam int unsigned LEN_W            = 5;
-  localparam int unsigned WORDS_W          = 22;
-  localparam int unsigned MASK_BEATS_W     = 9;
-  localparam int unsigned SEED_CREDIT_W    = 10;
-  localparam int unsigned EXP_CREDIT_W     = 6;
+  localparam int unsigned NUM_SLOTS = AXI_MAX_OUTST;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned BEAT_W = 4;
+  localparam int unsigned LEN_W = 5;
+  localparam int unsigned WORDS_W = 22;
+  localparam int unsigned MASK_BEATS_W = 9;
+  localparam int unsigned SEED_CREDIT_W = 10;
+  localparam int unsigned EXP_CREDIT_W = 6;
   localparam int unsigned SEED_CREDIT_INIT = SEED_DEPTH;
-  localparam int unsigned EXP_CREDIT_INIT  = SIG_DEPTH;
+  localparam int unsigned EXP_CREDIT_INIT = SIG_DEPTH;
 
   // Fixed AXI attributes: normal non-cacheable non-bufferable, unprivileged,
   // non-secure data access
-  localparam logic [3:0] AXI_CACHE_VALUE   = 4'b0010;
-  localparam logic [2:0] AXI_PROT_VALUE    = 3'b010;
-  localparam logic [2:0] AXI_SIZE_8B       = 3'd3;
+  localparam logic [3:0] AXI_CACHE_VALUE = 4'b0010;
+  localparam logic [2:0] AXI_PROT_VALUE = 3'b010;
+  localparam logic [2:0] AXI_SIZE_8B = 3'd3;
 
   // ===========================================================================
   // Read kinds and slot contents

@@ -9,60 +9,60 @@ module lhs_dma_rd
   import lhs_pkg::*;
   import lhs_dma_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Descriptor requests
-  input  logic                       desc_req_i,
-  input  logic [PART_W-1:0]          desc_req_part_i,
-  input  logic [AXI_ADDR_W-1:0]      desc_req_addr_i,
-  output logic                       desc_req_ready_o,
+  input  logic                  desc_req_i,
+  input  logic [    PART_W-1:0] desc_req_part_i,
+  input  logic [AXI_ADDR_W-1:0] desc_req_addr_i,
+  output logic                  desc_req_ready_o,
 
   // Session streams
-  input  logic                       stream_start_i,
-  input  logic [PART_W-1:0]          stream_part_i,
-  input  logic [TAG_W-1:0]           stream_tag_i,
-  input  logic [AXI_ADDR_W-1:0]      stream_seed_addr_i,
-  input  logic [WORDS_W-1:0]         stream_seed_words_i,
-  input  logic [AXI_ADDR_W-1:0]      stream_mask_addr_i,
-  input  logic [MASK_BEATS_W-1:0]    stream_mask_beats_i,
-  input  logic [AXI_ADDR_W-1:0]      stream_exp_addr_i,
-  input  logic [WORDS_W-1:0]         stream_exp_words_i,
-  input  logic                       stream_stop_i,
-  input  logic [PART_W-1:0]          stream_stop_part_i,
+  input logic                    stream_start_i,
+  input logic [      PART_W-1:0] stream_part_i,
+  input logic [       TAG_W-1:0] stream_tag_i,
+  input logic [  AXI_ADDR_W-1:0] stream_seed_addr_i,
+  input logic [     WORDS_W-1:0] stream_seed_words_i,
+  input logic [  AXI_ADDR_W-1:0] stream_mask_addr_i,
+  input logic [MASK_BEATS_W-1:0] stream_mask_beats_i,
+  input logic [  AXI_ADDR_W-1:0] stream_exp_addr_i,
+  input logic [     WORDS_W-1:0] stream_exp_words_i,
+  input logic                    stream_stop_i,
+  input logic [      PART_W-1:0] stream_stop_part_i,
 
   // Credits
-  input  logic                       seed_credit_i,
-  input  logic                       exp_credit_i,
-  input  logic [PART_W-1:0]          credit_part_i,
-  input  logic [15:0]                credit_count_i,
+  input logic              seed_credit_i,
+  input logic              exp_credit_i,
+  input logic [PART_W-1:0] credit_part_i,
+  input logic [      15:0] credit_count_i,
 
   // Read errors from the buffer
-  input  logic                       fail_i,
-  input  logic [PART_W-1:0]          fail_part_i,
+  input logic              fail_i,
+  input logic [PART_W-1:0] fail_part_i,
 
   // Slot allocation
-  input  logic [NUM_SLOTS-1:0]       slot_free_i,
-  output logic                       alloc_o,
-  output logic [SLOT_W-1:0]          alloc_slot_o,
-  output dma_slot_t                  alloc_info_o,
+  input  logic      [NUM_SLOTS-1:0] slot_free_i,
+  output logic                      alloc_o,
+  output logic      [   SLOT_W-1:0] alloc_slot_o,
+  output dma_slot_t                 alloc_info_o,
 
   // AXI4 read address
-  output logic [AXI_ID_W-1:0]        axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]      axi_araddr_o,
-  output logic [7:0]                 axi_arlen_o,
-  output logic [2:0]                 axi_arsize_o,
-  output logic [1:0]                 axi_arburst_o,
-  output logic [3:0]                 axi_arcache_o,
-  output logic [2:0]                 axi_arprot_o,
-  output logic                       axi_arvalid_o,
-  input  logic                       axi_arready_i,
+  output logic [  AXI_ID_W-1:0] axi_arid_o,
+  output logic [AXI_ADDR_W-1:0] axi_araddr_o,
+  output logic [           7:0] axi_arlen_o,
+  output logic [           2:0] axi_arsize_o,
+  output logic [           1:0] axi_arburst_o,
+  output logic [           3:0] axi_arcache_o,
+  output logic [           2:0] axi_arprot_o,
+  output logic                  axi_arvalid_o,
+  input  logic                  axi_arready_i,
 
   // Status
-  output logic                       desc_pending_o,
-  output logic [PART_W-1:0]          desc_pending_part_o,
-  output logic [NUM_PART-1:0]        active_o,
-  output logic [NUM_PART-1:0]        mask_open_o
+  output logic                desc_pending_o,
+  output logic [  PART_W-1:0] desc_pending_part_o,
+  output logic [NUM_PART-1:0] active_o,
+  output logic [NUM_PART-1:0] mask_open_o
 );
 
   // ===========================================================================
@@ -70,7 +70,7 @@ module lhs_dma_rd
   // ===========================================================================
 
   logic                  desc_valid_q;
-  logic [PART_W-1:0]     desc_part_q;
+  logic [    PART_W-1:0] desc_part_q;
   logic [AXI_ADDR_W-1:0] desc_addr_q;
   logic                  desc_cancel;
   logic                  issue_desc;
@@ -111,27 +111,27 @@ module lhs_dma_rd
 
   for (genvar p = 0; p < NUM_PART; p++) begin : g_stream
     lhs_dma_stream u_stream (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (stream_start_i && (stream_part_i == PART_W'(p))),
-      .tag_i          (stream_tag_i),
-      .seed_addr_i    (stream_seed_addr_i),
-      .seed_words_i   (stream_seed_words_i),
-      .mask_addr_i    (stream_mask_addr_i),
-      .mask_beats_i   (stream_mask_beats_i),
-      .exp_addr_i     (stream_exp_addr_i),
-      .exp_words_i    (stream_exp_words_i),
-      .stop_i         (stream_stop_i && (stream_stop_part_i == PART_W'(p))),
-      .fail_i         (fail_i && (fail_part_i == PART_W'(p))),
-      .seed_credit_i  (seed_credit_i && (credit_part_i == PART_W'(p))),
-      .exp_credit_i   (exp_credit_i && (credit_part_i == PART_W'(p))),
-      .credit_count_i (credit_count_i),
-      .issue_i        (stream_issue[p]),
-      .ready_o        (stream_ready[p]),
-      .burst_o        (stream_burst[p]),
-      .tag_o          (stream_tag[p]),
-      .active_o       (active_o[p]),
-      .mask_open_o    (mask_open_o[p])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (stream_start_i && (stream_part_i == PART_W'(p))),
+      .tag_i         (stream_tag_i),
+      .seed_addr_i   (stream_seed_addr_i),
+      .seed_words_i  (stream_seed_words_i),
+      .mask_addr_i   (stream_mask_addr_i),
+      .mask_beats_i  (stream_mask_beats_i),
+      .exp_addr_i    (stream_exp_addr_i),
+      .exp_words_i   (stream_exp_words_i),
+      .stop_i        (stream_stop_i && (stream_stop_part_i == PART_W'(p))),
+      .fail_i        (fail_i && (fail_part_i == PART_W'(p))),
+      .seed_credit_i (seed_credit_i && (credit_part_i == PART_W'(p))),
+      .exp_credit_i  (exp_credit_i && (credit_part_i == PART_W'(p))),
+      .credit_count_i(credit_count_i),
+      .issue_i       (stream_issue[p]),
+      .ready_o       (stream_ready[p]),
+      .burst_o       (stream_burst[p]),
+      .tag_o         (stream_tag[p]),
+      .active_o      (active_o[p]),
+      .mask_open_o   (mask_open_o[p])
     );
   end
 
@@ -154,12 +154,12 @@ module lhs_dma_rd
   end
 
   logic                ar_valid_q;
-  logic [PART_W-1:0]   last_grant_q;
+  logic [  PART_W-1:0] last_grant_q;
   logic [NUM_PART-1:0] after_last;
   logic [NUM_PART-1:0] req_high;
   logic [NUM_PART-1:0] req_pick;
   logic [NUM_PART-1:0] grant_onehot;
-  logic [PART_W-1:0]   grant_part;
+  logic [  PART_W-1:0] grant_part;
   logic                grant_any;
   logic                issue_stream;
 
@@ -201,8 +201,8 @@ module lhs_dma_rd
   // Granted burst
   // ===========================================================================
 
-  dma_burst_t       grant_burst;
-  logic [TAG_W-1:0] grant_tag;
+  dma_burst_t             grant_burst;
+  logic       [TAG_W-1:0] grant_tag;
 
   always_comb begin
     grant_burst = '0;
@@ -240,8 +240,8 @@ module lhs_dma_rd
   // axi_arready_i out of the arbitration path. Every burst takes at least
   // two cycles of the R channel, so the bubble costs no bandwidth.
   logic [AXI_ADDR_W-1:0] ar_addr_q;
-  logic [7:0]            ar_len_q;
-  logic [SLOT_W-1:0]     ar_id_q;
+  logic [           7:0] ar_len_q;
+  logic [    SLOT_W-1:0] ar_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,12 +277,14 @@ module lhs_dma_rd
   `LHS_ASSERT(a_alloc_free, !alloc_o || slot_free_i[alloc_slot_o], clk_i, rst_ni)
   `LHS_ASSERT(a_alloc_ar_empty, !alloc_o || !ar_valid_q, clk_i, rst_ni)
   `LHS_ASSERT(a_grant_onehot, $onehot0(stream_issue), clk_i, rst_ni)
-  `LHS_ASSERT(a_ar_stable, (axi_arvalid_o && !axi_arready_i) |=>
-              (axi_arvalid_o && $stable(axi_araddr_o) && $stable(axi_arlen_o) && $stable(axi_arid_o)),
-              clk_i, rst_ni)
+  `LHS_ASSERT(a_ar_stable, (axi_arvalid_o && !axi_arready_i) |=> (axi_arvalid_o && $stable
+                           (axi_araddr_o) && $stable(axi_arlen_o) && $stable(axi_arid_o)), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_ar_len, !axi_arvalid_o || (axi_arlen_o < 8'(AXI_MAX_BURST)), clk_i, rst_ni)
-  `LHS_ASSERT(a_ar_page, !axi_arvalid_o ||
-              ((13'(axi_araddr_o[11:0]) + 13'({axi_arlen_o, 3'b000}) + 13'd8) <= 13'h1000), clk_i, rst_ni)
+  `LHS_ASSERT(
+      a_ar_page,
+      !axi_arvalid_o || ((13'(axi_araddr_o[11:0]) + 13'({axi_arlen_o, 3'b000}) + 13'd8) <= 13'h1000),
+      clk_i, rst_ni)
   `LHS_ASSERT(a_ar_slot_held, !axi_arvalid_o || !slot_free_i[axi_arid_o], clk_i, rst_ni)
   `LHS_ASSERT(a_desc_part, !desc_valid_q || (desc_part_q < PART_W'(NUM_PART)), clk_i, rst_ni)
 

@@ -9,33 +9,33 @@ module lhs_dma_stream
   import lhs_pkg::*;
   import lhs_dma_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Session streams
-  input  logic                    start_i,
-  input  logic [TAG_W-1:0]        tag_i,
-  input  logic [AXI_ADDR_W-1:0]   seed_addr_i,
-  input  logic [WORDS_W-1:0]      seed_words_i,
-  input  logic [AXI_ADDR_W-1:0]   mask_addr_i,
-  input  logic [MASK_BEATS_W-1:0] mask_beats_i,
-  input  logic [AXI_ADDR_W-1:0]   exp_addr_i,
-  input  logic [WORDS_W-1:0]      exp_words_i,
-  input  logic                    stop_i,
-  input  logic                    fail_i,
+  input logic                    start_i,
+  input logic [       TAG_W-1:0] tag_i,
+  input logic [  AXI_ADDR_W-1:0] seed_addr_i,
+  input logic [     WORDS_W-1:0] seed_words_i,
+  input logic [  AXI_ADDR_W-1:0] mask_addr_i,
+  input logic [MASK_BEATS_W-1:0] mask_beats_i,
+  input logic [  AXI_ADDR_W-1:0] exp_addr_i,
+  input logic [     WORDS_W-1:0] exp_words_i,
+  input logic                    stop_i,
+  input logic                    fail_i,
 
   // Credits returned by the engine
-  input  logic                    seed_credit_i,
-  input  logic                    exp_credit_i,
-  input  logic [15:0]             credit_count_i,
+  input logic        seed_credit_i,
+  input logic        exp_credit_i,
+  input logic [15:0] credit_count_i,
 
   // Next burst
-  input  logic                    issue_i,
-  output logic                    ready_o,
-  output dma_burst_t              burst_o,
-  output logic [TAG_W-1:0]        tag_o,
-  output logic                    active_o,
-  output logic                    mask_open_o
+  input  logic                   issue_i,
+  output logic                   ready_o,
+  output dma_burst_t             burst_o,
+  output logic       [TAG_W-1:0] tag_o,
+  output logic                   active_o,
+  output logic                   mask_open_o
 );
 
   localparam logic [LEN_W-1:0] MAX_LEN = LEN_W'(AXI_MAX_BURST);
@@ -44,24 +44,24 @@ module lhs_dma_stream
   // Stream state
   // ===========================================================================
 
-  logic                     active_q;
-  logic                     failed_q;
-  logic                     busy_q;
-  logic                     last_exp_q;
-  logic [TAG_W-1:0]         tag_q;
-  logic [AXI_ADDR_W-1:0]    mask_addr_q;
-  logic [MASK_BEATS_W-1:0]  mask_left_q;
-  logic [AXI_ADDR_W-1:0]    seed_addr_q;
-  logic [WORDS_W-1:0]       seed_left_q;
-  logic [SEED_CREDIT_W-1:0] seed_credit_q;
-  logic [AXI_ADDR_W-1:0]    exp_addr_q;
-  logic [WORDS_W-1:0]       exp_left_q;
-  logic [EXP_CREDIT_W-1:0]  exp_credit_q;
+  logic                           active_q;
+  logic                           failed_q;
+  logic                           busy_q;
+  logic                           last_exp_q;
+  logic       [        TAG_W-1:0] tag_q;
+  logic       [   AXI_ADDR_W-1:0] mask_addr_q;
+  logic       [ MASK_BEATS_W-1:0] mask_left_q;
+  logic       [   AXI_ADDR_W-1:0] seed_addr_q;
+  logic       [      WORDS_W-1:0] seed_left_q;
+  logic       [SEED_CREDIT_W-1:0] seed_credit_q;
+  logic       [   AXI_ADDR_W-1:0] exp_addr_q;
+  logic       [      WORDS_W-1:0] exp_left_q;
+  logic       [ EXP_CREDIT_W-1:0] exp_credit_q;
 
-  logic       want_q;
-  logic       want_d;
-  dma_burst_t burst_q;
-  dma_burst_t burst_d;
+  logic                           want_q;
+  logic                           want_d;
+  dma_burst_t                     burst_q;
+  dma_burst_t                     burst_d;
 
   // ===========================================================================
   // Next burst, computed one cycle ahead
@@ -85,8 +85,8 @@ module lhs_dma_stream
   logic                  seed_ok;
   logic                  exp_ok;
   logic                  take_seed;
-  logic [LEN_W-1:0]      left_len;
-  logic [LEN_W-1:0]      credit_len;
+  logic [     LEN_W-1:0] left_len;
+  logic [     LEN_W-1:0] credit_len;
   logic [AXI_ADDR_W-1:0] next_addr;
 
   assign mask_ok   = (mask_left_q != '0);
@@ -144,13 +144,13 @@ module lhs_dma_stream
   // Update on start, issue and credit return
   // ===========================================================================
 
-  logic [AXI_ADDR_W-1:0]  step_bytes;
+  logic [ AXI_ADDR_W-1:0] step_bytes;
   logic                   seed_return;
   logic                   exp_return;
   logic [SEED_CREDIT_W:0] seed_credit_sum;
-  logic [EXP_CREDIT_W:0]  exp_credit_sum;
+  logic [ EXP_CREDIT_W:0] exp_credit_sum;
   logic [SEED_CREDIT_W:0] seed_credit_next;
-  logic [EXP_CREDIT_W:0]  exp_credit_next;
+  logic [ EXP_CREDIT_W:0] exp_credit_next;
 
   assign step_bytes  = AXI_ADDR_W'({burst_q.len, 3'b000});
   assign seed_return = seed_credit_i && active_q;
@@ -244,14 +244,17 @@ module lhs_dma_stream
   `LHS_ASSERT(a_issue_ready, !issue_i || ready_o, clk_i, rst_ni)
   `LHS_ASSERT(a_len_nonzero, !ready_o || (burst_o.len != '0), clk_i, rst_ni)
   `LHS_ASSERT(a_len_max, !ready_o || (burst_o.len <= MAX_LEN), clk_i, rst_ni)
-  `LHS_ASSERT(a_no_page_cross,
-              !ready_o || ((burst_o.addr[11:0] + 12'({burst_o.len, 3'b000}) - 12'd1) >= burst_o.addr[11:0]),
-              clk_i, rst_ni)
+  `LHS_ASSERT(
+      a_no_page_cross,
+      !ready_o || ((burst_o.addr[11:0] + 12'({burst_o.len, 3'b000}) - 12'd1) >= burst_o.addr[11:0]),
+      clk_i, rst_ni)
   `LHS_ASSERT(a_seed_credit_bound,
-              start_i || (seed_credit_next <= (SEED_CREDIT_W + 1)'(SEED_CREDIT_INIT)), clk_i, rst_ni)
+              start_i || (seed_credit_next <= (SEED_CREDIT_W + 1)'(SEED_CREDIT_INIT)), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_exp_credit_bound,
               start_i || (exp_credit_next <= (EXP_CREDIT_W + 1)'(EXP_CREDIT_INIT)), clk_i, rst_ni)
   `LHS_ASSERT(a_credit_count_range,
-              !(seed_return || exp_return) || (credit_count_i <= 16'(SEED_CREDIT_INIT)), clk_i, rst_ni)
+              !(seed_return || exp_return) || (credit_count_i <= 16'(SEED_CREDIT_INIT)), clk_i,
+              rst_ni)
 
 endmodule

@@ -9,40 +9,40 @@ module lhs_dma_wr
   import lhs_pkg::*;
   import lhs_dma_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Record write requests
-  input  logic                            wr_req_valid_i,
-  input  logic [AXI_ADDR_W-1:0]           wr_req_addr_i,
-  input  logic [RECORD_BEATS*64-1:0]      wr_req_data_i,
-  output logic                            wr_req_ready_o,
-  output logic                            wr_resp_valid_o,
-  output logic                            wr_resp_err_o,
+  input  logic                       wr_req_valid_i,
+  input  logic [     AXI_ADDR_W-1:0] wr_req_addr_i,
+  input  logic [RECORD_BEATS*64-1:0] wr_req_data_i,
+  output logic                       wr_req_ready_o,
+  output logic                       wr_resp_valid_o,
+  output logic                       wr_resp_err_o,
 
   // AXI4 write address
-  output logic [AXI_ID_W-1:0]             axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]           axi_awaddr_o,
-  output logic [7:0]                      axi_awlen_o,
-  output logic [2:0]                      axi_awsize_o,
-  output logic [1:0]                      axi_awburst_o,
-  output logic [3:0]                      axi_awcache_o,
-  output logic [2:0]                      axi_awprot_o,
-  output logic                            axi_awvalid_o,
-  input  logic                            axi_awready_i,
+  output logic [  AXI_ID_W-1:0] axi_awid_o,
+  output logic [AXI_ADDR_W-1:0] axi_awaddr_o,
+  output logic [           7:0] axi_awlen_o,
+  output logic [           2:0] axi_awsize_o,
+  output logic [           1:0] axi_awburst_o,
+  output logic [           3:0] axi_awcache_o,
+  output logic [           2:0] axi_awprot_o,
+  output logic                  axi_awvalid_o,
+  input  logic                  axi_awready_i,
 
   // AXI4 write data
-  output logic [AXI_DATA_W-1:0]           axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]           axi_wstrb_o,
-  output logic                            axi_wlast_o,
-  output logic                            axi_wvalid_o,
-  input  logic                            axi_wready_i,
+  output logic [AXI_DATA_W-1:0] axi_wdata_o,
+  output logic [AXI_STRB_W-1:0] axi_wstrb_o,
+  output logic                  axi_wlast_o,
+  output logic                  axi_wvalid_o,
+  input  logic                  axi_wready_i,
 
   // AXI4 write response
-  input  logic [AXI_ID_W-1:0]             axi_bid_i,
-  input  logic [1:0]                      axi_bresp_i,
-  input  logic                            axi_bvalid_i,
-  output logic                            axi_bready_o
+  input  logic [AXI_ID_W-1:0] axi_bid_i,
+  input  logic [         1:0] axi_bresp_i,
+  input  logic                axi_bvalid_i,
+  output logic                axi_bready_o
 );
 
   localparam int unsigned OUTST_W = 4;
@@ -51,12 +51,12 @@ module lhs_dma_wr
   // Address and data of the burst in progress
   // ===========================================================================
 
-  logic                        aw_valid_q;
-  logic [AXI_ADDR_W-1:0]       aw_addr_q;
-  logic                        w_valid_q;
-  logic [1:0]                  w_beat_q;
-  logic [RECORD_BEATS*64-1:0]  w_data_q;
-  logic                        take;
+  logic                       aw_valid_q;
+  logic [     AXI_ADDR_W-1:0] aw_addr_q;
+  logic                       w_valid_q;
+  logic [                1:0] w_beat_q;
+  logic [RECORD_BEATS*64-1:0] w_data_q;
+  logic                       take;
 
   // A new record is taken once both the address and the last beat of the
   // previous one have gone, while its response may still be outstanding.
@@ -143,10 +143,10 @@ module lhs_dma_wr
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_aw_stable, (axi_awvalid_o && !axi_awready_i) |=> (axi_awvalid_o && $stable(axi_awaddr_o)),
-              clk_i, rst_ni)
-  `LHS_ASSERT(a_w_stable, (axi_wvalid_o && !axi_wready_i) |=>
-              (axi_wvalid_o && $stable(axi_wdata_o) && $stable(axi_wlast_o)), clk_i, rst_ni)
+  `LHS_ASSERT(a_aw_stable, (axi_awvalid_o && !axi_awready_i) |=> (axi_awvalid_o && $stable
+                           (axi_awaddr_o)), clk_i, rst_ni)
+  `LHS_ASSERT(a_w_stable, (axi_wvalid_o && !axi_wready_i) |=> (axi_wvalid_o && $stable(axi_wdata_o)
+                          && $stable(axi_wlast_o)), clk_i, rst_ni)
   `LHS_ASSERT(a_aw_aligned, !axi_awvalid_o || (axi_awaddr_o[4:0] == 5'd0), clk_i, rst_ni)
   `LHS_ASSERT(a_b_id, !b_done || (axi_bid_i == '0), clk_i, rst_ni)
 

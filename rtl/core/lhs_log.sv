@@ -9,42 +9,42 @@ module lhs_log
   import lhs_pkg::*;
   import lhs_dma_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Records from the session table
-  input  logic                            rec_valid_i,
-  input  lhs_record_t                     rec_i,
-  output logic                            rec_ready_o,
+  input  logic        rec_valid_i,
+  input  lhs_record_t rec_i,
+  output logic        rec_ready_o,
 
   // Record writes through the AXI manager
-  output logic                            wr_req_valid_o,
-  output logic [AXI_ADDR_W-1:0]           wr_req_addr_o,
-  output logic [RECORD_BEATS*64-1:0]      wr_req_data_o,
-  input  logic                            wr_req_ready_i,
-  input  logic                            wr_resp_valid_i,
-  input  logic                            wr_resp_err_i,
+  output logic                       wr_req_valid_o,
+  output logic [     AXI_ADDR_W-1:0] wr_req_addr_o,
+  output logic [RECORD_BEATS*64-1:0] wr_req_data_o,
+  input  logic                       wr_req_ready_i,
+  input  logic                       wr_resp_valid_i,
+  input  logic                       wr_resp_err_i,
 
   // Ring configuration and head
-  input  lhs_cfg_t                        cfg_i,
-  output logic [15:0]                     ring_head_o,
+  input  lhs_cfg_t        cfg_i,
+  output logic     [15:0] ring_head_o,
 
   // RAS reports
-  output logic                            ras_valid_o,
-  input  logic                            ras_ready_i,
-  output lhs_ras_t                        ras_data_o,
+  output logic     ras_valid_o,
+  input  logic     ras_ready_i,
+  output lhs_ras_t ras_data_o,
 
   // Events
-  output logic                            session_done_o,
-  output logic                            session_fail_o,
-  output logic                            record_lost_o
+  output logic session_done_o,
+  output logic session_fail_o,
+  output logic record_lost_o
 );
 
-  localparam int unsigned INFLIGHT   = 4;
+  localparam int unsigned INFLIGHT = 4;
   localparam int unsigned INFLIGHT_W = 2;
-  localparam int unsigned RAS_DEPTH  = 8;
-  localparam int unsigned RAS_PTR_W  = 3;
-  localparam int unsigned RAS_CNT_W  = 4;
+  localparam int unsigned RAS_DEPTH = 8;
+  localparam int unsigned RAS_PTR_W = 3;
+  localparam int unsigned RAS_CNT_W = 4;
 
   // ===========================================================================
   // Ring pointers
@@ -66,7 +66,7 @@ module lhs_log
   assign ring_room  = (cfg_i.ring_size >= 16'd2) && (issue_next != cfg_i.ring_tail);
 
   // A new ring base or size restarts the ring at slot 0
-  logic [15:0]           size_q;
+  logic [          15:0] size_q;
   logic [AXI_ADDR_W-6:0] base_q;
   logic                  ring_change;
 
@@ -86,12 +86,12 @@ module lhs_log
   // Records in flight
   // ===========================================================================
 
-  log_flight_t [INFLIGHT-1:0] flight_q;
-  logic [INFLIGHT_W-1:0]      flight_wptr_q;
-  logic [INFLIGHT_W-1:0]      flight_rptr_q;
-  logic [INFLIGHT_W:0]        flight_count_q;
-  log_flight_t                done_rec;
-  logic                       done_fail;
+  log_flight_t [  INFLIGHT-1:0] flight_q;
+  logic        [INFLIGHT_W-1:0] flight_wptr_q;
+  logic        [INFLIGHT_W-1:0] flight_rptr_q;
+  logic        [  INFLIGHT_W:0] flight_count_q;
+  log_flight_t                  done_rec;
+  logic                         done_fail;
 
   // ===========================================================================
   // RAS report queue
@@ -99,13 +99,13 @@ module lhs_log
 
   // Every record in flight reserves the queue entries that its response can
   // produce, because a write response cannot be held back.
-  lhs_ras_t [RAS_DEPTH-1:0] ras_q;
-  logic [RAS_PTR_W-1:0]     ras_wptr_q;
-  logic [RAS_PTR_W-1:0]     ras_rptr_q;
-  logic [RAS_CNT_W-1:0]     ras_count_q;
-  logic [RAS_CNT_W-1:0]     ras_reserved_q;
-  logic [RAS_CNT_W:0]       ras_used;
-  logic                     ras_pop;
+  lhs_ras_t    [ RAS_DEPTH-1:0] ras_q;
+  logic        [ RAS_PTR_W-1:0] ras_wptr_q;
+  logic        [ RAS_PTR_W-1:0] ras_rptr_q;
+  logic        [ RAS_CNT_W-1:0] ras_count_q;
+  logic        [ RAS_CNT_W-1:0] ras_reserved_q;
+  logic        [   RAS_CNT_W:0] ras_used;
+  logic                         ras_pop;
 
   assign ras_used = (RAS_CNT_W + 1)'(ras_count_q) + (RAS_CNT_W + 1)'(ras_reserved_q);
   assign ras_pop  = ras_valid_o && ras_ready_i;
@@ -114,17 +114,17 @@ module lhs_log
   // Record acceptance and write request
   // ===========================================================================
 
-  logic                   wr_valid_q;
-  logic                   take;
-  logic [RAS_CNT_W-1:0]   take_need;
-  logic [AXI_ADDR_W-1:0]  slot_addr;
+  logic                  wr_valid_q;
+  logic                  take;
+  logic [ RAS_CNT_W-1:0] take_need;
+  logic [AXI_ADDR_W-1:0] slot_addr;
 
   assign rec_ready_o = !wr_valid_q && ring_room && !ring_change &&
                        (flight_count_q < (INFLIGHT_W + 1)'(INFLIGHT)) &&
                        (ras_used <= (RAS_CNT_W + 1)'(RAS_DEPTH - 2));
-  assign take        = rec_valid_i && rec_ready_o;
-  assign take_need   = (rec_i.status != STATUS_PASS) ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
-  assign slot_addr   = {cfg_i.ring_base[AXI_ADDR_W-1:5], 5'd0} + {11'd0, issue_q, 5'd0};
+  assign take = rec_valid_i && rec_ready_o;
+  assign take_need = (rec_i.status != STATUS_PASS) ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
+  assign slot_addr = {cfg_i.ring_base[AXI_ADDR_W-1:5], 5'd0} + {11'd0, issue_q, 5'd0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,11 +152,11 @@ module lhs_log
   // Write response
   // ===========================================================================
 
-  assign done_rec  = flight_q[flight_rptr_q];
-  assign done_fail = (done_rec.status != STATUS_PASS);
+  assign done_rec       = flight_q[flight_rptr_q];
+  assign done_fail      = (done_rec.status != STATUS_PASS);
 
-  lhs_ras_t session_report;
-  lhs_ras_t lost_report;
+  lhs_ras_t  session_report;
+  lhs_ras_t  lost_report;
 
   severity_e session_severity;
 
@@ -164,11 +164,10 @@ module lhs_log
   // because line coverage counts no execution of a function's returns.
   always_comb begin
     case (done_rec.status)
-      STATUS_BAD_DESCRIPTOR,
-      STATUS_QUIESCE_TIMEOUT: session_severity = SEV_WARN;
-      STATUS_SOFTWARE_ABORT:  session_severity = SEV_INFO;
-      STATUS_INVALID_STATE:   session_severity = SEV_FATAL;
-      default:                session_severity = SEV_ERROR;
+      STATUS_BAD_DESCRIPTOR, STATUS_QUIESCE_TIMEOUT: session_severity = SEV_WARN;
+      STATUS_SOFTWARE_ABORT:                         session_severity = SEV_INFO;
+      STATUS_INVALID_STATE:                          session_severity = SEV_FATAL;
+      default:                                       session_severity = SEV_ERROR;
     endcase
   end
 
@@ -181,9 +180,9 @@ module lhs_log
     session_report.tag        = done_rec.tag;
     session_report.info       = done_rec.slot;
 
-    lost_report            = session_report;
-    lost_report.severity   = SEV_ERROR;
-    lost_report.event_code = RAS_RECORD_LOST;
+    lost_report               = session_report;
+    lost_report.severity      = SEV_ERROR;
+    lost_report.event_code    = RAS_RECORD_LOST;
   end
 
   logic                 push_session;
@@ -240,18 +239,18 @@ module lhs_log
 
       session_done_o <= wr_resp_valid_i;
       session_fail_o <= push_session;
-      record_lost_o  <= push_lost;
+      record_lost_o <= push_lost;
 
       // Reports, session report first
       if (push_session) begin
         ras_q[ras_wptr_q] <= session_report;
       end
       if (push_lost) begin
-        ras_q[ras_wptr_q + RAS_PTR_W'(push_session)] <= lost_report;
+        ras_q[ras_wptr_q+RAS_PTR_W'(push_session)] <= lost_report;
       end
-      ras_wptr_q     <= ras_wptr_q + RAS_PTR_W'(push_count);
-      ras_rptr_q     <= ras_rptr_q + RAS_PTR_W'(ras_pop);
-      ras_count_q    <= ras_count_q + push_count - RAS_CNT_W'(ras_pop);
+      ras_wptr_q <= ras_wptr_q + RAS_PTR_W'(push_count);
+      ras_rptr_q <= ras_rptr_q + RAS_PTR_W'(ras_pop);
+      ras_count_q <= ras_count_q + push_count - RAS_CNT_W'(ras_pop);
       ras_reserved_q <= ras_reserved_q + (take ? take_need : '0) - (wr_resp_valid_i ? done_need : '0);
     end
   end
@@ -273,8 +272,8 @@ module lhs_log
   `LHS_ASSERT(a_ras_covered, !wr_resp_valid_i || (push_count <= done_need), clk_i, rst_ni)
   `LHS_ASSERT(a_ras_stable, (ras_valid_o && !ras_ready_i) |=> (ras_valid_o && $stable(ras_data_o)),
               clk_i, rst_ni)
-  `LHS_ASSERT(a_wr_stable, (wr_req_valid_o && !wr_req_ready_i) |=>
-              (wr_req_valid_o && $stable(wr_req_addr_o)), clk_i, rst_ni)
+  `LHS_ASSERT(a_wr_stable, (wr_req_valid_o && !wr_req_ready_i) |=> (wr_req_valid_o && $stable
+                           (wr_req_addr_o)), clk_i, rst_ni)
   `LHS_ASSERT(a_rec_stable, (rec_valid_i && !rec_ready_o) |=> rec_valid_i, clk_i, rst_ni)
   `LHS_ASSERT(a_no_change_in_flight, !ring_change || (flight_count_q == '0), clk_i, rst_ni)
 

@@ -8,20 +8,20 @@
 module lhs_pwr_budget
   import lhs_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Power controller pins, asynchronous
-  input  logic                pwr_req_i,
-  input  logic [LEVEL_W-1:0]  pwr_level_i,
-  output logic                pwr_ack_o,
+  input  logic               pwr_req_i,
+  input  logic [LEVEL_W-1:0] pwr_level_i,
+  output logic               pwr_ack_o,
 
-  input  logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget_i,
-  input  logic [BUDGET_W-1:0] cap_i,
-  input  logic [TOTAL_W-1:0]  held_bound_i,
-  input  logic                hold_i,
+  input logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget_i,
+  input logic [  BUDGET_W-1:0]               cap_i,
+  input logic [   TOTAL_W-1:0]               held_bound_i,
+  input logic                                hold_i,
 
-  output logic [LEVEL_W-1:0]  level_o,
+  output logic [ LEVEL_W-1:0] level_o,
   output logic [BUDGET_W-1:0] budget_acked_o,
   output logic [BUDGET_W-1:0] budget_in_force_o,
   output logic                cut_o,
@@ -31,8 +31,7 @@ module lhs_pwr_budget
 
 
   function automatic logic [BUDGET_W-1:0] budget_of(
-      input logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget,
-      input logic [BUDGET_W-1:0] cap,
+      input logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget, input logic [BUDGET_W-1:0] cap,
       input logic [LEVEL_W-1:0] level);
     return (level_budget[level] < cap) ? level_budget[level] : cap;
   endfunction
@@ -47,27 +46,27 @@ module lhs_pwr_budget
   logic               unused_resp;
 
   lhs_hs_sync_dst #(
-    .WIDTH      (LEVEL_W),
-    .RESP_WIDTH (1)
+    .WIDTH     (LEVEL_W),
+    .RESP_WIDTH(1)
   ) u_handshake (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (pwr_req_i),
-    .data_i  (pwr_level_i),
-    .ack_o   (pwr_ack_o),
-    .resp_o  (unused_resp),
-    .valid_o (request),
-    .data_o  (request_level),
-    .ready_i (answer),
-    .resp_i  (1'b0)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (pwr_req_i),
+    .data_i (pwr_level_i),
+    .ack_o  (pwr_ack_o),
+    .resp_o (unused_resp),
+    .valid_o(request),
+    .data_o (request_level),
+    .ready_i(answer),
+    .resp_i (1'b0)
   );
 
   // ===========================================================================
   // Rise or cut
   // ===========================================================================
 
-  logic                cut_d, cut_q;
-  logic [LEVEL_W-1:0]  level_d, level_q;
+  logic cut_d, cut_q;
+  logic [LEVEL_W-1:0] level_d, level_q;
   logic [BUDGET_W-1:0] cut_budget_d, cut_budget_q;
   logic [BUDGET_W-1:0] budget_acked;
   logic [BUDGET_W-1:0] budget_new;
@@ -127,9 +126,8 @@ module lhs_pwr_budget
 
   `LHS_ASSERT_I(a_cut_below_acked, !cut_q || (cut_budget_q < budget_acked), clk_i, rst_ni)
   `LHS_ASSERT_I(a_cut_while_request, !cut_q || request, clk_i, rst_ni)
-  `LHS_ASSERT_I(a_answer_fits,
-                !answer || (held_bound_i <= TOTAL_W'(budget_of(level_budget_i, cap_i, level_d))),
-                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_answer_fits, !answer || (held_bound_i <= TOTAL_W'(budget_of(
+                level_budget_i, cap_i, level_d))), clk_i, rst_ni)
   `LHS_ASSERT(a_cut_until_answer, cut_q && !answer |=> cut_q, clk_i, rst_ni)
 
 endmodule

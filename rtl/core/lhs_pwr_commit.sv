@@ -10,46 +10,46 @@ module lhs_pwr_commit
 #(
   parameter int unsigned NUM_SESS = NUM_PART
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              commit_pending_i,
-  input  lhs_tables_t                       shadow_i,
-  input  logic [LEVEL_W-1:0]                level_i,
-  input  logic                              cut_i,
+  input logic                      commit_pending_i,
+  input lhs_tables_t               shadow_i,
+  input logic        [LEVEL_W-1:0] level_i,
+  input logic                      cut_i,
 
   // Sessions and their shadow prices
-  input  logic [NUM_SESS-1:0]               live_i,
-  input  logic [NUM_SESS-1:0][COST_W-1:0]   held_i,
-  input  logic [NUM_SESS-1:0]               shadow_valid_i,
+  input logic [NUM_SESS-1:0]             live_i,
+  input logic [NUM_SESS-1:0][COST_W-1:0] held_i,
+  input logic [NUM_SESS-1:0]             shadow_valid_i,
 
   // Solver run on the shadow prices
-  input  logic                              solve_commit_i,
-  input  logic [TOTAL_W-1:0]                solve_total_i,
+  input logic               solve_commit_i,
+  input logic [TOTAL_W-1:0] solve_total_i,
 
-  output logic                              commit_apply_o,
-  output logic                              settling_o,
-  output logic [BUDGET_W-1:0]               shadow_budget_o
+  output logic                commit_apply_o,
+  output logic                settling_o,
+  output logic [BUDGET_W-1:0] shadow_budget_o
 );
 
-  localparam int unsigned SETTLE     = 5;
-  localparam int unsigned SETTLE_W   = 3;
+  localparam int unsigned SETTLE = 5;
+  localparam int unsigned SETTLE_W = 3;
   localparam int unsigned COMMIT_LAG = 7;
-  localparam int unsigned LAG_W      = 3;
+  localparam int unsigned LAG_W = 3;
 
   // ===========================================================================
   // Shadow tables and prices
   // ===========================================================================
 
-  logic [LAG_W-1:0]    commit_age_q;
-  logic [LAG_W-1:0]    shadow_age_q;
-  logic [LAG_W-1:0]    shadow_steady_q;
-  logic [SETTLE_W-1:0] settle_q;
-  lhs_tables_t         shadow_last_q;
-  logic [BUDGET_W-1:0] shadow_budget;
-  logic                shadow_change;
-  logic                shadow_ready;
-  logic                commit_apply;
+  logic        [   LAG_W-1:0] commit_age_q;
+  logic        [   LAG_W-1:0] shadow_age_q;
+  logic        [   LAG_W-1:0] shadow_steady_q;
+  logic        [SETTLE_W-1:0] settle_q;
+  lhs_tables_t                shadow_last_q;
+  logic        [BUDGET_W-1:0] shadow_budget;
+  logic                       shadow_change;
+  logic                       shadow_ready;
+  logic                       commit_apply;
 
   assign shadow_budget = (shadow_i.level_budget[level_i] < shadow_i.cap) ?
                          shadow_i.level_budget[level_i] : shadow_i.cap;
@@ -128,8 +128,8 @@ module lhs_pwr_commit
   assign commit_apply = commit_ok_q && commit_pending_i && !cut_i && (settle_q == '0) &&
                         (level_i == commit_level_q) && !shadow_change && shadow_ready;
 
-  assign commit_apply_o  = commit_apply;
-  assign settling_o      = (settle_q != '0);
+  assign commit_apply_o = commit_apply;
+  assign settling_o = (settle_q != '0);
   assign shadow_budget_o = shadow_budget;
 
   // ===========================================================================

@@ -10,23 +10,23 @@ module lhs_pwr_grant
 #(
   parameter int unsigned NUM_SESS = NUM_PART
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                              stop_i,
-  input  logic                              reserve_i,
-  input  logic                              reserve_session_i,
-  input  logic [NUM_SESS-1:0][NUM_SESS-1:0] older_i,
+  input logic                              stop_i,
+  input logic                              reserve_i,
+  input logic                              reserve_session_i,
+  input logic [NUM_SESS-1:0][NUM_SESS-1:0] older_i,
 
   // Requests that fit the budget in force and the ramp allowance
-  input  logic [NUM_SESS-1:0]               start_i,
-  input  logic [NUM_SESS-1:0]               raise_i,
-  input  logic                              admit_reserved_i,
-  input  logic                              admit_other_i,
+  input logic [NUM_SESS-1:0] start_i,
+  input logic [NUM_SESS-1:0] raise_i,
+  input logic                admit_reserved_i,
+  input logic                admit_other_i,
 
-  output logic [NUM_SESS-1:0]               start_o,
-  output logic [NUM_SESS-1:0]               raise_o,
-  output logic                              admit_o
+  output logic [NUM_SESS-1:0] start_o,
+  output logic [NUM_SESS-1:0] raise_o,
+  output logic                admit_o
 );
 
 
@@ -86,8 +86,7 @@ module lhs_pwr_grant
   assign grants = {start_o, raise_o, admit_o};
 
   `LHS_ASSERT_I(a_one_grant, (grants & (grants - 1'b1)) == '0, clk_i, rst_ni)
-  `LHS_ASSERT_I(a_no_grant_when_stopped,
-                !stop_i || ({start_o, raise_o, admit_o} == '0),
-                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_no_grant_when_stopped, !stop_i || ({start_o, raise_o, admit_o} == '0), clk_i,
+                rst_ni)
 
 endmodule

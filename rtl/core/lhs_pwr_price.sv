@@ -10,29 +10,29 @@ module lhs_pwr_price
 #(
   parameter int unsigned KEY_W = 1
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [BASE_W-1:0]   base_i,
-  input  logic [FACTOR_W-1:0] factor_i,
-  input  logic [DIV_W-1:0]    div_i,
-  input  logic [KEY_W-1:0]    key_i,
+  input logic [  BASE_W-1:0] base_i,
+  input logic [FACTOR_W-1:0] factor_i,
+  input logic [   DIV_W-1:0] div_i,
+  input logic [   KEY_W-1:0] key_i,
 
-  output logic [COST_W-1:0]   cost_o,
-  output logic [KEY_W-1:0]    key_o
+  output logic [COST_W-1:0] cost_o,
+  output logic [ KEY_W-1:0] key_o
 );
 
-  localparam int unsigned BF_W      = BASE_W + FACTOR_W;
+  localparam int unsigned BF_W = BASE_W + FACTOR_W;
   localparam int unsigned PRODUCT_W = BF_W + RATE_W;
-  localparam int unsigned SCALE_W   = 7;
+  localparam int unsigned SCALE_W = 7;
 
   // ===========================================================================
   // Stage 1: base times factor, rate lookup
   // ===========================================================================
 
-  logic [BF_W-1:0]   bf_q;
+  logic [  BF_W-1:0] bf_q;
   logic [RATE_W-1:0] rate_q;
-  logic [KEY_W-1:0]  key1_q;
+  logic [ KEY_W-1:0] key1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,8 +70,7 @@ module lhs_pwr_price
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT_I(a_rate_in_table,
-                rate_q >= RATE_TABLE[DIV_MAX] && rate_q <= RATE_TABLE[DIV_MIN],
+  `LHS_ASSERT_I(a_rate_in_table, rate_q >= RATE_TABLE[DIV_MAX] && rate_q <= RATE_TABLE[DIV_MIN],
                 clk_i, rst_ni)
 
 endmodule

@@ -10,33 +10,33 @@ module lhs_pwr_pricer
 #(
   parameter int unsigned NUM_SESS = NUM_PART
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Tables to price with
-  input  logic [NUM_PART-1:0][BASE_W-1:0]     base_i,
-  input  logic [NUM_MODES-1:0][FACTOR_W-1:0]  factor_i,
+  input logic [ NUM_PART-1:0][  BASE_W-1:0] base_i,
+  input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor_i,
 
   // Session keys
-  input  logic [NUM_SESS-1:0]                 live_i,
-  input  toggle_mode_e [NUM_SESS-1:0]         mode_i,
-  input  logic [NUM_SESS-1:0]                 loaded_i,
-  input  logic [NUM_SESS-1:0][DIV_W-1:0]      div_i,
+  input logic         [NUM_SESS-1:0]            live_i,
+  input toggle_mode_e [NUM_SESS-1:0]            mode_i,
+  input logic         [NUM_SESS-1:0]            loaded_i,
+  input logic         [NUM_SESS-1:0][DIV_W-1:0] div_i,
 
   // Copy of another pricer's results, taken with the tables it used
-  input  logic                                load_i,
-  input  logic [NUM_PART-1:0][BASE_W-1:0]     load_base_i,
-  input  logic [NUM_MODES-1:0][FACTOR_W-1:0]  load_factor_i,
-  input  lhs_pwr_prices_t [NUM_SESS-1:0]      load_prices_i,
-  input  lhs_pwr_price_key_t [NUM_SESS-1:0]   load_keys_i,
-  input  logic [NUM_SESS-1:0]                 load_ok_i,
+  input logic                                             load_i,
+  input logic               [ NUM_PART-1:0][  BASE_W-1:0] load_base_i,
+  input logic               [NUM_MODES-1:0][FACTOR_W-1:0] load_factor_i,
+  input lhs_pwr_prices_t    [ NUM_SESS-1:0]               load_prices_i,
+  input lhs_pwr_price_key_t [ NUM_SESS-1:0]               load_keys_i,
+  input logic               [ NUM_SESS-1:0]               load_ok_i,
 
-  output lhs_pwr_prices_t [NUM_SESS-1:0]      prices_o,
-  output lhs_pwr_price_key_t [NUM_SESS-1:0]   keys_o,
-  output logic [NUM_SESS-1:0]                 ok_o,
-  output logic [NUM_SESS-1:0]                 slow_valid_o,
-  output logic [NUM_SESS-1:0]                 rate_valid_o,
-  output logic [NUM_SESS-1:0]                 write_o
+  output lhs_pwr_prices_t    [NUM_SESS-1:0] prices_o,
+  output lhs_pwr_price_key_t [NUM_SESS-1:0] keys_o,
+  output logic               [NUM_SESS-1:0] ok_o,
+  output logic               [NUM_SESS-1:0] slow_valid_o,
+  output logic               [NUM_SESS-1:0] rate_valid_o,
+  output logic               [NUM_SESS-1:0] write_o
 );
 
   localparam int unsigned SESS_W = (NUM_SESS > 1) ? $clog2(NUM_SESS) : 1;
@@ -46,8 +46,7 @@ module lhs_pwr_pricer
 
   // Until the first load is complete a session is priced at no less than plain
   function automatic logic [FACTOR_W-1:0] factor_of(
-      input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor,
-      input toggle_mode_e mode,
+      input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor, input toggle_mode_e mode,
       input logic loaded);
     return (loaded || factor[mode] >= factor[TOGGLE_PLAIN]) ? factor[mode] : factor[TOGGLE_PLAIN];
   endfunction
@@ -56,23 +55,23 @@ module lhs_pwr_pricer
   // Validity
   // ===========================================================================
 
-  lhs_pwr_price_key_t [NUM_SESS-1:0] key;
-  lhs_pwr_price_key_t [NUM_SESS-1:0] done_key_q;
-  lhs_pwr_prices_t    [NUM_SESS-1:0] prices_q;
-  logic               [NUM_SESS-1:0] table_ok_q;
-  logic [NUM_PART-1:0][BASE_W-1:0]    base_last_q;
-  logic [NUM_MODES-1:0][FACTOR_W-1:0] factor_last_q;
-  logic                               table_change;
-  logic [NUM_SESS-1:0]                slow_valid;
-  logic [NUM_SESS-1:0]                rate_valid;
+  lhs_pwr_price_key_t [ NUM_SESS-1:0]               key;
+  lhs_pwr_price_key_t [ NUM_SESS-1:0]               done_key_q;
+  lhs_pwr_prices_t    [ NUM_SESS-1:0]               prices_q;
+  logic               [ NUM_SESS-1:0]               table_ok_q;
+  logic               [ NUM_PART-1:0][  BASE_W-1:0] base_last_q;
+  logic               [NUM_MODES-1:0][FACTOR_W-1:0] factor_last_q;
+  logic                                             table_change;
+  logic               [ NUM_SESS-1:0]               slow_valid;
+  logic               [ NUM_SESS-1:0]               rate_valid;
 
   assign table_change = (base_i != base_last_q) || (factor_i != factor_last_q);
 
   always_comb begin
     for (int s = 0; s < NUM_SESS; s++) begin
-      key[s].mode   = mode_i[s];
+      key[s].mode = mode_i[s];
       key[s].loaded = loaded_i[s];
-      key[s].div    = div_i[s];
+      key[s].div = div_i[s];
       slow_valid[s] = live_i[s] && table_ok_q[s] && !table_change &&
                       (done_key_q[s].mode == key[s].mode) &&
                       (done_key_q[s].loaded == key[s].loaded);
@@ -120,21 +119,21 @@ module lhs_pwr_pricer
   always_comb begin
     want_slow = live_i & ~slow_valid_q & ~in_flight;
     want_rate = live_i & ~rate_valid_q & ~in_flight;
-    pick      = (want_slow != '0) ? rotate_pick(want_slow, after_q) : rotate_pick(want_rate, after_q);
-    pick_any  = (pick != '0);
+    pick = (want_slow != '0) ? rotate_pick(want_slow, after_q) : rotate_pick(want_rate, after_q);
+    pick_any = (pick != '0);
   end
 
   // Stage 0: the picked session's inputs
-  logic                 issue_q;
-  logic                 issue_stale_q;
-  logic [SESS_W-1:0]    issue_sess_q;
-  lhs_pwr_price_key_t   issue_key_q;
-  logic [BASE_W-1:0]    issue_base_q;
-  logic [FACTOR_W-1:0]  issue_factor;
-  logic [DIV_W-1:0]     issue_div;
-  logic [SESS_W-1:0]    pick_index;
-  lhs_pwr_price_key_t   pick_key;
-  logic [BASE_W-1:0]    pick_base;
+  logic                              issue_q;
+  logic                              issue_stale_q;
+  logic               [  SESS_W-1:0] issue_sess_q;
+  lhs_pwr_price_key_t                issue_key_q;
+  logic               [  BASE_W-1:0] issue_base_q;
+  logic               [FACTOR_W-1:0] issue_factor;
+  logic               [   DIV_W-1:0] issue_div;
+  logic               [  SESS_W-1:0] pick_index;
+  lhs_pwr_price_key_t                pick_key;
+  logic               [  BASE_W-1:0] pick_base;
 
   always_comb begin
     pick_index = '0;
@@ -151,25 +150,25 @@ module lhs_pwr_pricer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slow_valid_q   <= '0;
-      rate_valid_q   <= '0;
-      after_q        <= '0;
-      issue_q        <= 1'b0;
-      issue_stale_q  <= 1'b0;
-      issue_sess_q   <= '0;
-      issue_key_q    <= '0;
-      issue_base_q   <= '0;
+      slow_valid_q  <= '0;
+      rate_valid_q  <= '0;
+      after_q       <= '0;
+      issue_q       <= 1'b0;
+      issue_stale_q <= 1'b0;
+      issue_sess_q  <= '0;
+      issue_key_q   <= '0;
+      issue_base_q  <= '0;
     end else begin
-      slow_valid_q   <= slow_valid;
-      rate_valid_q   <= rate_valid;
+      slow_valid_q <= slow_valid;
+      rate_valid_q <= rate_valid;
       if (pick_any) begin
         after_q <= ~((pick << 1) - NUM_SESS'(1));
       end
-      issue_q        <= pick_any;
-      issue_stale_q  <= load_i;
-      issue_sess_q   <= pick_index;
-      issue_key_q    <= pick_key;
-      issue_base_q   <= pick_base;
+      issue_q       <= pick_any;
+      issue_stale_q <= load_i;
+      issue_sess_q  <= pick_index;
+      issue_key_q   <= pick_key;
+      issue_base_q  <= pick_base;
     end
   end
 
@@ -188,51 +187,51 @@ module lhs_pwr_pricer
     lhs_pwr_price_key_t key;
   } tag_t;
 
-  tag_t               tag1_q;
-  tag_t               tag2_q;
-  logic               written_q;
-  logic [SESS_W-1:0]  written_sess_q;
-  logic [DIV_W-1:0]   div_next;
-  logic [COST_W-1:0]  cost_next;
-  logic [COST_W-1:0]  cost_now;
-  logic [COST_W-1:0]  cost_slow;
-  logic [0:0]         unused_key_next;
-  logic [0:0]         unused_key_now;
-  logic [0:0]         unused_key_slow;
+  tag_t              tag1_q;
+  tag_t              tag2_q;
+  logic              written_q;
+  logic [SESS_W-1:0] written_sess_q;
+  logic [ DIV_W-1:0] div_next;
+  logic [COST_W-1:0] cost_next;
+  logic [COST_W-1:0] cost_now;
+  logic [COST_W-1:0] cost_slow;
+  logic [       0:0] unused_key_next;
+  logic [       0:0] unused_key_now;
+  logic [       0:0] unused_key_slow;
 
   assign div_next = (issue_div > DIV_FAST) ? issue_div - DIV_W'(1) : issue_div;
 
   lhs_pwr_price u_next (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .base_i   (issue_base_q),
-    .factor_i (issue_factor),
-    .div_i    (div_next),
-    .key_i    (1'b0),
-    .cost_o   (cost_next),
-    .key_o    (unused_key_next)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .base_i  (issue_base_q),
+    .factor_i(issue_factor),
+    .div_i   (div_next),
+    .key_i   (1'b0),
+    .cost_o  (cost_next),
+    .key_o   (unused_key_next)
   );
 
   lhs_pwr_price u_now (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .base_i   (issue_base_q),
-    .factor_i (issue_factor),
-    .div_i    (issue_div),
-    .key_i    (1'b0),
-    .cost_o   (cost_now),
-    .key_o    (unused_key_now)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .base_i  (issue_base_q),
+    .factor_i(issue_factor),
+    .div_i   (issue_div),
+    .key_i   (1'b0),
+    .cost_o  (cost_now),
+    .key_o   (unused_key_now)
   );
 
   lhs_pwr_price u_slow (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .base_i   (issue_base_q),
-    .factor_i (issue_factor),
-    .div_i    (DIV_SLOW),
-    .key_i    (1'b0),
-    .cost_o   (cost_slow),
-    .key_o    (unused_key_slow)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .base_i  (issue_base_q),
+    .factor_i(issue_factor),
+    .div_i   (DIV_SLOW),
+    .key_i   (1'b0),
+    .cost_o  (cost_slow),
+    .key_o   (unused_key_slow)
   );
 
   // A table change or a copy makes every price in the pipeline stale. A

@@ -10,25 +10,25 @@ module lhs_pwr_ramp
 #(
   parameter int unsigned MARGIN = 0
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [BUDGET_W-1:0] step_i,
-  input  logic [COST_W-1:0]   draw_i,
+  input logic [BUDGET_W-1:0] step_i,
+  input logic [  COST_W-1:0] draw_i,
 
-  output logic signed [COST_W+1:0] allow_o,
-  output logic                busy_o,
-  output logic [TOTAL_W-1:0]  spent_o
+  output logic signed [ COST_W+1:0] allow_o,
+  output logic                      busy_o,
+  output logic        [TOTAL_W-1:0] spent_o
 );
 
   // A grant is charged to the slot of the cycle after it and returned when
   // the slot SLOTS + 1 later begins, 2 to SLOT_CYCLES + 1 cycles after HOLD,
   // so any HOLD consecutive cycles see every grant made in them still charged.
-  localparam int unsigned HOLD        = RAMP_WINDOW + MARGIN;
+  localparam int unsigned HOLD = RAMP_WINDOW + MARGIN;
   localparam int unsigned SLOT_CYCLES = 8;
-  localparam int unsigned SLOT_W      = $clog2(SLOT_CYCLES);
-  localparam int unsigned SLOTS       = HOLD / SLOT_CYCLES;
-  localparam int unsigned SUM_W       = COST_W;
+  localparam int unsigned SLOT_W = $clog2(SLOT_CYCLES);
+  localparam int unsigned SLOTS = HOLD / SLOT_CYCLES;
+  localparam int unsigned SUM_W = COST_W;
 
   // ===========================================================================
   // Slot sums
@@ -37,14 +37,14 @@ module lhs_pwr_ramp
   // The grant of the last cycle is kept apart in draw_q and left out of the
   // allowance, and busy_o holds off every ramp grant in that cycle, so the
   // grant path ends at draw_q and not in an adder.
-  logic [SLOT_W-1:0]           slot_cycle_q;
-  logic [COST_W-1:0]           draw_q;
-  logic [SUM_W-1:0]            current_q;
-  logic [SLOTS-1:0][SUM_W-1:0] ring_q;
-  logic [SUM_W-1:0]            spent_q;
-  logic                        slot_end;
-  logic [SUM_W-1:0]            current_sum;
-  logic [SUM_W-1:0]            returned;
+  logic [SLOT_W-1:0]            slot_cycle_q;
+  logic [COST_W-1:0]            draw_q;
+  logic [ SUM_W-1:0]            current_q;
+  logic [ SLOTS-1:0][SUM_W-1:0] ring_q;
+  logic [ SUM_W-1:0]            spent_q;
+  logic                         slot_end;
+  logic [ SUM_W-1:0]            current_sum;
+  logic [ SUM_W-1:0]            returned;
 
   assign slot_end    = (slot_cycle_q == SLOT_W'(SLOT_CYCLES - 1));
   assign current_sum = current_q + SUM_W'(draw_q);
@@ -95,9 +95,8 @@ module lhs_pwr_ramp
     end
   end
 
-  `LHS_ASSERT_I(a_draw_within_allowance,
-                draw_i == '0 || (!busy_o && $signed({2'b00, draw_i}) <= allow_o),
-                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_draw_within_allowance, draw_i == '0 || (!busy_o && $signed({2'b00, draw_i})
+                <= allow_o), clk_i, rst_ni)
   `LHS_ASSERT_I(a_spent_is_ring_total, TOTAL_W'(spent_q) == ring_total, clk_i, rst_ni)
 
 endmodule

@@ -10,65 +10,65 @@ module lhs_pwr_sess
 #(
   parameter int unsigned NUM_SESS = NUM_PART
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [WAIT_BOUND_W-1:0]             wait_bound_i,
+  input logic [WAIT_BOUND_W-1:0] wait_bound_i,
 
   // Prices under the tables in force and under the shadow tables
-  input  lhs_pwr_prices_t [NUM_SESS-1:0]      prices_i,
-  input  logic [NUM_SESS-1:0]                 slow_valid_i,
-  input  logic [NUM_SESS-1:0]                 rate_valid_i,
-  input  logic [NUM_SESS-1:0]                 price_write_i,
-  input  lhs_pwr_prices_t [NUM_SESS-1:0]      shadow_prices_i,
-  input  logic                                commit_apply_i,
+  input lhs_pwr_prices_t [NUM_SESS-1:0] prices_i,
+  input logic            [NUM_SESS-1:0] slow_valid_i,
+  input logic            [NUM_SESS-1:0] rate_valid_i,
+  input logic            [NUM_SESS-1:0] price_write_i,
+  input lhs_pwr_prices_t [NUM_SESS-1:0] shadow_prices_i,
+  input logic                           commit_apply_i,
 
   // Headroom and ramp allowance of this cycle
-  input  logic signed [TOTAL_W+1:0]           room_i,
-  input  logic                                room_busy_i,
-  input  logic signed [COST_W+1:0]            allow_i,
-  input  logic                                allow_busy_i,
+  input logic signed [TOTAL_W+1:0] room_i,
+  input logic                      room_busy_i,
+  input logic signed [ COST_W+1:0] allow_i,
+  input logic                      allow_busy_i,
 
   // Requests and grants
-  output logic [NUM_SESS-1:0]                 start_req_o,
-  output logic [NUM_SESS-1:0]                 raise_req_o,
-  output logic [NUM_SESS-1:0][COST_W-1:0]     raise_amount_o,
-  input  logic [NUM_SESS-1:0]                 grant_start_i,
-  input  logic [NUM_SESS-1:0]                 grant_raise_i,
-  input  logic [NUM_SESS-1:0]                 admit_i,
-  input  toggle_mode_e                        admit_mode_i,
-  input  logic [DIV_W-1:0]                    admit_target_i,
-  input  logic [COST_W-1:0]                   admit_cost_i,
+  output logic         [NUM_SESS-1:0]             start_req_o,
+  output logic         [NUM_SESS-1:0]             raise_req_o,
+  output logic         [NUM_SESS-1:0][COST_W-1:0] raise_amount_o,
+  input  logic         [NUM_SESS-1:0]             grant_start_i,
+  input  logic         [NUM_SESS-1:0]             grant_raise_i,
+  input  logic         [NUM_SESS-1:0]             admit_i,
+  input  toggle_mode_e                            admit_mode_i,
+  input  logic         [   DIV_W-1:0]             admit_target_i,
+  input  logic         [  COST_W-1:0]             admit_cost_i,
 
   // Solver decisions
-  input  logic                                solve_current_i,
-  input  logic [NUM_SESS-1:0]                 solve_throttle_i,
-  input  logic [NUM_SESS-1:0]                 solve_pause_i,
+  input logic                solve_current_i,
+  input logic [NUM_SESS-1:0] solve_throttle_i,
+  input logic [NUM_SESS-1:0] solve_pause_i,
 
   // Session table
-  output logic [NUM_SESS-1:0]                 rate_req_o,
+  output logic      [NUM_SESS-1:0]            rate_req_o,
   output rate_msg_t [NUM_SESS-1:0]            rate_msg_o,
-  input  logic [NUM_SESS-1:0]                 rate_ready_i,
-  input  logic [NUM_SESS-1:0]                 iso_ready_i,
-  input  logic [NUM_SESS-1:0]                 loaded_i,
-  input  logic [NUM_SESS-1:0]                 rate_done_i,
+  input  logic      [NUM_SESS-1:0]            rate_ready_i,
+  input  logic      [NUM_SESS-1:0]            iso_ready_i,
+  input  logic      [NUM_SESS-1:0]            loaded_i,
+  input  logic      [NUM_SESS-1:0]            rate_done_i,
   input  rate_msg_t [NUM_SESS-1:0]            rate_done_msg_i,
-  input  logic [NUM_SESS-1:0]                 stall_i,
-  input  logic [NUM_SESS-1:0][SEQ_W-1:0]      stall_epoch_i,
-  input  logic [NUM_SESS-1:0]                 end_i,
+  input  logic      [NUM_SESS-1:0]            stall_i,
+  input  logic      [NUM_SESS-1:0][SEQ_W-1:0] stall_epoch_i,
+  input  logic      [NUM_SESS-1:0]            end_i,
 
   // State
-  output logic [NUM_SESS-1:0]                 live_o,
-  output logic [NUM_SESS-1:0]                 started_o,
-  output logic [NUM_SESS-1:0]                 confirmed_o,
-  output logic [NUM_SESS-1:0]                 paused_o,
-  output logic [NUM_SESS-1:0]                 outstanding_o,
-  output logic [NUM_SESS-1:0]                 waited_o,
-  output toggle_mode_e [NUM_SESS-1:0]         mode_o,
-  output logic [NUM_SESS-1:0]                 loaded_o,
-  output logic [NUM_SESS-1:0][DIV_W-1:0]      div_o,
-  output logic [NUM_SESS-1:0][COST_W-1:0]     held_o,
-  output logic [NUM_SESS-1:0][NUM_SESS-1:0]   older_o
+  output logic         [NUM_SESS-1:0]               live_o,
+  output logic         [NUM_SESS-1:0]               started_o,
+  output logic         [NUM_SESS-1:0]               confirmed_o,
+  output logic         [NUM_SESS-1:0]               paused_o,
+  output logic         [NUM_SESS-1:0]               outstanding_o,
+  output logic         [NUM_SESS-1:0]               waited_o,
+  output toggle_mode_e [NUM_SESS-1:0]               mode_o,
+  output logic         [NUM_SESS-1:0]               loaded_o,
+  output logic         [NUM_SESS-1:0][   DIV_W-1:0] div_o,
+  output logic         [NUM_SESS-1:0][  COST_W-1:0] held_o,
+  output logic         [NUM_SESS-1:0][NUM_SESS-1:0] older_o
 );
 
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
@@ -86,24 +86,24 @@ module lhs_pwr_sess
   // State
   // ===========================================================================
 
-  logic         [NUM_SESS-1:0]                   live_d, live_q;
-  logic         [NUM_SESS-1:0]                   started_d, started_q;
-  logic         [NUM_SESS-1:0]                   confirmed_d, confirmed_q;
-  logic         [NUM_SESS-1:0]                   iso_seen_d, iso_seen_q;
-  logic         [NUM_SESS-1:0]                   paused_d, paused_q;
-  logic         [NUM_SESS-1:0]                   loaded_d, loaded_q;
-  logic         [NUM_SESS-1:0]                   reprice_d, reprice_q;
-  logic         [NUM_SESS-1:0]                   outstanding_d, outstanding_q;
-  logic         [NUM_SESS-1:0]                   waited_d, waited_q;
-  rate_kind_e   [NUM_SESS-1:0]                   kind_d, kind_q;
-  logic         [NUM_SESS-1:0][SEQ_W-1:0]        seq_d, seq_q;
-  logic         [NUM_SESS-1:0][SEQ_W-1:0]        epoch_d, epoch_q;
-  toggle_mode_e [NUM_SESS-1:0]                   mode_d, mode_q;
-  logic         [NUM_SESS-1:0][DIV_W-1:0]        target_d, target_q;
-  logic         [NUM_SESS-1:0][DIV_W-1:0]        div_d, div_q;
-  logic         [NUM_SESS-1:0][COST_W-1:0]       held_d, held_q;
-  logic         [NUM_SESS-1:0][WAIT_BOUND_W-1:0] pause_wait_d, pause_wait_q;
-  logic         [NUM_SESS-1:0][NUM_SESS-1:0]     older_d, older_q;
+  logic [NUM_SESS-1:0] live_d, live_q;
+  logic [NUM_SESS-1:0] started_d, started_q;
+  logic [NUM_SESS-1:0] confirmed_d, confirmed_q;
+  logic [NUM_SESS-1:0] iso_seen_d, iso_seen_q;
+  logic [NUM_SESS-1:0] paused_d, paused_q;
+  logic [NUM_SESS-1:0] loaded_d, loaded_q;
+  logic [NUM_SESS-1:0] reprice_d, reprice_q;
+  logic [NUM_SESS-1:0] outstanding_d, outstanding_q;
+  logic [NUM_SESS-1:0] waited_d, waited_q;
+  rate_kind_e [NUM_SESS-1:0] kind_d, kind_q;
+  logic [NUM_SESS-1:0][SEQ_W-1:0] seq_d, seq_q;
+  logic [NUM_SESS-1:0][SEQ_W-1:0] epoch_d, epoch_q;
+  toggle_mode_e [NUM_SESS-1:0] mode_d, mode_q;
+  logic [NUM_SESS-1:0][DIV_W-1:0] target_d, target_q;
+  logic [NUM_SESS-1:0][DIV_W-1:0] div_d, div_q;
+  logic [NUM_SESS-1:0][COST_W-1:0] held_d, held_q;
+  logic [NUM_SESS-1:0][WAIT_BOUND_W-1:0] pause_wait_d, pause_wait_q;
+  logic [NUM_SESS-1:0][NUM_SESS-1:0] older_d, older_q;
 
   // ===========================================================================
   // Requests
@@ -123,14 +123,12 @@ module lhs_pwr_sess
   // Headroom and allowance go negative rather than saturate, which keeps a
   // clamp and its fan-out off the grant path
   function automatic logic fits(input logic [COST_W-1:0] amount,
-                                input logic signed [TOTAL_W+1:0] free,
-                                input logic busy);
+                                input logic signed [TOTAL_W+1:0] free, input logic busy);
     return !busy && ($signed({2'b00, TOTAL_W'(amount)}) <= free);
   endfunction
 
   function automatic logic ramp_fits(input logic [COST_W-1:0] amount,
-                                     input logic signed [COST_W+1:0] allow,
-                                     input logic busy);
+                                     input logic signed [COST_W+1:0] allow, input logic busy);
     return !busy && ($signed({2'b00, amount}) <= allow);
   endfunction
 
@@ -142,22 +140,22 @@ module lhs_pwr_sess
       slow = prices_i[s].slow;
 
       raise_amount[s] = (next > held_q[s]) ? next - held_q[s] : '0;
-      raise_held[s]   = (next > held_q[s]) ? next : held_q[s];
-      now_held[s]     = (prices_i[s].now < held_q[s]) ? prices_i[s].now : held_q[s];
-      slow_held[s]    = (slow < held_q[s]) ? slow : held_q[s];
+      raise_held[s] = (next > held_q[s]) ? next : held_q[s];
+      now_held[s] = (prices_i[s].now < held_q[s]) ? prices_i[s].now : held_q[s];
+      slow_held[s] = (slow < held_q[s]) ? slow : held_q[s];
 
       start_req[s]  = live_q[s] && !started_q[s] && !paused_q[s] && iso_seen_q[s] &&
                       rate_ready_i[s] && ramp_fits(held_q[s], allow_i, allow_busy_i);
       resume_req[s] = live_q[s] && started_q[s] && paused_q[s] && !outstanding_q[s] &&
-                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(slow, allow_i, allow_busy_i) &&
-                      fits(slow, room_i, room_busy_i);
+                      rate_ready_i[s] && slow_valid_i[s] && ramp_fits(
+          slow, allow_i, allow_busy_i) && fits(slow, room_i, room_busy_i);
       rebook_req[s] = live_q[s] && !started_q[s] && paused_q[s] && slow_valid_i[s] &&
-                      fits(slow, room_i, room_busy_i);
+          fits(slow, room_i, room_busy_i);
       raise_req[s]  = live_q[s] && started_q[s] && confirmed_q[s] && !paused_q[s] &&
                       !outstanding_q[s] && !reprice_q[s] && rate_valid_i[s] &&
                       (div_q[s] > target_q[s]) && rate_ready_i[s] &&
                       raise_fresh_q[s] && ramp_fits(raise_amount_q[s], allow_i, allow_busy_i) &&
-                      fits(raise_amount_q[s], room_i, room_busy_i);
+          fits(raise_amount_q[s], room_i, room_busy_i);
     end
   end
 
@@ -213,21 +211,21 @@ module lhs_pwr_sess
       logic      send;
       logic      counted;
 
-      live_d[s]        = live_q[s];
-      started_d[s]     = started_q[s];
-      confirmed_d[s]   = confirmed_q[s];
-      iso_seen_d[s]    = iso_seen_q[s];
-      paused_d[s]      = paused_q[s];
-      loaded_d[s]      = loaded_q[s];
-      reprice_d[s]     = reprice_q[s];
+      live_d[s] = live_q[s];
+      started_d[s] = started_q[s];
+      confirmed_d[s] = confirmed_q[s];
+      iso_seen_d[s] = iso_seen_q[s];
+      paused_d[s] = paused_q[s];
+      loaded_d[s] = loaded_q[s];
+      reprice_d[s] = reprice_q[s];
       outstanding_d[s] = outstanding_q[s];
-      kind_d[s]        = kind_q[s];
-      seq_d[s]         = seq_q[s];
-      epoch_d[s]       = epoch_q[s];
-      mode_d[s]        = mode_q[s];
-      target_d[s]      = target_q[s];
-      div_d[s]         = div_q[s];
-      held_d[s]        = held_q[s];
+      kind_d[s] = kind_q[s];
+      seq_d[s] = seq_q[s];
+      epoch_d[s] = epoch_q[s];
+      mode_d[s] = mode_q[s];
+      target_d[s] = target_q[s];
+      div_d[s] = div_q[s];
+      held_d[s] = held_q[s];
 
       // An admission finds the partition idle, so the pause count needs no
       // grant and stays off the grant path
@@ -235,31 +233,31 @@ module lhs_pwr_sess
                          waited_q[s] ? pause_wait_q[s] : pause_wait_q[s] + WAIT_BOUND_W'(1);
 
       // Outgoing message
-      msg          = '0;
-      msg.seq      = seq_q[s] + SEQ_W'(1);
-      msg.epoch    = epoch_q[s];
+      msg = '0;
+      msg.seq = seq_q[s] + SEQ_W'(1);
+      msg.epoch = epoch_q[s];
       msg.rate.div = DIV_SLOW;
-      send         = 1'b0;
+      send = 1'b0;
 
       counted = rate_done_i[s] && outstanding_q[s] && (rate_done_msg_i[s].seq == seq_q[s]);
 
       if (admit_i[s]) begin
-        live_d[s]        = 1'b1;
-        started_d[s]     = 1'b0;
-        confirmed_d[s]   = 1'b0;
-        iso_seen_d[s]    = 1'b0;
-        paused_d[s]      = 1'b0;
-        loaded_d[s]      = 1'b0;
-        reprice_d[s]     = 1'b0;
+        live_d[s] = 1'b1;
+        started_d[s] = 1'b0;
+        confirmed_d[s] = 1'b0;
+        iso_seen_d[s] = 1'b0;
+        paused_d[s] = 1'b0;
+        loaded_d[s] = 1'b0;
+        reprice_d[s] = 1'b0;
         outstanding_d[s] = 1'b0;
-        kind_d[s]        = KIND_START;
-        seq_d[s]         = '1;
-        epoch_d[s]       = '0;
-        mode_d[s]        = admit_mode_i;
+        kind_d[s] = KIND_START;
+        seq_d[s] = '1;
+        epoch_d[s] = '0;
+        mode_d[s] = admit_mode_i;
         target_d[s]      = (admit_target_i < DIV_FAST) ? DIV_FAST :
                            (admit_target_i > DIV_SLOW) ? DIV_SLOW : admit_target_i;
-        div_d[s]         = DIV_SLOW;
-        held_d[s]        = admit_cost_i;
+        div_d[s] = DIV_SLOW;
+        held_d[s] = admit_cost_i;
       end else if (live_q[s]) begin
         // Repricing under the committed tables
         if (commit_apply_i) begin
@@ -454,8 +452,7 @@ module lhs_pwr_sess
   // ===========================================================================
 
   for (genvar s = 0; s < NUM_SESS; s++) begin : g_assert
-    `LHS_ASSERT_I(a_raise_amount_exact,
-                  !raise_req[s] || raise_amount_q[s] == raise_amount[s],
+    `LHS_ASSERT_I(a_raise_amount_exact, !raise_req[s] || raise_amount_q[s] == raise_amount[s],
                   clk_i, rst_ni)
   end
 

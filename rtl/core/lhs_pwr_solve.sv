@@ -11,22 +11,22 @@ module lhs_pwr_solve
   parameter int unsigned NUM_SESS = NUM_PART,
   parameter int unsigned MODE_W   = 2
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                               valid_i,
-  input  logic [MODE_W-1:0]                  mode_i,
-  input  logic                               allow_pause_i,
-  input  logic [TOTAL_W-1:0]                 target_i,
-  input  logic [NUM_SESS-1:0][COST_W-1:0]    now_i,
-  input  logic [NUM_SESS-1:0][COST_W-1:0]    low_i,
-  input  logic [NUM_SESS-1:0][NUM_SESS-1:0]  older_i,
+  input logic                              valid_i,
+  input logic [  MODE_W-1:0]               mode_i,
+  input logic                              allow_pause_i,
+  input logic [ TOTAL_W-1:0]               target_i,
+  input logic [NUM_SESS-1:0][  COST_W-1:0] now_i,
+  input logic [NUM_SESS-1:0][  COST_W-1:0] low_i,
+  input logic [NUM_SESS-1:0][NUM_SESS-1:0] older_i,
 
-  output logic                               valid_o,
-  output logic [MODE_W-1:0]                  mode_o,
-  output logic [TOTAL_W-1:0]                 total_now_o,
-  output logic [NUM_SESS-1:0]                throttle_o,
-  output logic [NUM_SESS-1:0]                pause_o
+  output logic                valid_o,
+  output logic [  MODE_W-1:0] mode_o,
+  output logic [ TOTAL_W-1:0] total_now_o,
+  output logic [NUM_SESS-1:0] throttle_o,
+  output logic [NUM_SESS-1:0] pause_o
 );
 
 
@@ -35,12 +35,12 @@ module lhs_pwr_solve
   // ===========================================================================
 
   logic                              valid1_q;
-  logic [MODE_W-1:0]                 mode1_q;
+  logic [  MODE_W-1:0]               mode1_q;
   logic                              pause1_q;
-  logic [TOTAL_W-1:0]                target1_q;
-  logic [NUM_SESS-1:0][COST_W-1:0]   now1_q;
-  logic [NUM_SESS-1:0][COST_W-1:0]   low1_q;
-  logic [NUM_SESS-1:0][COST_W-1:0]   save1_q;
+  logic [ TOTAL_W-1:0]               target1_q;
+  logic [NUM_SESS-1:0][  COST_W-1:0] now1_q;
+  logic [NUM_SESS-1:0][  COST_W-1:0] low1_q;
+  logic [NUM_SESS-1:0][  COST_W-1:0] save1_q;
   logic [NUM_SESS-1:0][NUM_SESS-1:0] upto1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,22 +74,22 @@ module lhs_pwr_solve
   // Stage 2: masked sums of four groups of sessions
   // ===========================================================================
 
-  localparam int unsigned GROUPS     = 4;
+  localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_SIZE = (NUM_SESS + GROUPS - 1) / GROUPS;
-  localparam int unsigned PADDED     = GROUPS * GROUP_SIZE;
+  localparam int unsigned PADDED = GROUPS * GROUP_SIZE;
 
   typedef logic [GROUPS-1:0][TOTAL_W-1:0] partial_t;
 
-  partial_t                 now_part;
-  partial_t                 low_part;
-  partial_t [NUM_SESS-1:0]  save_part;
-  partial_t [NUM_SESS-1:0]  lowup_part;
+  partial_t                            now_part;
+  partial_t                            low_part;
+  partial_t [NUM_SESS-1:0]             save_part;
+  partial_t [NUM_SESS-1:0]             lowup_part;
 
   // Zero sessions fill the last group when NUM_SESS is not a multiple of four
-  logic [PADDED-1:0][COST_W-1:0]                 now_padded;
-  logic [PADDED-1:0][COST_W-1:0]                 low_padded;
-  logic [PADDED-1:0][COST_W-1:0]                 save_padded;
-  logic [NUM_SESS-1:0][PADDED-1:0]               upto_padded;
+  logic     [  PADDED-1:0][COST_W-1:0] now_padded;
+  logic     [  PADDED-1:0][COST_W-1:0] low_padded;
+  logic     [  PADDED-1:0][COST_W-1:0] save_padded;
+  logic     [NUM_SESS-1:0][PADDED-1:0] upto_padded;
 
   assign now_padded  = (PADDED * COST_W)'(now1_q);
   assign low_padded  = (PADDED * COST_W)'(low1_q);
@@ -125,9 +125,9 @@ module lhs_pwr_solve
   end
 
   logic                    valid2_q;
-  logic [MODE_W-1:0]       mode2_q;
+  logic     [  MODE_W-1:0] mode2_q;
   logic                    pause2_q;
-  logic [TOTAL_W-1:0]      target2_q;
+  logic     [ TOTAL_W-1:0] target2_q;
   partial_t                now_part2_q;
   partial_t                low_part2_q;
   partial_t [NUM_SESS-1:0] save_part2_q;
@@ -161,8 +161,8 @@ module lhs_pwr_solve
 
   logic [NUM_SESS-1:0][TOTAL_W-1:0] save_upto;
   logic [NUM_SESS-1:0][TOTAL_W-1:0] low_upto;
-  logic [TOTAL_W-1:0]               total_now;
-  logic [TOTAL_W-1:0]               total_low;
+  logic [ TOTAL_W-1:0]              total_now;
+  logic [ TOTAL_W-1:0]              total_low;
 
   always_comb begin
     total_now = '0;
@@ -182,11 +182,11 @@ module lhs_pwr_solve
   end
 
   logic                             valid3_q;
-  logic [MODE_W-1:0]                mode3_q;
+  logic [  MODE_W-1:0]              mode3_q;
   logic                             pause3_q;
-  logic [TOTAL_W-1:0]               target3_q;
-  logic [TOTAL_W-1:0]               total_now3_q;
-  logic [TOTAL_W-1:0]               total_low3_q;
+  logic [ TOTAL_W-1:0]              target3_q;
+  logic [ TOTAL_W-1:0]              total_now3_q;
+  logic [ TOTAL_W-1:0]              total_low3_q;
   logic [NUM_SESS-1:0][TOTAL_W-1:0] save_upto3_q;
   logic [NUM_SESS-1:0][TOTAL_W-1:0] low_upto3_q;
 

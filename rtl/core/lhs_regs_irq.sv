@@ -8,23 +8,23 @@
 module lhs_regs_irq
   import lhs_regs_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Hardware events
-  input  logic [IRQ_W-1:0]   irq_set_i,
-  input  logic [FAULT_W-1:0] fault_set_i,
+  input logic [  IRQ_W-1:0] irq_set_i,
+  input logic [FAULT_W-1:0] fault_set_i,
 
   // Register writes at the execution edge
-  input  logic               irq_status_wr_i,
-  input  logic               irq_enable_wr_i,
-  input  logic               fault_status_wr_i,
-  input  logic               fault_enable_wr_i,
-  input  logic [31:0]        wr_data_i,
-  input  logic [31:0]        wr_mask_i,
+  input logic        irq_status_wr_i,
+  input logic        irq_enable_wr_i,
+  input logic        fault_status_wr_i,
+  input logic        fault_enable_wr_i,
+  input logic [31:0] wr_data_i,
+  input logic [31:0] wr_mask_i,
 
-  output logic [IRQ_W-1:0]   irq_status_o,
-  output logic [IRQ_W-1:0]   irq_enable_o,
+  output logic [  IRQ_W-1:0] irq_status_o,
+  output logic [  IRQ_W-1:0] irq_enable_o,
   output logic [FAULT_W-1:0] fault_status_o,
   output logic [FAULT_W-1:0] fault_enable_o,
   output logic               irq_o,
@@ -35,13 +35,13 @@ module lhs_regs_irq
   // Status and enables
   // ===========================================================================
 
-  logic [IRQ_W-1:0]   irq_status_q;
-  logic [IRQ_W-1:0]   irq_enable_q;
+  logic [  IRQ_W-1:0] irq_status_q;
+  logic [  IRQ_W-1:0] irq_enable_q;
   logic [FAULT_W-1:0] fault_status_q;
   logic [FAULT_W-1:0] fault_enable_q;
-  logic [IRQ_W-1:0]   irq_clear;
+  logic [  IRQ_W-1:0] irq_clear;
   logic [FAULT_W-1:0] fault_clear;
-  logic [31:0]        wr_bits;
+  logic [       31:0] wr_bits;
   logic               irq_q;
   logic               fault_q;
 

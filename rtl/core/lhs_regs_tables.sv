@@ -9,22 +9,22 @@ module lhs_regs_tables
   import lhs_pkg::*;
   import lhs_regs_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Shadow write at the staged word address
-  input  logic        wr_i,
-  input  logic [9:0]  wr_word_i,
-  input  logic [31:0] wr_data_i,
-  input  logic [31:0] wr_mask_i,
+  input logic        wr_i,
+  input logic [ 9:0] wr_word_i,
+  input logic [31:0] wr_data_i,
+  input logic [31:0] wr_mask_i,
 
   // Commit
-  input  logic        commit_write_i,
-  input  logic        commit_apply_i,
-  output logic        commit_pending_o,
+  input  logic commit_write_i,
+  input  logic commit_apply_i,
+  output logic commit_pending_o,
 
   // Reads at the live word address
-  input  logic [9:0]  rd_word_i,
+  input  logic [ 9:0] rd_word_i,
   output logic [32:0] shadow_read_o,
   output logic [32:0] force_read_o,
 
@@ -52,8 +52,8 @@ module lhs_regs_tables
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
         if (wr_word_i == WORD_LEVEL_BUDGET + 10'(l)) begin
-          shadow_d.level_budget[l] = BUDGET_W'(lane_merge(32'(shadow_q.level_budget[l]),
-                                                          wr_data_i, wr_mask_i));
+          shadow_d.level_budget[l] =
+              BUDGET_W'(lane_merge(32'(shadow_q.level_budget[l]), wr_data_i, wr_mask_i));
         end
       end
       for (int p = 0; p < NUM_PART; p++) begin
@@ -63,8 +63,7 @@ module lhs_regs_tables
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         if (wr_word_i == WORD_MODE_FACTOR + 10'(m)) begin
-          shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), wr_data_i,
-                                                    wr_mask_i));
+          shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), wr_data_i, wr_mask_i));
         end
       end
     end

@@ -9,37 +9,37 @@ module lhs_regs_tmpl
   import lhs_pkg::*;
   import lhs_regs_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Write at the staged word address
-  input  logic                            wr_i,
-  input  logic [9:0]                      wr_word_i,
-  input  logic [31:0]                     wr_data_i,
-  input  logic [31:0]                     wr_mask_i,
-  output logic                            template_bad_o,
+  input  logic        wr_i,
+  input  logic [ 9:0] wr_word_i,
+  input  logic [31:0] wr_data_i,
+  input  logic [31:0] wr_mask_i,
+  output logic        template_bad_o,
 
   // Reads at the live partition index
-  input  logic [4:0]                      rd_part_i,
-  output logic [31:0]                     template_cmd_read_o,
-  output logic [31:0]                     template_addr_read_o,
-  output logic [31:0]                     period_read_o,
+  input  logic [ 4:0] rd_part_i,
+  output logic [31:0] template_cmd_read_o,
+  output logic [31:0] template_addr_read_o,
+  output logic [31:0] period_read_o,
 
   // To the command queue
-  output lhs_cmd_t [NUM_PART-1:0]         template_cmd_o,
-  output logic [NUM_PART-1:0][31:0]       period_o,
-  output logic [NUM_PART-1:0]             period_wr_o
+  output lhs_cmd_t [NUM_PART-1:0]       template_cmd_o,
+  output logic     [NUM_PART-1:0][31:0] period_o,
+  output logic     [NUM_PART-1:0]       period_wr_o
 );
 
   // ===========================================================================
   // Templates and periods
   // ===========================================================================
 
-  logic [NUM_PART-1:0][1:0]       tmpl_mode_q;
+  logic [NUM_PART-1:0][      1:0] tmpl_mode_q;
   logic [NUM_PART-1:0][DIV_W-1:0] tmpl_div_q;
-  logic [NUM_PART-1:0][31:6]      tmpl_addr_q;
-  logic [NUM_PART-1:0][31:0]      period_q;
-  logic [4:0]                     wr_part;
+  logic [NUM_PART-1:0][     31:6] tmpl_addr_q;
+  logic [NUM_PART-1:0][     31:0] period_q;
+  logic [         4:0]            wr_part;
 
   assign wr_part = wr_word_i[4:0];
 
@@ -85,14 +85,14 @@ module lhs_regs_tmpl
   // Write check and writes
   // ===========================================================================
 
-  logic [31:0]      template_merged;
-  logic [31:0]      template_addr_merged;
+  logic [     31:0] template_merged;
+  logic [     31:0] template_addr_merged;
   logic [DIV_W-1:0] template_div;
 
-  assign template_merged      = lane_merge(wr_template_cmd, wr_data_i, wr_mask_i);
+  assign template_merged = lane_merge(wr_template_cmd, wr_data_i, wr_mask_i);
   assign template_addr_merged = lane_merge(wr_template_addr, wr_data_i, wr_mask_i);
-  assign template_div         = template_merged[20:16];
-  assign template_bad_o       = (template_div < DIV_W'(DIV_MIN)) || (template_div > DIV_W'(DIV_MAX));
+  assign template_div = template_merged[20:16];
+  assign template_bad_o = (template_div < DIV_W'(DIV_MIN)) || (template_div > DIV_W'(DIV_MAX));
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
@@ -130,8 +130,8 @@ module lhs_regs_tmpl
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_template_div_range, !(wr_i && (wr_word_i[9:5] == BLOCK_TEMPLATE_CMD))
-              || !template_bad_o, clk_i, rst_ni)
+  `LHS_ASSERT(a_template_div_range,
+              !(wr_i && (wr_word_i[9:5] == BLOCK_TEMPLATE_CMD)) || !template_bad_o, clk_i, rst_ni)
 
   // Unused bits
   logic unused_bits;

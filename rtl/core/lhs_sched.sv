@@ -8,44 +8,44 @@
 module lhs_sched
   import lhs_pkg::*;
 (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    test_en_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic test_en_i,
 
-  input  lhs_cfg_t                                cfg_i,
-  input  lhs_tables_t                             tables_i,
+  input lhs_cfg_t    cfg_i,
+  input lhs_tables_t tables_i,
 
   // Command queue
-  input  logic [QUEUE_DEPTH-1:0]                  q_valid_i,
-  input  lhs_cmd_t [QUEUE_DEPTH-1:0]              q_cmd_i,
-  input  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older_i,
-  input  logic [QUEUE_DEPTH-1:0]                  q_alloc_i,
-  output logic                                    q_remove_o,
-  output logic [QUEUE_IDX_W-1:0]                  q_remove_idx_o,
-  output logic [QUEUE_DEPTH-1:0]                  q_inflight_o,
+  input  logic     [QUEUE_DEPTH-1:0]                  q_valid_i,
+  input  lhs_cmd_t [QUEUE_DEPTH-1:0]                  q_cmd_i,
+  input  logic     [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] q_older_i,
+  input  logic     [QUEUE_DEPTH-1:0]                  q_alloc_i,
+  output logic                                        q_remove_o,
+  output logic     [QUEUE_IDX_W-1:0]                  q_remove_idx_o,
+  output logic     [QUEUE_DEPTH-1:0]                  q_inflight_o,
 
   // Session table
-  input  logic [NUM_PART-1:0]                     row_idle_i,
-  input  logic [NUM_PART-1:0]                     active_i,
+  input logic [NUM_PART-1:0] row_idle_i,
+  input logic [NUM_PART-1:0] active_i,
 
   // Token manager
-  output logic                                    offer_valid_o,
-  output lhs_cmd_t                                offer_cmd_o,
-  output logic [COST_W-1:0]                       offer_cost_o,
-  output logic                                    offer_reserved_o,
-  input  logic                                    offer_take_i,
-  output logic                                    reserve_valid_o,
-  output logic [COST_W-1:0]                       reserve_cost_o,
-  input  logic [TOTAL_W-1:0]                      room_i,
-  input  logic [BUDGET_W-1:0]                     budget_in_force_i,
+  output logic                    offer_valid_o,
+  output lhs_cmd_t                offer_cmd_o,
+  output logic     [  COST_W-1:0] offer_cost_o,
+  output logic                    offer_reserved_o,
+  input  logic                    offer_take_i,
+  output logic                    reserve_valid_o,
+  output logic     [  COST_W-1:0] reserve_cost_o,
+  input  logic     [ TOTAL_W-1:0] room_i,
+  input  logic     [BUDGET_W-1:0] budget_in_force_i,
 
-  output logic                                    unfundable_o
+  output logic unfundable_o
 );
 
   localparam int unsigned SETTLE_STAGES = 3;
-  localparam int unsigned WAIT_SEG_W    = 6;
-  localparam int unsigned WAIT_SEGS     = WAIT_BOUND_W / WAIT_SEG_W;
-  localparam int unsigned PAIRS         = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
+  localparam int unsigned WAIT_SEG_W = 6;
+  localparam int unsigned WAIT_SEGS = WAIT_BOUND_W / WAIT_SEG_W;
+  localparam int unsigned PAIRS = QUEUE_DEPTH * (QUEUE_DEPTH - 1) / 2;
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
 
   if (WAIT_SEGS * WAIT_SEG_W != WAIT_BOUND_W) begin : g_wait_segments
@@ -53,8 +53,7 @@ module lhs_sched
   end
 
   function automatic logic [QUEUE_DEPTH-1:0] oldest(
-      input logic [QUEUE_DEPTH-1:0] request,
-      input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older);
+      input logic [QUEUE_DEPTH-1:0] request, input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older);
     logic [QUEUE_DEPTH-1:0] pick;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       logic beaten;
@@ -85,9 +84,9 @@ module lhs_sched
   // Entry decode
   // ===========================================================================
 
-  logic [QUEUE_DEPTH-1:0][PART_W-1:0]      part;
-  logic [QUEUE_DEPTH-1:0][1:0]             mode;
-  logic [QUEUE_DEPTH-1:0][NUM_PART-1:0]    part_hot;
+  logic [QUEUE_DEPTH-1:0][     PART_W-1:0] part;
+  logic [QUEUE_DEPTH-1:0][            1:0] mode;
+  logic [QUEUE_DEPTH-1:0][   NUM_PART-1:0] part_hot;
   logic [QUEUE_DEPTH-1:0][NUM_CGROUPS-1:0] entry_groups;
   logic [QUEUE_DEPTH-1:0]                  part_valid;
 
@@ -98,10 +97,10 @@ module lhs_sched
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       for (int b = 0; b < PART_W; b++) begin
-        part[e][b] = q_cmd_i[e].part[b] ^ (test_en_i & q_cmd_i[(e + b + 1) % QUEUE_DEPTH].part[b]);
+        part[e][b] = q_cmd_i[e].part[b] ^ (test_en_i & q_cmd_i[(e+b+1)%QUEUE_DEPTH].part[b]);
       end
       for (int b = 0; b < 2; b++) begin
-        mode[e][b] = q_cmd_i[e].mode[b] ^ (test_en_i & q_cmd_i[(e + b + 1) % QUEUE_DEPTH].mode[b]);
+        mode[e][b] = q_cmd_i[e].mode[b] ^ (test_en_i & q_cmd_i[(e+b+1)%QUEUE_DEPTH].mode[b]);
       end
     end
   end
@@ -124,11 +123,11 @@ module lhs_sched
 
   localparam int unsigned COST_KEY_W = PART_W + 2;
 
-  logic [QUEUE_DEPTH-1:0][COST_W-1:0]     cost;
+  logic [QUEUE_DEPTH-1:0][    COST_W-1:0] cost;
   logic [QUEUE_DEPTH-1:0][COST_KEY_W-1:0] cost_key;
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_cost
-    logic [BASE_W-1:0]   base;
+    logic [  BASE_W-1:0] base;
     logic [FACTOR_W-1:0] own;
     logic [FACTOR_W-1:0] plain;
     logic [FACTOR_W-1:0] factor;
@@ -146,16 +145,16 @@ module lhs_sched
     assign factor = (own >= plain) ? own : plain;
 
     lhs_pwr_price #(
-      .KEY_W (COST_KEY_W)
+      .KEY_W(COST_KEY_W)
     ) u_cost (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .base_i   (base),
-      .factor_i (factor),
-      .div_i    (DIV_SLOW),
-      .key_i    ({q_cmd_i[e].part, q_cmd_i[e].mode}),
-      .cost_o   (cost[e]),
-      .key_o    (cost_key[e])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .base_i  (base),
+      .factor_i(factor),
+      .div_i   (DIV_SLOW),
+      .key_i   ({q_cmd_i[e].part, q_cmd_i[e].mode}),
+      .cost_o  (cost[e]),
+      .key_o   (cost_key[e])
     );
   end
 
@@ -202,9 +201,9 @@ module lhs_sched
   // chains, which random scan states would almost never sensitize.
   logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_q;
   logic [QUEUE_DEPTH-1:0][WAIT_BOUND_W-1:0] wait_d;
-  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_ones_q;
-  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_above_q;
-  logic [QUEUE_DEPTH-1:0][WAIT_SEGS-1:0]    wait_equal_q;
+  logic [QUEUE_DEPTH-1:0][   WAIT_SEGS-1:0] wait_ones_q;
+  logic [QUEUE_DEPTH-1:0][   WAIT_SEGS-1:0] wait_above_q;
+  logic [QUEUE_DEPTH-1:0][   WAIT_SEGS-1:0] wait_equal_q;
   logic [QUEUE_DEPTH-1:0]                   aged;
 
   always_comb begin
@@ -244,7 +243,7 @@ module lhs_sched
       wait_q <= wait_d;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         for (int s = 0; s < WAIT_SEGS; s++) begin
-          wait_ones_q[e][s]  <= &wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W];
+          wait_ones_q[e][s] <= &wait_d[e][s*WAIT_SEG_W+:WAIT_SEG_W];
           wait_above_q[e][s] <= wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W] >
                                 cfg_i.wait_bound[s*WAIT_SEG_W +: WAIT_SEG_W];
           wait_equal_q[e][s] <= wait_d[e][s*WAIT_SEG_W +: WAIT_SEG_W] ==
@@ -292,7 +291,7 @@ module lhs_sched
   // ===========================================================================
 
   // Symmetric, so only the upper triangle is stored
-  logic [PAIRS-1:0]                        pair_q;
+  logic [      PAIRS-1:0]                  pair_q;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] conflict;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,7 +301,7 @@ module lhs_sched
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         for (int f = e + 1; f < QUEUE_DEPTH; f++) begin
           pair_q[pair_index(e, f)] <= (part[e] == part[f]) ||
-                                      ((entry_groups[e] & entry_groups[f]) != '0);
+              ((entry_groups[e] & entry_groups[f]) != '0);
         end
       end
     end
@@ -322,11 +321,11 @@ module lhs_sched
   // Partition and group occupancy
   // ===========================================================================
 
-  logic [NUM_PART-1:0]    pending_q;
-  logic [NUM_PART-1:0]    busy;
+  logic [   NUM_PART-1:0] pending_q;
+  logic [   NUM_PART-1:0] busy;
   logic [NUM_CGROUPS-1:0] group_busy;
-  logic [NUM_PART-1:0]    blocked;
-  logic [NUM_PART-1:0]    free_q;
+  logic [   NUM_PART-1:0] blocked;
+  logic [   NUM_PART-1:0] free_q;
 
   assign busy = active_i | pending_q;
 
@@ -451,13 +450,13 @@ module lhs_sched
   logic [QUEUE_DEPTH-1:0] reserve_request;
   logic [QUEUE_DEPTH-1:0] reserve_hot;
   logic [QUEUE_DEPTH-1:0] reserve_hot_q;
-  logic [COST_W-1:0]      reserve_cost;
+  logic [     COST_W-1:0] reserve_cost;
 
   always_comb begin
     reserve_request = (eligible_free_d & aged_q & fundable_q) |
                       ({QUEUE_DEPTH{test_en_i}} & observe_q);
-    reserve_hot     = oldest(reserve_request, q_older_i);
-    reserve_cost    = '0;
+    reserve_hot = oldest(reserve_request, q_older_i);
+    reserve_cost = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       reserve_cost = reserve_cost | (reserve_hot[e] ? cost[e] : '0);
     end
@@ -503,9 +502,9 @@ module lhs_sched
   // Offer, answer and removal
   // ===========================================================================
 
-  lhs_cmd_t            select_cmd;
-  logic [COST_W-1:0]   select_cost;
-  logic [NUM_PART-1:0] offer_part_hot;
+  lhs_cmd_t                select_cmd;
+  logic     [  COST_W-1:0] select_cost;
+  logic     [NUM_PART-1:0] offer_part_hot;
 
   always_comb begin
     select_idx  = '0;
@@ -561,7 +560,7 @@ module lhs_sched
           flagged_q[e] <= 1'b1;
         end
       end
-      unfundable_o     <= |(unfundable & ~flagged_q);
+      unfundable_o <= |(unfundable & ~flagged_q);
     end
   end
 
@@ -600,12 +599,10 @@ module lhs_sched
     end
   end
 
-  `LHS_ASSERT_I(a_group_members_apart,
-                conflict_free || regrouped_q || (cfg_i.cgroup != cgroup_q),
+  `LHS_ASSERT_I(a_group_members_apart, conflict_free || regrouped_q || (cfg_i.cgroup != cgroup_q),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_take_on_offer, !offer_take_i || offer_valid_o, clk_i, rst_ni)
-  `LHS_ASSERT_I(a_offer_partition_free,
-                !offer_valid_o || ((offer_part_hot & blocked) == '0),
+  `LHS_ASSERT_I(a_offer_partition_free, !offer_valid_o || ((offer_part_hot & blocked) == '0),
                 clk_i, rst_ni)
   `LHS_ASSERT_I(a_remove_valid, !q_remove_o || q_valid_i[q_remove_idx_o], clk_i, rst_ni)
   `LHS_ASSERT_I(a_select_one_hot, (select_hot & (select_hot - 1'b1)) == '0, clk_i, rst_ni)
@@ -631,17 +628,16 @@ module lhs_sched
   // Conflict race: the cycle after an admission, no command of the same
   // partition or of a shared conflict group is offered
   `LHS_ASSERT(a_no_conflict_after_take,
-              offer_take_i ##1 (offer_valid_o && (cfg_i.cgroup == cgroup_q)) |->
-                !shares(offer_cmd_o.part, $past(offer_cmd_o.part), cfg_i.cgroup),
-              clk_i, rst_ni)
+              offer_take_i ##1 (offer_valid_o && (cfg_i.cgroup == cgroup_q)) |-> !shares(
+              offer_cmd_o.part, $past(offer_cmd_o.part), cfg_i.cgroup), clk_i, rst_ni)
 
   // First fit in age order: the entry chosen is the oldest one that is
   // eligible, affordable and not held back by a reservation, and it is
   // offered in the next cycle
-  logic [QUEUE_DEPTH-1:0] fitting;
-  logic [QUEUE_DEPTH-1:0] older_than_pick;
-  lhs_cmd_t               picked_cmd;
-  logic [COST_W-1:0]      picked_cost;
+  logic     [QUEUE_DEPTH-1:0] fitting;
+  logic     [QUEUE_DEPTH-1:0] older_than_pick;
+  lhs_cmd_t                   picked_cmd;
+  logic     [     COST_W-1:0] picked_cost;
 
   always_comb begin
     picked_cmd  = q_cmd_i[select_idx];
@@ -655,16 +651,13 @@ module lhs_sched
 
   `LHS_ASSERT(a_fitting_selected, (fitting != '0) |-> select_valid, clk_i, rst_ni)
   `LHS_ASSERT(a_oldest_fitting,
-              select_valid |-> fitting[select_idx] && ((fitting & older_than_pick) == '0),
+              select_valid |-> fitting[select_idx] && ((fitting & older_than_pick) == '0), clk_i,
+              rst_ni)
+  `LHS_ASSERT(a_reserved_first, select_valid && reserve_valid_o |-> reserve_hot_q[select_idx],
               clk_i, rst_ni)
-  `LHS_ASSERT(a_reserved_first,
-              select_valid && reserve_valid_o |-> reserve_hot_q[select_idx],
-              clk_i, rst_ni)
-  `LHS_ASSERT(a_selection_offered,
-              select_valid |=> offer_q && (offer_idx_q == $past(select_idx)) &&
-                               (offer_cmd_o == $past(picked_cmd)) &&
-                               (offer_cost_o == $past(picked_cost)),
-              clk_i, rst_ni)
+  `LHS_ASSERT(a_selection_offered, select_valid |=> offer_q && (offer_idx_q == $past(select_idx)
+                                   ) && (offer_cmd_o == $past(picked_cmd)
+                                   ) && (offer_cost_o == $past(picked_cost)), clk_i, rst_ni)
 `endif
 
 endmodule

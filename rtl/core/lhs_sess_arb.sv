@@ -11,10 +11,10 @@ module lhs_sess_arb #(
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
-  input  logic [N-1:0]     req_i,
+  input  logic [    N-1:0] req_i,
   input  logic             take_i,
   output logic             valid_o,
-  output logic [N-1:0]     grant_o,
+  output logic [    N-1:0] grant_o,
   output logic [IDX_W-1:0] index_o
 );
 

@@ -10,52 +10,52 @@ module lhs_sess_check
 #(
   parameter int unsigned NUM_SLOTS = 4
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Rows
-  input  logic [NUM_PART-1:0]                   fetch_req_i,
-  input  logic [NUM_PART-1:0][AXI_ADDR_W-1:0]   fetch_addr_i,
-  input  toggle_mode_e [NUM_PART-1:0]           mode_i,
-  input  logic [NUM_PART-1:0][TAG_W-1:0]        tag_i,
-  input  logic [NUM_PART-1:0]                   row_admitted_i,
-  input  logic [NUM_PART-1:0]                   row_starting_i,
-  input  logic [NUM_PART-1:0]                   reads_idle_i,
-  output logic [NUM_PART-1:0]                   fetch_issued_o,
-  output logic [NUM_PART-1:0]                   slot_owned_o,
+  input  logic         [NUM_PART-1:0]                 fetch_req_i,
+  input  logic         [NUM_PART-1:0][AXI_ADDR_W-1:0] fetch_addr_i,
+  input  toggle_mode_e [NUM_PART-1:0]                 mode_i,
+  input  logic         [NUM_PART-1:0][     TAG_W-1:0] tag_i,
+  input  logic         [NUM_PART-1:0]                 row_admitted_i,
+  input  logic         [NUM_PART-1:0]                 row_starting_i,
+  input  logic         [NUM_PART-1:0]                 reads_idle_i,
+  output logic         [NUM_PART-1:0]                 fetch_issued_o,
+  output logic         [NUM_PART-1:0]                 slot_owned_o,
 
   // Check result, one row per cycle
-  output logic [NUM_PART-1:0]                   chk_done_o,
-  output logic                                  chk_ok_o,
-  output logic                                  chk_err_o,
-  output logic [8:0]                            chk_mask_beats_o,
+  output logic [NUM_PART-1:0] chk_done_o,
+  output logic                chk_ok_o,
+  output logic                chk_err_o,
+  output logic [         8:0] chk_mask_beats_o,
 
   // Configuration words towards the links
-  input  logic [NUM_PART-1:0]                   cfg_ready_i,
-  output logic [NUM_PART-1:0]                   cfg_valid_o,
-  output logic [63:0]                           cfg_word_o,
+  input  logic [NUM_PART-1:0] cfg_ready_i,
+  output logic [NUM_PART-1:0] cfg_valid_o,
+  output logic [        63:0] cfg_word_o,
 
   // Descriptor reads
-  output logic                                  desc_req_o,
-  output logic [PART_W-1:0]                     desc_req_part_o,
-  output logic [AXI_ADDR_W-1:0]                 desc_req_addr_o,
-  input  logic                                  desc_req_ready_i,
-  input  logic                                  desc_valid_i,
-  input  logic [PART_W-1:0]                     desc_part_i,
-  input  logic [63:0]                           desc_word_i,
-  input  logic [2:0]                            desc_index_i,
-  input  logic                                  desc_err_i,
+  output logic                  desc_req_o,
+  output logic [    PART_W-1:0] desc_req_part_o,
+  output logic [AXI_ADDR_W-1:0] desc_req_addr_o,
+  input  logic                  desc_req_ready_i,
+  input  logic                  desc_valid_i,
+  input  logic [    PART_W-1:0] desc_part_i,
+  input  logic [          63:0] desc_word_i,
+  input  logic [           2:0] desc_index_i,
+  input  logic                  desc_err_i,
 
   // Stream start
-  output logic                                  stream_start_o,
-  output logic [PART_W-1:0]                     stream_part_o,
-  output logic [TAG_W-1:0]                      stream_tag_o,
-  output logic [AXI_ADDR_W-1:0]                 stream_seed_addr_o,
-  output logic [21:0]                           stream_seed_words_o,
-  output logic [AXI_ADDR_W-1:0]                 stream_mask_addr_o,
-  output logic [8:0]                            stream_mask_beats_o,
-  output logic [AXI_ADDR_W-1:0]                 stream_exp_addr_o,
-  output logic [21:0]                           stream_exp_words_o
+  output logic                  stream_start_o,
+  output logic [    PART_W-1:0] stream_part_o,
+  output logic [     TAG_W-1:0] stream_tag_o,
+  output logic [AXI_ADDR_W-1:0] stream_seed_addr_o,
+  output logic [          21:0] stream_seed_words_o,
+  output logic [AXI_ADDR_W-1:0] stream_mask_addr_o,
+  output logic [           8:0] stream_mask_beats_o,
+  output logic [AXI_ADDR_W-1:0] stream_exp_addr_o,
+  output logic [          21:0] stream_exp_words_o
 );
 
   localparam int unsigned SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
@@ -73,22 +73,22 @@ module lhs_sess_check
 
   slot_state_e  [NUM_SLOTS-1:0]                         slot_state_q;
   logic         [NUM_SLOTS-1:0]                         slot_accepted_q;
-  logic         [NUM_SLOTS-1:0][PART_W-1:0]             slot_part_q;
+  logic         [NUM_SLOTS-1:0][      PART_W-1:0]       slot_part_q;
   toggle_mode_e [NUM_SLOTS-1:0]                         slot_mode_q;
   logic         [NUM_SLOTS-1:0][CONFIG_WORDS-1:0][63:0] slot_word_q;
   logic         [NUM_SLOTS-1:0]                         slot_bad_q;
   logic         [NUM_SLOTS-1:0]                         slot_err_q;
-  logic         [NUM_SLOTS-1:0][2:0]                    slot_push_idx_q;
-  logic         [NUM_SLOTS-1:0][21:0]                   slot_seed_words_q;
-  logic         [NUM_SLOTS-1:0][8:0]                    slot_mask_beats_q;
-  logic         [NUM_SLOTS-1:0][21:0]                   slot_exp_words_q;
-  logic         [NUM_SLOTS-1:0][AXI_ADDR_W-1:0]         slot_seed_addr_q;
-  logic         [NUM_SLOTS-1:0][AXI_ADDR_W-1:0]         slot_mask_addr_q;
-  logic         [NUM_SLOTS-1:0][AXI_ADDR_W-1:0]         slot_exp_addr_q;
+  logic         [NUM_SLOTS-1:0][             2:0]       slot_push_idx_q;
+  logic         [NUM_SLOTS-1:0][            21:0]       slot_seed_words_q;
+  logic         [NUM_SLOTS-1:0][             8:0]       slot_mask_beats_q;
+  logic         [NUM_SLOTS-1:0][            21:0]       slot_exp_words_q;
+  logic         [NUM_SLOTS-1:0][  AXI_ADDR_W-1:0]       slot_seed_addr_q;
+  logic         [NUM_SLOTS-1:0][  AXI_ADDR_W-1:0]       slot_mask_addr_q;
+  logic         [NUM_SLOTS-1:0][  AXI_ADDR_W-1:0]       slot_exp_addr_q;
 
-  logic [NUM_SLOTS-1:0] slot_free;
-  logic                 any_free;
-  logic [SLOT_W-1:0]    free_idx;
+  logic         [NUM_SLOTS-1:0]                         slot_free;
+  logic                                                 any_free;
+  logic         [   SLOT_W-1:0]                         free_idx;
 
   always_comb begin
     any_free = 1'b0;
@@ -116,29 +116,29 @@ module lhs_sess_check
   // ===========================================================================
 
   logic                  req_valid_q;
-  logic [PART_W-1:0]     req_part_q;
+  logic [    PART_W-1:0] req_part_q;
   logic [AXI_ADDR_W-1:0] req_addr_q;
-  logic [SLOT_W-1:0]     req_slot_q;
+  logic [    SLOT_W-1:0] req_slot_q;
   logic                  req_free;
   logic                  issue;
   logic                  fetch_arb_valid;
-  logic [NUM_PART-1:0]   fetch_grant;
-  logic [PART_W-1:0]     fetch_idx;
+  logic [  NUM_PART-1:0] fetch_grant;
+  logic [    PART_W-1:0] fetch_idx;
 
   assign req_free = !req_valid_q || desc_req_ready_i;
   assign issue    = req_free && any_free && fetch_arb_valid;
 
   lhs_sess_arb #(
-    .N     (NUM_PART),
-    .IDX_W (PART_W)
+    .N    (NUM_PART),
+    .IDX_W(PART_W)
   ) u_fetch_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (fetch_req_i),
-    .take_i  (issue),
-    .valid_o (fetch_arb_valid),
-    .grant_o (fetch_grant),
-    .index_o (fetch_idx)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (fetch_req_i),
+    .take_i (issue),
+    .valid_o(fetch_arb_valid),
+    .grant_o(fetch_grant),
+    .index_o(fetch_idx)
   );
 
   assign fetch_issued_o = issue ? fetch_grant : '0;
@@ -167,20 +167,20 @@ module lhs_sess_check
   // Beat check
   // ===========================================================================
 
-  logic [NUM_SLOTS-1:0] beat_hit;
-  logic [SLOT_W-1:0]    beat_slot;
-  desc_w0_t             sel_w0;
-  desc_w0_t             beat_w0;
-  desc_w1_t             beat_w1;
-  desc_w3_t             beat_w3;
-  desc_w5_t             beat_w5;
-  desc_w6_t             beat_w6;
-  logic                 beat_bad;
-  logic [21:0]          beat_seed_words;
-  logic [8:0]           beat_mask_beats;
-  logic [21:0]          beat_exp_words;
-  logic [21:0]          window_round;
-  logic                 beat_last;
+  logic     [NUM_SLOTS-1:0] beat_hit;
+  logic     [   SLOT_W-1:0] beat_slot;
+  desc_w0_t                 sel_w0;
+  desc_w0_t                 beat_w0;
+  desc_w1_t                 beat_w1;
+  desc_w3_t                 beat_w3;
+  desc_w5_t                 beat_w5;
+  desc_w6_t                 beat_w6;
+  logic                     beat_bad;
+  logic     [         21:0] beat_seed_words;
+  logic     [          8:0] beat_mask_beats;
+  logic     [         21:0] beat_exp_words;
+  logic     [         21:0] window_round;
+  logic                     beat_last;
 
   always_comb begin
     beat_hit  = '0;
@@ -215,18 +215,18 @@ module lhs_sess_check
                     && ((beat_w0.mask_count == '0)
                         || (beat_w0.mask_count > MASK_COUNT_W'(MASK_DEPTH))));
       end
-      3'd1: beat_bad = (beat_w1.reserved != '0);
-      3'd2: beat_bad = (desc_word_i == '0);
+      3'd1:    beat_bad = (beat_w1.reserved != '0);
+      3'd2:    beat_bad = (desc_word_i == '0);
       3'd3: begin
         beat_bad = (beat_w3.reserved != '0)
                 || ((slot_mode_q[beat_slot] != TOGGLE_PLAIN) && (beat_w3.weight_seed == '0));
       end
-      3'd4: beat_bad = (sel_w0.mask_mode == MASK_PRPG) && (desc_word_i == '0);
+      3'd4:    beat_bad = (sel_w0.mask_mode == MASK_PRPG) && (desc_word_i == '0);
       3'd5: begin
         beat_bad = (sel_w0.reseed && (beat_w5.seed_addr[2:0] != '0))
                 || ((sel_w0.mask_mode == MASK_MEMORY) && (beat_w5.mask_addr[2:0] != '0));
       end
-      3'd6: beat_bad = (beat_w6.reserved != '0) || (beat_w6.expect_addr[2:0] != '0);
+      3'd6:    beat_bad = (beat_w6.reserved != '0) || (beat_w6.expect_addr[2:0] != '0);
       default: beat_bad = (desc_word_i != '0);
     endcase
   end
@@ -314,7 +314,7 @@ module lhs_sess_check
 
   logic [NUM_SLOTS-1:0] push_req;
   logic [NUM_SLOTS-1:0] push_grant;
-  logic [SLOT_W-1:0]    push_idx;
+  logic [   SLOT_W-1:0] push_idx;
   logic                 push_valid;
 
   always_comb begin
@@ -325,16 +325,16 @@ module lhs_sess_check
   end
 
   lhs_sess_arb #(
-    .N     (NUM_SLOTS),
-    .IDX_W (SLOT_W)
+    .N    (NUM_SLOTS),
+    .IDX_W(SLOT_W)
   ) u_push_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (push_req),
-    .take_i  (push_valid),
-    .valid_o (push_valid),
-    .grant_o (push_grant),
-    .index_o (push_idx)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (push_req),
+    .take_i (push_valid),
+    .valid_o(push_valid),
+    .grant_o(push_grant),
+    .index_o(push_idx)
   );
 
   always_comb begin
@@ -443,10 +443,11 @@ module lhs_sess_check
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_desc_req_stable, (desc_req_o && !desc_req_ready_i) |=>
-              (desc_req_o && $stable(desc_req_part_o) && $stable(desc_req_addr_o)), clk_i, rst_ni)
+  `LHS_ASSERT(a_desc_req_stable, (desc_req_o && !desc_req_ready_i) |=> (desc_req_o && $stable
+                                 (desc_req_part_o) && $stable(desc_req_addr_o)), clk_i, rst_ni)
   `LHS_ASSERT(a_beat_has_slot, desc_valid_i |-> $onehot(beat_hit), clk_i, rst_ni)
-  `LHS_ASSERT(a_check_follows_last, done_valid_q |-> (slot_state_q[done_slot_q] == SLOT_CHECK), clk_i, rst_ni)
+  `LHS_ASSERT(a_check_follows_last, done_valid_q |-> (slot_state_q[done_slot_q] == SLOT_CHECK),
+              clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic slot_shared;
 

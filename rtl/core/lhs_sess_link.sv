@@ -8,45 +8,45 @@
 module lhs_sess_link
   import lhs_pkg::*;
 (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Session tag for control and configuration
-  input  logic [TAG_W-1:0] tag_i,
+  input logic [TAG_W-1:0] tag_i,
 
   // Pending control messages, held by the row until written
   input  logic             abort_pend_i,
-  input  logic [63:0]      abort_payload_i,
+  input  logic      [63:0] abort_payload_i,
   output logic             abort_wr_o,
   input  logic             rate_pend_i,
   input  rate_msg_t        rate_msg_i,
   output logic             rate_wr_o,
   input  logic             start_pend_i,
-  input  logic [63:0]      start_payload_i,
+  input  logic      [63:0] start_payload_i,
   output logic             start_wr_o,
   input  logic             release_pend_i,
   output logic             release_wr_o,
 
   // Configuration words
-  input  logic             cfg_valid_i,
-  input  logic [63:0]      cfg_word_i,
-  output logic             cfg_ready_o,
+  input  logic        cfg_valid_i,
+  input  logic [63:0] cfg_word_i,
+  output logic        cfg_ready_o,
 
   // Data words from memory
-  input  logic             data_valid_i,
-  input  lhs_msg_t         data_msg_i,
-  output logic             data_room_o,
+  input  logic     data_valid_i,
+  input  lhs_msg_t data_msg_i,
+  output logic     data_room_o,
 
   // Engine messages, taken every cycle
-  output logic             up_valid_o,
-  output lhs_msg_t         up_msg_o,
+  output logic     up_valid_o,
+  output lhs_msg_t up_msg_o,
 
-  output logic             link_up_o,
+  output logic link_up_o,
 
-  output link_fwd_t        down_fwd_o,
-  input  link_bwd_t        down_bwd_i,
-  input  link_fwd_t        up_fwd_i,
-  output link_bwd_t        up_bwd_o
+  output link_fwd_t down_fwd_o,
+  input  link_bwd_t down_bwd_i,
+  input  link_fwd_t up_fwd_i,
+  output link_bwd_t up_bwd_o
 );
 
   // ===========================================================================
@@ -87,16 +87,16 @@ module lhs_sess_link
       wr_msg.payload = start_payload_i;
       start_wr_o     = wr_ready;
     end else if (release_pend_i) begin
-      wr_valid       = 1'b1;
-      wr_msg.kind    = DN_RELEASE;
-      release_wr_o   = wr_ready;
+      wr_valid     = 1'b1;
+      wr_msg.kind  = DN_RELEASE;
+      release_wr_o = wr_ready;
     end else if (cfg_valid_i) begin
       wr_valid       = 1'b1;
       wr_msg.kind    = DN_CONFIG;
       wr_msg.payload = cfg_word_i;
     end else if (data_valid_i) begin
-      wr_valid       = 1'b1;
-      wr_msg         = data_msg_i;
+      wr_valid = 1'b1;
+      wr_msg   = data_msg_i;
     end
   end
 
@@ -108,25 +108,25 @@ module lhs_sess_link
   // ===========================================================================
 
   lhs_link_fifo_wr u_down (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .wr_valid_i (wr_valid),
-    .wr_data_i  (wr_msg),
-    .wr_ready_o (wr_ready),
-    .link_up_o  (down_up),
-    .fwd_o      (down_fwd_o),
-    .bwd_i      (down_bwd_i)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_valid_i(wr_valid),
+    .wr_data_i (wr_msg),
+    .wr_ready_o(wr_ready),
+    .link_up_o (down_up),
+    .fwd_o     (down_fwd_o),
+    .bwd_i     (down_bwd_i)
   );
 
   lhs_link_fifo_rd u_up (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rd_valid_o (up_valid_o),
-    .rd_data_o  (up_msg_o),
-    .rd_ready_i (1'b1),
-    .link_up_o  (up_up),
-    .fwd_i      (up_fwd_i),
-    .bwd_o      (up_bwd_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rd_valid_o(up_valid_o),
+    .rd_data_o (up_msg_o),
+    .rd_ready_i(1'b1),
+    .link_up_o (up_up),
+    .fwd_i     (up_fwd_i),
+    .bwd_o     (up_bwd_o)
   );
 
   assign link_up_o = down_up && up_up;
@@ -135,10 +135,13 @@ module lhs_sess_link
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_one_write, $onehot0({abort_wr_o, rate_wr_o, start_wr_o, release_wr_o}), clk_i, rst_ni)
+  `LHS_ASSERT(a_one_write, $onehot0({abort_wr_o, rate_wr_o, start_wr_o, release_wr_o}), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_data_not_over_ctrl, (data_valid_i && data_room_o) |-> !ctrl_any, clk_i, rst_ni)
   `LHS_ASSERT(a_cfg_data_apart, !(cfg_valid_i && data_valid_i), clk_i, rst_ni)
-  `LHS_ASSERT(a_data_tag_kind, (data_valid_i && data_room_o) |->
-              (data_msg_i.kind inside {DN_MASK, DN_SEED, DN_EXPECTED}), clk_i, rst_ni)
+  `LHS_ASSERT(
+      a_data_tag_kind,
+      (data_valid_i && data_room_o) |-> (data_msg_i.kind inside {DN_MASK, DN_SEED, DN_EXPECTED}),
+      clk_i, rst_ni)
 
 endmodule

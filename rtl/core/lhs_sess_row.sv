@@ -10,8 +10,8 @@ module lhs_sess_row
 #(
   parameter int unsigned PART = 0
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Admission and rates
   input  logic                  admit_i,
@@ -23,151 +23,151 @@ module lhs_sess_row
   output logic                  rate_done_o,
   output rate_msg_t             rate_done_msg_o,
   output logic                  stall_o,
-  output logic [SEQ_W-1:0]      stall_epoch_o,
+  output logic      [SEQ_W-1:0] stall_epoch_o,
   output logic                  loaded_o,
   output logic                  end_o,
 
   // Scheduler and registers
-  output logic                  row_idle_o,
-  output logic                  active_o,
-  input  logic                  sw_abort_i,
-  input  logic                  sw_release_i,
-  output lhs_part_status_t      part_status_o,
+  output logic             row_idle_o,
+  output logic             active_o,
+  input  logic             sw_abort_i,
+  input  logic             sw_release_i,
+  output lhs_part_status_t part_status_o,
 
   // Descriptor check
-  output logic                  fetch_req_o,
-  output logic [AXI_ADDR_W-1:0] fetch_addr_o,
-  output toggle_mode_e          mode_o,
-  output logic [TAG_W-1:0]      tag_o,
-  output logic                  admitted_o,
-  output logic                  starting_o,
-  input  logic                  fetch_issued_i,
-  input  logic                  slot_owned_i,
-  input  logic                  chk_done_i,
-  input  logic                  chk_ok_i,
-  input  logic                  chk_err_i,
-  input  logic [8:0]            chk_mask_beats_i,
-  input  logic                  cfg_valid_i,
-  input  logic [63:0]           cfg_word_i,
-  output logic                  cfg_ready_o,
+  output logic                          fetch_req_o,
+  output logic         [AXI_ADDR_W-1:0] fetch_addr_o,
+  output toggle_mode_e                  mode_o,
+  output logic         [     TAG_W-1:0] tag_o,
+  output logic                          admitted_o,
+  output logic                          starting_o,
+  input  logic                          fetch_issued_i,
+  input  logic                          slot_owned_i,
+  input  logic                          chk_done_i,
+  input  logic                          chk_ok_i,
+  input  logic                          chk_err_i,
+  input  logic         [           8:0] chk_mask_beats_i,
+  input  logic                          cfg_valid_i,
+  input  logic         [          63:0] cfg_word_i,
+  output logic                          cfg_ready_o,
 
   // Memory streams
-  input  logic                  data_valid_i,
-  input  lhs_msg_t              data_msg_i,
-  output logic                  data_room_o,
-  input  logic                  mask_done_i,
-  input  logic                  read_err_i,
-  input  logic                  reads_idle_i,
-  output logic [15:0]           seed_cred_o,
-  output logic [15:0]           exp_cred_o,
-  input  logic                  seed_take_i,
-  input  logic                  exp_take_i,
-  output logic                  stop_pend_o,
-  input  logic                  stop_take_i,
+  input  logic            data_valid_i,
+  input  lhs_msg_t        data_msg_i,
+  output logic            data_room_o,
+  input  logic            mask_done_i,
+  input  logic            read_err_i,
+  input  logic            reads_idle_i,
+  output logic     [15:0] seed_cred_o,
+  output logic     [15:0] exp_cred_o,
+  input  logic            seed_take_i,
+  input  logic            exp_take_i,
+  output logic            stop_pend_o,
+  input  logic            stop_take_i,
 
   // Record
-  output logic                  rec_pend_o,
-  output lhs_record_t           rec_o,
-  input  logic                  rec_load_i,
-  input  logic                  rec_accept_i,
+  output logic        rec_pend_o,
+  output lhs_record_t rec_o,
+  input  logic        rec_load_i,
+  input  logic        rec_accept_i,
 
   // Events
-  output logic                  ev_bad_desc_o,
-  output logic                  ev_axi_err_o,
-  output logic                  ev_engine_reset_o,
-  output logic                  ev_link_down_o,
-  output logic                  ev_timeout_o,
-  output logic                  ev_invalid_o,
+  output logic ev_bad_desc_o,
+  output logic ev_axi_err_o,
+  output logic ev_engine_reset_o,
+  output logic ev_link_down_o,
+  output logic ev_timeout_o,
+  output logic ev_invalid_o,
 
   // Link
-  output link_fwd_t             down_fwd_o,
-  input  link_bwd_t             down_bwd_i,
-  input  link_fwd_t             up_fwd_i,
-  output link_bwd_t             up_bwd_o
+  output link_fwd_t down_fwd_o,
+  input  link_bwd_t down_bwd_i,
+  input  link_fwd_t up_fwd_i,
+  output link_bwd_t up_bwd_o
 );
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  row_state_e                          state_q,        state_d;
-  logic [TAG_W-1:0]                    tag_q,          tag_d;
-  lhs_cmd_t                            cmd_q,          cmd_d;
-  logic                                bad_addr_q,     bad_addr_d;
-  logic                                fetch_issued_q, fetch_issued_d;
-  logic                                start_req_q,    start_req_d;
-  logic                                start_sent_q,   start_sent_d;
-  logic                                abort_pend_q,   abort_pend_d;
-  status_e                             abort_status_q, abort_status_d;
-  logic                                release_pend_q, release_pend_d;
-  logic                                rate_pend_q,    rate_pend_d;
-  rate_msg_t                           rate_msg_q,     rate_msg_d;
-  logic                                paused_q,       paused_d;
-  logic [DIV_W-1:0]                    div_q,          div_d;
-  logic                                held_q,         held_d;
-  logic                                known_q,        known_d;
-  iso_state_e                          iso_q,          iso_d;
-  logic [2:0]                          cfg_cnt_q,      cfg_cnt_d;
-  logic [8:0]                          mask_cnt_q,     mask_cnt_d;
-  logic [8:0]                          mask_beats_q,   mask_beats_d;
-  logic [RESULT_WORDS-1:0][63:0]       result_q,       result_d;
-  logic [2:0]                          result_cnt_q,   result_cnt_d;
-  status_e                             status_q,       status_d;
-  logic                                rec_loaded_q,   rec_loaded_d;
-  logic                                rec_accepted_q, rec_accepted_d;
-  logic                                stop_pend_q,    stop_pend_d;
-  logic [15:0]                         seed_cred_q,    seed_cred_d;
-  logic [15:0]                         exp_cred_q,     exp_cred_d;
-  logic                                link_up_q;
+  row_state_e state_q, state_d;
+  logic [TAG_W-1:0] tag_q, tag_d;
+  lhs_cmd_t cmd_q, cmd_d;
+  logic bad_addr_q, bad_addr_d;
+  logic fetch_issued_q, fetch_issued_d;
+  logic start_req_q, start_req_d;
+  logic start_sent_q, start_sent_d;
+  logic abort_pend_q, abort_pend_d;
+  status_e abort_status_q, abort_status_d;
+  logic release_pend_q, release_pend_d;
+  logic rate_pend_q, rate_pend_d;
+  rate_msg_t rate_msg_q, rate_msg_d;
+  logic paused_q, paused_d;
+  logic [DIV_W-1:0] div_q, div_d;
+  logic held_q, held_d;
+  logic known_q, known_d;
+  iso_state_e iso_q, iso_d;
+  logic [2:0] cfg_cnt_q, cfg_cnt_d;
+  logic [8:0] mask_cnt_q, mask_cnt_d;
+  logic [8:0] mask_beats_q, mask_beats_d;
+  logic [RESULT_WORDS-1:0][63:0] result_q, result_d;
+  logic [2:0] result_cnt_q, result_cnt_d;
+  status_e status_q, status_d;
+  logic rec_loaded_q, rec_loaded_d;
+  logic rec_accepted_q, rec_accepted_d;
+  logic stop_pend_q, stop_pend_d;
+  logic [15:0] seed_cred_q, seed_cred_d;
+  logic [15:0] exp_cred_q, exp_cred_d;
+  logic            link_up_q;
 
   // ===========================================================================
   // Link
   // ===========================================================================
 
-  logic        link_up;
-  logic        up_valid;
-  lhs_msg_t    up_msg;
-  logic        abort_wr;
-  logic        rate_wr;
-  logic        start_wr;
-  logic        release_wr;
-  logic        link_cfg_ready;
-  logic        link_room;
-  logic        data_wr;
-  logic [63:0] start_payload;
-  logic [63:0] abort_payload;
+  logic            link_up;
+  logic            up_valid;
+  lhs_msg_t        up_msg;
+  logic            abort_wr;
+  logic            rate_wr;
+  logic            start_wr;
+  logic            release_wr;
+  logic            link_cfg_ready;
+  logic            link_room;
+  logic            data_wr;
+  logic     [63:0] start_payload;
+  logic     [63:0] abort_payload;
 
   assign start_payload = {57'd0, cmd_q.target_div, cmd_q.mode};
   assign abort_payload = {60'd0, abort_status_q};
 
   lhs_sess_link u_link (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .tag_i           (tag_q),
-    .abort_pend_i    (abort_pend_q),
-    .abort_payload_i (abort_payload),
-    .abort_wr_o      (abort_wr),
-    .rate_pend_i     (rate_pend_q),
-    .rate_msg_i      (rate_msg_q),
-    .rate_wr_o       (rate_wr),
-    .start_pend_i    (start_req_q),
-    .start_payload_i (start_payload),
-    .start_wr_o      (start_wr),
-    .release_pend_i  (release_pend_q),
-    .release_wr_o    (release_wr),
-    .cfg_valid_i     (cfg_valid_i),
-    .cfg_word_i      (cfg_word_i),
-    .cfg_ready_o     (link_cfg_ready),
-    .data_valid_i    (data_wr),
-    .data_msg_i      (data_msg_i),
-    .data_room_o     (link_room),
-    .up_valid_o      (up_valid),
-    .up_msg_o        (up_msg),
-    .link_up_o       (link_up),
-    .down_fwd_o      (down_fwd_o),
-    .down_bwd_i      (down_bwd_i),
-    .up_fwd_i        (up_fwd_i),
-    .up_bwd_o        (up_bwd_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .tag_i          (tag_q),
+    .abort_pend_i   (abort_pend_q),
+    .abort_payload_i(abort_payload),
+    .abort_wr_o     (abort_wr),
+    .rate_pend_i    (rate_pend_q),
+    .rate_msg_i     (rate_msg_q),
+    .rate_wr_o      (rate_wr),
+    .start_pend_i   (start_req_q),
+    .start_payload_i(start_payload),
+    .start_wr_o     (start_wr),
+    .release_pend_i (release_pend_q),
+    .release_wr_o   (release_wr),
+    .cfg_valid_i    (cfg_valid_i),
+    .cfg_word_i     (cfg_word_i),
+    .cfg_ready_o    (link_cfg_ready),
+    .data_valid_i   (data_wr),
+    .data_msg_i     (data_msg_i),
+    .data_room_o    (link_room),
+    .up_valid_o     (up_valid),
+    .up_msg_o       (up_msg),
+    .link_up_o      (link_up),
+    .down_fwd_o     (down_fwd_o),
+    .down_bwd_i     (down_bwd_i),
+    .up_fwd_i       (up_fwd_i),
+    .up_bwd_o       (up_bwd_o)
   );
 
   // ===========================================================================
@@ -182,10 +182,10 @@ module lhs_sess_row
 
   assign active        = (state_q == ROW_ADMITTED) || (state_q == ROW_STARTING)
                       || (state_q == ROW_RUNNING)  || (state_q == ROW_ENDING);
-  assign start_done    = start_sent_q || start_wr;
-  assign cfg_complete  = (cfg_cnt_q == 3'(CONFIG_WORDS));
+  assign start_done = start_sent_q || start_wr;
+  assign cfg_complete = (cfg_cnt_q == 3'(CONFIG_WORDS));
   assign mask_complete = (mask_cnt_q == mask_beats_q) && mask_done_i;
-  assign streaming     = ((state_q == ROW_STARTING) && cfg_complete) || (state_q == ROW_RUNNING);
+  assign streaming = ((state_q == ROW_STARTING) && cfg_complete) || (state_q == ROW_RUNNING);
 
   // ===========================================================================
   // Engine messages
@@ -209,22 +209,22 @@ module lhs_sess_row
   status_e   engine_status;
   logic      aborted_no_effect;
 
-  assign iso_msg           = iso_msg_t'(up_msg.payload);
-  assign up_rate           = rate_msg_t'(up_msg.payload);
-  assign engine_status     = status_e'(up_msg.payload[3:0]);
+  assign iso_msg = iso_msg_t'(up_msg.payload);
+  assign up_rate = rate_msg_t'(up_msg.payload);
+  assign engine_status = status_e'(up_msg.payload[3:0]);
   assign aborted_no_effect = up_msg.payload[4];
 
-  assign msg_tagged     = up_valid && (up_msg.tag == tag_q) && active;
-  assign msg_live       = msg_tagged && start_sent_q;
-  assign up_rate_done   = msg_live && (up_msg.kind == UP_RATE_DONE);
-  assign up_stall       = msg_live && (up_msg.kind == UP_STALL);
-  assign up_seed_cred   = msg_tagged && (up_msg.kind == UP_SEED_CRED);
-  assign up_exp_cred    = msg_tagged && (up_msg.kind == UP_EXP_CRED);
-  assign up_result      = msg_live && (up_msg.kind == UP_RESULT);
-  assign up_done        = msg_live && (up_msg.kind == UP_DONE);
-  assign up_aborted     = msg_live && (up_msg.kind == UP_ABORTED);
-  assign up_loaded      = msg_live && (up_msg.kind == UP_LOADED);
-  assign up_iso         = up_valid && (up_msg.kind == UP_ISO_STATUS);
+  assign msg_tagged = up_valid && (up_msg.tag == tag_q) && active;
+  assign msg_live = msg_tagged && start_sent_q;
+  assign up_rate_done = msg_live && (up_msg.kind == UP_RATE_DONE);
+  assign up_stall = msg_live && (up_msg.kind == UP_STALL);
+  assign up_seed_cred = msg_tagged && (up_msg.kind == UP_SEED_CRED);
+  assign up_exp_cred = msg_tagged && (up_msg.kind == UP_EXP_CRED);
+  assign up_result = msg_live && (up_msg.kind == UP_RESULT);
+  assign up_done = msg_live && (up_msg.kind == UP_DONE);
+  assign up_aborted = msg_live && (up_msg.kind == UP_ABORTED);
+  assign up_loaded = msg_live && (up_msg.kind == UP_LOADED);
+  assign up_iso = up_valid && (up_msg.kind == UP_ISO_STATUS);
   assign up_aborted_any = up_valid && (up_msg.kind == UP_ABORTED);
   assign up_iso_ready   = up_iso && msg_live && (state_q == ROW_STARTING)
                        && (iso_msg.state == ISO_READY);
@@ -492,19 +492,19 @@ module lhs_sess_row
   // reserved fields are 0, so only the other fields of the engine's result
   // words are kept.
   localparam lhs_record_t RESULT_KEEP = '{
-    signature:   '1,
-    flush_chain: '1,
-    windows:     '1,
-    fail_window: '1,
-    stalls:      '1,
-    throttles:   '1,
-    cycles:      '1,
-    patterns:    '1,
-    flush_run:   1'b1,
-    flush_pass:  1'b1,
-    pass:        1'b1,
-    status:      status_e'('1),
-    default:     '0
+      signature: '1,
+      flush_chain: '1,
+      windows: '1,
+      fail_window: '1,
+      stalls: '1,
+      throttles: '1,
+      cycles: '1,
+      patterns: '1,
+      flush_run: 1'b1,
+      flush_pass: 1'b1,
+      pass: 1'b1,
+      status: status_e'('1),
+      default: '0
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -665,8 +665,9 @@ module lhs_sess_row
               clk_i, rst_ni)
   `LHS_ASSERT(a_start_once, start_wr |-> !start_sent_q, clk_i, rst_ni)
   `LHS_ASSERT(a_cfg_bound, cfg_cnt_q <= 3'(CONFIG_WORDS), clk_i, rst_ni)
-  `LHS_ASSERT(a_mask_bound, mask_cnt_q <= mask_beats_q || state_q == ROW_IDLE
-              || state_q == ROW_ADMITTED, clk_i, rst_ni)
+  `LHS_ASSERT(a_mask_bound,
+              mask_cnt_q <= mask_beats_q || state_q == ROW_IDLE || state_q == ROW_ADMITTED, clk_i,
+              rst_ni)
   `LHS_ASSERT(a_end_from_active, end_now |-> active, clk_i, rst_ni)
   `LHS_ASSERT(a_idle_quiet, (state_q == ROW_IDLE) |-> !(start_req_q || abort_pend_q || rate_pend_q),
               clk_i, rst_ni)

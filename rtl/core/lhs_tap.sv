@@ -12,45 +12,45 @@ module lhs_tap
   parameter logic [31:0] IDCODE = IDCODE_DEFAULT
 ) (
   // Test clock domain
-  input  logic                          tck_i,
-  input  logic                          trst_ni,
-  input  logic                          tms_i,
-  input  logic                          tdi_i,
-  output logic                          tdo_o,
-  output logic                          tdo_en_o,
+  input  logic tck_i,
+  input  logic trst_ni,
+  input  logic tms_i,
+  input  logic tdi_i,
+  output logic tdo_o,
+  output logic tdo_en_o,
 
   // Central domain
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Register access
-  output logic                          tap_req_o,
-  output logic                          tap_write_o,
-  output logic [APB_ADDR_W-1:0]         tap_addr_o,
-  output logic [31:0]                   tap_wdata_o,
-  input  logic [31:0]                   tap_rdata_i,
-  input  logic                          tap_err_i,
-  input  logic                          tap_done_i,
-  output logic                          tap_lock_o,
+  output logic                  tap_req_o,
+  output logic                  tap_write_o,
+  output logic [APB_ADDR_W-1:0] tap_addr_o,
+  output logic [          31:0] tap_wdata_o,
+  input  logic [          31:0] tap_rdata_i,
+  input  logic                  tap_err_i,
+  input  logic                  tap_done_i,
+  output logic                  tap_lock_o,
 
   // Engine debug segments
-  output lhs_dbg_req_t [NUM_PART-1:0]   dbg_req_o,
-  input  logic [NUM_PART-1:0]           dbg_tdo_i
+  output lhs_dbg_req_t [NUM_PART-1:0] dbg_req_o,
+  input  logic         [NUM_PART-1:0] dbg_tdo_i
 );
 
   // ===========================================================================
   // Controller and instruction register
   // ===========================================================================
 
-  tap_state_e      state;
-  logic [IR_W-1:0] ir_shift_q;
-  logic [IR_W-1:0] ir_q;
+  tap_state_e            state;
+  logic       [IR_W-1:0] ir_shift_q;
+  logic       [IR_W-1:0] ir_q;
 
   lhs_tap_ctrl u_tap_ctrl (
-    .tck_i   (tck_i),
-    .trst_ni (trst_ni),
-    .tms_i   (tms_i),
-    .state_o (state)
+    .tck_i  (tck_i),
+    .trst_ni(trst_ni),
+    .tms_i  (tms_i),
+    .state_o(state)
   );
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
@@ -59,11 +59,11 @@ module lhs_tap
       ir_q       <= IR_IDCODE;
     end else begin
       unique case (state)
-        TAP_RESET:      ir_q       <= IR_IDCODE;
+        TAP_RESET:      ir_q <= IR_IDCODE;
         TAP_CAPTURE_IR: ir_shift_q <= IR_CAPTURE;
         TAP_SHIFT_IR:   ir_shift_q <= {tdi_i, ir_shift_q[IR_W-1:1]};
-        TAP_UPDATE_IR:  ir_q       <= ir_shift_q;
-        default: ;
+        TAP_UPDATE_IR:  ir_q <= ir_shift_q;
+        default:        ;
       endcase
     end
   end
@@ -81,18 +81,18 @@ module lhs_tap
   // Register access, test clock side
   // ===========================================================================
 
-  tap_reg_dr_t dr_q;
-  logic        bypass_q;
-  logic        busy_q;
-  logic        valid_q;
-  logic        error_q;
-  logic [31:0] result_q;
-  logic        src_ready;
-  logic        src_done;
-  tap_resp_t   src_resp;
-  logic        central_busy_sync;
-  logic        access_busy;
-  logic        start;
+  tap_reg_dr_t        dr_q;
+  logic               bypass_q;
+  logic               busy_q;
+  logic               valid_q;
+  logic               error_q;
+  logic        [31:0] result_q;
+  logic               src_ready;
+  logic               src_done;
+  tap_resp_t          src_resp;
+  logic               central_busy_sync;
+  logic               access_busy;
+  logic               start;
 
   assign access_busy = busy_q || !src_ready || central_busy_sync;
   assign start       = sel_reg && (state == TAP_UPDATE_DR) && !access_busy;
@@ -168,40 +168,40 @@ module lhs_tap
   // The central clock is six times faster than TCK, so one TCK cycle with the
   // request low is enough for the central side to see it fall.
   lhs_hs_sync #(
-    .WIDTH      ($bits(tap_reg_dr_t)),
-    .RESP_WIDTH ($bits(tap_resp_t)),
-    .GAP_CYCLES (1)
+    .WIDTH     ($bits(tap_reg_dr_t)),
+    .RESP_WIDTH($bits(tap_resp_t)),
+    .GAP_CYCLES(1)
   ) u_access_sync (
-    .src_clk_i   (tck_i),
-    .src_rst_ni  (trst_ni),
-    .src_valid_i (start),
-    .src_data_i  (dr_q),
-    .src_ready_o (src_ready),
-    .src_done_o  (src_done),
-    .src_resp_o  (src_resp),
-    .dst_clk_i   (clk_i),
-    .dst_rst_ni  (rst_ni),
-    .dst_valid_o (dst_valid),
-    .dst_data_o  (dst_data),
-    .dst_ready_i (tap_done_i),
-    .dst_resp_i  (dst_resp)
+    .src_clk_i  (tck_i),
+    .src_rst_ni (trst_ni),
+    .src_valid_i(start),
+    .src_data_i (dr_q),
+    .src_ready_o(src_ready),
+    .src_done_o (src_done),
+    .src_resp_o (src_resp),
+    .dst_clk_i  (clk_i),
+    .dst_rst_ni (rst_ni),
+    .dst_valid_o(dst_valid),
+    .dst_data_o (dst_data),
+    .dst_ready_i(tap_done_i),
+    .dst_resp_i (dst_resp)
   );
 
   // A request offered centrally blocks new accesses on the test clock side.
   // After a TAP reset this keeps a new request from meeting the answer to one
   // that the reset cut off.
   lhs_sync u_busy_sync (
-    .clk_i  (tck_i),
-    .rst_ni (trst_ni),
-    .d_i    (dst_valid),
-    .q_o    (central_busy_sync)
+    .clk_i (tck_i),
+    .rst_ni(trst_ni),
+    .d_i   (dst_valid),
+    .q_o   (central_busy_sync)
   );
 
   lhs_sync u_lock_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (sel_reg),
-    .q_o    (lock_sync)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (sel_reg),
+    .q_o   (lock_sync)
   );
 
   // ===========================================================================
@@ -260,8 +260,8 @@ module lhs_tap
       unique case (state)
         TAP_CAPTURE_DR: sib_shift_q <= sib_open_q;
         TAP_SHIFT_DR:   sib_shift_q <= sib_in;
-        TAP_UPDATE_DR:  sib_open_q  <= sib_shift_q;
-        default: ;
+        TAP_UPDATE_DR:  sib_open_q <= sib_shift_q;
+        default:        ;
       endcase
     end
   end

@@ -19,20 +19,20 @@ module lhs_tap_ctrl
 
   always_comb begin
     unique case (state_q)
-      TAP_RESET:      state_d = tms_i ? TAP_RESET     : TAP_IDLE;
+      TAP_RESET:      state_d = tms_i ? TAP_RESET : TAP_IDLE;
       TAP_IDLE:       state_d = tms_i ? TAP_SELECT_DR : TAP_IDLE;
       TAP_SELECT_DR:  state_d = tms_i ? TAP_SELECT_IR : TAP_CAPTURE_DR;
-      TAP_CAPTURE_DR: state_d = tms_i ? TAP_EXIT1_DR  : TAP_SHIFT_DR;
-      TAP_SHIFT_DR:   state_d = tms_i ? TAP_EXIT1_DR  : TAP_SHIFT_DR;
+      TAP_CAPTURE_DR: state_d = tms_i ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_SHIFT_DR:   state_d = tms_i ? TAP_EXIT1_DR : TAP_SHIFT_DR;
       TAP_EXIT1_DR:   state_d = tms_i ? TAP_UPDATE_DR : TAP_PAUSE_DR;
-      TAP_PAUSE_DR:   state_d = tms_i ? TAP_EXIT2_DR  : TAP_PAUSE_DR;
+      TAP_PAUSE_DR:   state_d = tms_i ? TAP_EXIT2_DR : TAP_PAUSE_DR;
       TAP_EXIT2_DR:   state_d = tms_i ? TAP_UPDATE_DR : TAP_SHIFT_DR;
       TAP_UPDATE_DR:  state_d = tms_i ? TAP_SELECT_DR : TAP_IDLE;
-      TAP_SELECT_IR:  state_d = tms_i ? TAP_RESET     : TAP_CAPTURE_IR;
-      TAP_CAPTURE_IR: state_d = tms_i ? TAP_EXIT1_IR  : TAP_SHIFT_IR;
-      TAP_SHIFT_IR:   state_d = tms_i ? TAP_EXIT1_IR  : TAP_SHIFT_IR;
+      TAP_SELECT_IR:  state_d = tms_i ? TAP_RESET : TAP_CAPTURE_IR;
+      TAP_CAPTURE_IR: state_d = tms_i ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_SHIFT_IR:   state_d = tms_i ? TAP_EXIT1_IR : TAP_SHIFT_IR;
       TAP_EXIT1_IR:   state_d = tms_i ? TAP_UPDATE_IR : TAP_PAUSE_IR;
-      TAP_PAUSE_IR:   state_d = tms_i ? TAP_EXIT2_IR  : TAP_PAUSE_IR;
+      TAP_PAUSE_IR:   state_d = tms_i ? TAP_EXIT2_IR : TAP_PAUSE_IR;
       TAP_EXIT2_IR:   state_d = tms_i ? TAP_UPDATE_IR : TAP_SHIFT_IR;
       TAP_UPDATE_IR:  state_d = tms_i ? TAP_SELECT_DR : TAP_IDLE;
       default:        state_d = TAP_RESET;
@@ -50,7 +50,7 @@ module lhs_tap_ctrl
   assign state_o = state_q;
 
   // Five clocks with TMS high reach Test-Logic-Reset from any state
-  `LHS_ASSERT(a_tms_reset, !($past(tms_i, 1) && $past(tms_i, 2) && $past(tms_i, 3)
-              && $past(tms_i, 4) && $past(tms_i, 5)) || (state_q == TAP_RESET), tck_i, trst_ni)
+  `LHS_ASSERT(a_tms_reset, !($past(tms_i, 1) && $past(tms_i, 2) && $past(tms_i, 3) && $past
+              (tms_i, 4) && $past(tms_i, 5)) || (state_q == TAP_RESET), tck_i, trst_ni)
 
 endmodule

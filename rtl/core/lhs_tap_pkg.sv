@@ -5,8 +5,8 @@
 
 package lhs_tap_pkg;
 
-  localparam int unsigned IR_W        = 5;
-  localparam int unsigned REG_DR_W    = 45;
+  localparam int unsigned IR_W = 5;
+  localparam int unsigned REG_DR_W = 45;
 
   // Version 1, part number 0x4C48, manufacturer field left for the integrator
   localparam logic [31:0] IDCODE_DEFAULT = 32'h14C4_8001;
@@ -42,15 +42,15 @@ package lhs_tap_pkg;
 
   // Register access data register, shifted least significant bit first
   typedef struct packed {
-    logic                         write;
-    logic [11:0]                  addr;
-    logic [31:0]                  data;
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] data;
   } tap_reg_dr_t;
 
   // Result of a register access, returned through the crossing
   typedef struct packed {
-    logic                         error;
-    logic [31:0]                  data;
+    logic        error;
+    logic [31:0] data;
   } tap_resp_t;
 
 endpackage

@@ -11,28 +11,28 @@ module lhs_eng
   parameter int unsigned PART = 0
 ) (
   // Partition clock and resets
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  por_ni,
-  input  logic                  test_en_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic por_ni,
+  input logic test_en_i,
 
   // Link to the central controller
-  input  link_fwd_t             down_fwd_i,
-  output link_bwd_t             down_bwd_o,
-  output link_fwd_t             up_fwd_o,
-  input  link_bwd_t             up_bwd_i,
+  input  link_fwd_t down_fwd_i,
+  output link_bwd_t down_bwd_o,
+  output link_fwd_t up_fwd_o,
+  input  link_bwd_t up_bwd_i,
 
   // Debug segment
-  input  logic                  tck_i,
-  input  logic                  trst_ni,
-  input  lhs_dbg_req_t          dbg_req_i,
-  output logic                  dbg_tdo_o,
+  input  logic         tck_i,
+  input  logic         trst_ni,
+  input  lhs_dbg_req_t dbg_req_i,
+  output logic         dbg_tdo_o,
 
   // Partition sequencing
-  output logic                  quiesce_req_o,
-  input  logic                  quiesce_ack_i,
-  output logic                  clamp_o,
-  output logic                  part_reset_o,
+  output logic quiesce_req_o,
+  input  logic quiesce_ack_i,
+  output logic clamp_o,
+  output logic part_reset_o,
 
   // Scan and capture
   output logic                  scan_en_o,
@@ -52,160 +52,160 @@ module lhs_eng
   logic trst_n;
 
   lhs_reset_sync u_rst_sync (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .test_en_i (test_en_i),
-    .rst_no    (rst_n)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_en_i(test_en_i),
+    .rst_no   (rst_n)
   );
 
   lhs_reset_sync u_por_sync (
-    .clk_i     (clk_i),
-    .rst_ni    (por_ni),
-    .test_en_i (test_en_i),
-    .rst_no    (por_n)
+    .clk_i    (clk_i),
+    .rst_ni   (por_ni),
+    .test_en_i(test_en_i),
+    .rst_no   (por_n)
   );
 
   lhs_reset_sync u_trst_sync (
-    .clk_i     (tck_i),
-    .rst_ni    (trst_ni),
-    .test_en_i (test_en_i),
-    .rst_no    (trst_n)
+    .clk_i    (tck_i),
+    .rst_ni   (trst_ni),
+    .test_en_i(test_en_i),
+    .rst_no   (trst_n)
   );
 
   // ===========================================================================
   // Internal signals
   // ===========================================================================
 
-  lhs_eng_cfg_t          cfg;
-  logic                  cfg_active;
-  logic                  load;
-  logic                  link_up;
-  logic                  start;
-  logic                  start_ok;
-  logic [TAG_W-1:0]      start_tag;
-  logic                  rate_set;
-  rate_msg_t             rate_msg;
-  logic                  abort;
-  logic                  release_msg;
-  logic                  live;
-  logic                  abortable;
-  logic [TAG_W-1:0]      live_tag;
-  logic [SEQ_W-1:0]      epoch;
-  logic                  session_end;
+  lhs_eng_cfg_t                  cfg;
+  logic                          cfg_active;
+  logic                          load;
+  logic                          link_up;
+  logic                          start;
+  logic                          start_ok;
+  logic         [     TAG_W-1:0] start_tag;
+  logic                          rate_set;
+  rate_msg_t                     rate_msg;
+  logic                          abort;
+  logic                          release_msg;
+  logic                          live;
+  logic                          abortable;
+  logic         [     TAG_W-1:0] live_tag;
+  logic         [     SEQ_W-1:0] epoch;
+  logic                          session_end;
 
-  logic                  seed_wr_valid;
-  logic [63:0]           seed_wr_data;
-  logic                  seed_wr_ready;
-  logic                  mask_wr_valid;
-  logic [63:0]           mask_wr_data;
-  logic                  exp_wr_valid;
-  logic [63:0]           exp_wr_data;
-  logic                  seed_credit;
-  logic                  exp_credit;
+  logic                          seed_wr_valid;
+  logic         [          63:0] seed_wr_data;
+  logic                          seed_wr_ready;
+  logic                          mask_wr_valid;
+  logic         [          63:0] mask_wr_data;
+  logic                          exp_wr_valid;
+  logic         [          63:0] exp_wr_data;
+  logic                          seed_credit;
+  logic                          exp_credit;
 
-  logic                  loaded;
-  logic                  stall;
-  logic                  aborted_req;
-  status_e               aborted_status;
-  logic                  aborted_no_effect;
-  logic                  report_req;
-  lhs_record_t           record;
-  logic                  report_done;
+  logic                          loaded;
+  logic                          stall;
+  logic                          aborted_req;
+  status_e                       aborted_status;
+  logic                          aborted_no_effect;
+  logic                          report_req;
+  lhs_record_t                   record;
+  logic                          report_done;
 
-  logic                  run_req;
-  logic                  abort_req;
-  logic                  release_req;
+  logic                          run_req;
+  logic                          abort_req;
+  logic                          release_req;
 
-  logic                  occ_enable;
-  rate_t                 rate_req;
-  rate_t                 rate_in_force;
-  logic                  apply;
-  logic                  op_valid;
-  logic                  op_capture;
-  logic                  take;
-  logic                  period_end;
-  logic                  occ_busy;
-  logic                  occ_scan_en;
-  logic [NUM_GROUPS-1:0] occ_shift_en;
-  logic                  occ_capture_full;
-  logic                  occ_capture_half;
+  logic                          occ_enable;
+  rate_t                         rate_req;
+  rate_t                         rate_in_force;
+  logic                          apply;
+  logic                          op_valid;
+  logic                          op_capture;
+  logic                          take;
+  logic                          period_end;
+  logic                          occ_busy;
+  logic                          occ_scan_en;
+  logic         [NUM_GROUPS-1:0] occ_shift_en;
+  logic                          occ_capture_full;
+  logic                          occ_capture_half;
 
-  logic                  pattern;
-  logic                  stim_step;
-  logic                  seed_ready;
-  logic [NUM_CHAINS-1:0] stim_chain_in;
-  logic [PRPG_W-1:0]     stim_prpg;
-  logic [63:0]           mask_seed;
-  logic                  flush_active;
-  logic                  flush_bit;
+  logic                          pattern;
+  logic                          stim_step;
+  logic                          seed_ready;
+  logic         [NUM_CHAINS-1:0] stim_chain_in;
+  logic         [    PRPG_W-1:0] stim_prpg;
+  logic         [          63:0] mask_seed;
+  logic                          flush_active;
+  logic                          flush_bit;
 
-  logic                  unload;
-  logic                  resp_step;
-  logic                  pattern_done;
-  logic                  last;
-  logic                  mask_seed_load;
-  logic                  window_full;
-  logic                  compared_all;
-  logic                  fail;
-  logic [PATTERN_W-1:0]  fail_window;
-  logic [PATTERN_W-1:0]  windows;
-  logic [MISR_W-1:0]     misr;
+  logic                          unload;
+  logic                          resp_step;
+  logic                          pattern_done;
+  logic                          last;
+  logic                          mask_seed_load;
+  logic                          window_full;
+  logic                          compared_all;
+  logic                          fail;
+  logic         [ PATTERN_W-1:0] fail_window;
+  logic         [ PATTERN_W-1:0] windows;
+  logic         [    MISR_W-1:0] misr;
 
-  logic [3:0]            ctrl_state;
-  logic [PATTERN_W-1:0]  pattern_count;
-  logic                  stalled;
+  logic         [           3:0] ctrl_state;
+  logic         [ PATTERN_W-1:0] pattern_count;
+  logic                          stalled;
 
   // ===========================================================================
   // Partition sequencer
   // ===========================================================================
 
-  iso_state_e iso_state;
-  logic       iso_held;
-  logic       iso_timeout;
-  logic       iso_engine_reset;
-  logic       iso_live;
-  logic       iso_ack_seen;
+  iso_state_e                    iso_state;
+  logic                          iso_held;
+  logic                          iso_timeout;
+  logic                          iso_engine_reset;
+  logic                          iso_live;
+  logic                          iso_ack_seen;
 
   lhs_iso u_iso (
-    .clk_i          (clk_i),
-    .por_ni         (por_n),
-    .eng_rst_ni     (rst_n),
-    .run_req_i      (run_req),
-    .abort_req_i    (abort_req),
-    .release_req_i  (release_req),
-    .quiesce_req_o  (quiesce_req_o),
-    .quiesce_ack_i  (quiesce_ack_i),
-    .clamp_o        (clamp_o),
-    .part_reset_o   (part_reset_o),
-    .scan_en_i      (occ_scan_en),
-    .shift_en_i     (occ_shift_en),
-    .capture_full_i (occ_capture_full),
-    .capture_half_i (occ_capture_half),
-    .scan_en_o      (scan_en_o),
-    .shift_en_o     (shift_en_o),
-    .capture_full_o (capture_full_o),
-    .capture_half_o (capture_half_o),
-    .state_o        (iso_state),
-    .held_o         (iso_held),
-    .timeout_o      (iso_timeout),
-    .engine_reset_o (iso_engine_reset),
-    .live_o         (iso_live),
-    .ack_seen_o     (iso_ack_seen)
+    .clk_i         (clk_i),
+    .por_ni        (por_n),
+    .eng_rst_ni    (rst_n),
+    .run_req_i     (run_req),
+    .abort_req_i   (abort_req),
+    .release_req_i (release_req),
+    .quiesce_req_o (quiesce_req_o),
+    .quiesce_ack_i (quiesce_ack_i),
+    .clamp_o       (clamp_o),
+    .part_reset_o  (part_reset_o),
+    .scan_en_i     (occ_scan_en),
+    .shift_en_i    (occ_shift_en),
+    .capture_full_i(occ_capture_full),
+    .capture_half_i(occ_capture_half),
+    .scan_en_o     (scan_en_o),
+    .shift_en_o    (shift_en_o),
+    .capture_full_o(capture_full_o),
+    .capture_half_o(capture_half_o),
+    .state_o       (iso_state),
+    .held_o        (iso_held),
+    .timeout_o     (iso_timeout),
+    .engine_reset_o(iso_engine_reset),
+    .live_o        (iso_live),
+    .ack_seen_o    (iso_ack_seen)
   );
 
   // The sequencer is reset by por_ni alone, so its state is resampled here
   localparam int unsigned ISO_VIEW_W = 8;
 
-  logic [ISO_VIEW_W-1:0] iso_view;
-  iso_msg_t              iso_status;
+  logic     [ISO_VIEW_W-1:0] iso_view;
+  iso_msg_t                  iso_status;
 
   lhs_sync #(
-    .WIDTH (ISO_VIEW_W)
+    .WIDTH(ISO_VIEW_W)
   ) u_iso_view (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .d_i    ({iso_live, iso_held, iso_timeout, iso_engine_reset, iso_state}),
-    .q_o    (iso_view)
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .d_i   ({iso_live, iso_held, iso_timeout, iso_engine_reset, iso_state}),
+    .q_o   (iso_view)
   );
 
   always_comb begin
@@ -222,49 +222,49 @@ module lhs_eng
   // ===========================================================================
 
   lhs_eng_link u_link (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .down_fwd_i          (down_fwd_i),
-    .down_bwd_o          (down_bwd_o),
-    .up_fwd_o            (up_fwd_o),
-    .up_bwd_i            (up_bwd_i),
-    .link_up_o           (link_up),
-    .cfg_o               (cfg),
-    .cfg_active_o        (cfg_active),
-    .load_o              (load),
-    .start_o             (start),
-    .start_ok_o          (start_ok),
-    .start_tag_o         (start_tag),
-    .rate_set_o          (rate_set),
-    .rate_msg_o          (rate_msg),
-    .abort_o             (abort),
-    .release_o           (release_msg),
-    .live_i              (live),
-    .abortable_i         (abortable),
-    .live_tag_i          (live_tag),
-    .epoch_i             (epoch),
-    .session_end_i       (session_end),
-    .apply_i             (apply),
-    .apply_rate_i        (rate_req),
-    .rate_in_force_i     (rate_in_force),
-    .seed_wr_valid_o     (seed_wr_valid),
-    .seed_wr_data_o      (seed_wr_data),
-    .seed_wr_ready_i     (seed_wr_ready),
-    .mask_wr_valid_o     (mask_wr_valid),
-    .mask_wr_data_o      (mask_wr_data),
-    .exp_wr_valid_o      (exp_wr_valid),
-    .exp_wr_data_o       (exp_wr_data),
-    .seed_credit_i       (seed_credit),
-    .exp_credit_i        (exp_credit),
-    .iso_status_i        (iso_status),
-    .loaded_i            (loaded),
-    .stall_i             (stall),
-    .aborted_req_i       (aborted_req),
-    .aborted_status_i    (aborted_status),
-    .aborted_no_effect_i (aborted_no_effect),
-    .report_req_i        (report_req),
-    .record_i            (record),
-    .report_done_o       (report_done)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .down_fwd_i         (down_fwd_i),
+    .down_bwd_o         (down_bwd_o),
+    .up_fwd_o           (up_fwd_o),
+    .up_bwd_i           (up_bwd_i),
+    .link_up_o          (link_up),
+    .cfg_o              (cfg),
+    .cfg_active_o       (cfg_active),
+    .load_o             (load),
+    .start_o            (start),
+    .start_ok_o         (start_ok),
+    .start_tag_o        (start_tag),
+    .rate_set_o         (rate_set),
+    .rate_msg_o         (rate_msg),
+    .abort_o            (abort),
+    .release_o          (release_msg),
+    .live_i             (live),
+    .abortable_i        (abortable),
+    .live_tag_i         (live_tag),
+    .epoch_i            (epoch),
+    .session_end_i      (session_end),
+    .apply_i            (apply),
+    .apply_rate_i       (rate_req),
+    .rate_in_force_i    (rate_in_force),
+    .seed_wr_valid_o    (seed_wr_valid),
+    .seed_wr_data_o     (seed_wr_data),
+    .seed_wr_ready_i    (seed_wr_ready),
+    .mask_wr_valid_o    (mask_wr_valid),
+    .mask_wr_data_o     (mask_wr_data),
+    .exp_wr_valid_o     (exp_wr_valid),
+    .exp_wr_data_o      (exp_wr_data),
+    .seed_credit_i      (seed_credit),
+    .exp_credit_i       (exp_credit),
+    .iso_status_i       (iso_status),
+    .loaded_i           (loaded),
+    .stall_i            (stall),
+    .aborted_req_i      (aborted_req),
+    .aborted_status_i   (aborted_status),
+    .aborted_no_effect_i(aborted_no_effect),
+    .report_req_i       (report_req),
+    .record_i           (record),
+    .report_done_o      (report_done)
   );
 
   // ===========================================================================
@@ -272,68 +272,68 @@ module lhs_eng
   // ===========================================================================
 
   lhs_eng_ctrl #(
-    .PART (PART)
+    .PART(PART)
   ) u_ctrl (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .cfg_i               (cfg),
-    .link_up_i           (link_up),
-    .start_i             (start),
-    .start_ok_i          (start_ok),
-    .start_tag_i         (start_tag),
-    .rate_set_i          (rate_set),
-    .rate_msg_i          (rate_msg),
-    .abort_i             (abort),
-    .release_i           (release_msg),
-    .live_o              (live),
-    .abortable_o         (abortable),
-    .tag_o               (live_tag),
-    .epoch_o             (epoch),
-    .session_end_o       (session_end),
-    .iso_state_i         (iso_status.state),
-    .iso_held_i          (iso_status.held),
-    .iso_timeout_i       (iso_status.timeout),
-    .run_req_o           (run_req),
-    .abort_req_o         (abort_req),
-    .release_req_o       (release_req),
-    .occ_enable_o        (occ_enable),
-    .rate_req_o          (rate_req),
-    .op_valid_o          (op_valid),
-    .op_capture_o        (op_capture),
-    .take_i              (take),
-    .period_end_i        (period_end),
-    .occ_busy_i          (occ_busy),
-    .apply_i             (apply),
-    .rate_in_force_i     (rate_in_force),
-    .shift_en_i          (occ_shift_en),
-    .chain_out_i         (chain_out_i),
-    .pattern_o           (pattern),
-    .stim_step_o         (stim_step),
-    .seed_ready_i        (seed_ready),
-    .flush_active_o      (flush_active),
-    .flush_bit_o         (flush_bit),
-    .unload_o            (unload),
-    .resp_step_o         (resp_step),
-    .pattern_done_o      (pattern_done),
-    .last_o              (last),
-    .mask_seed_load_o    (mask_seed_load),
-    .window_full_i       (window_full),
-    .compared_all_i      (compared_all),
-    .fail_i              (fail),
-    .fail_window_i       (fail_window),
-    .windows_i           (windows),
-    .misr_i              (misr),
-    .loaded_o            (loaded),
-    .stall_o             (stall),
-    .aborted_req_o       (aborted_req),
-    .aborted_status_o    (aborted_status),
-    .aborted_no_effect_o (aborted_no_effect),
-    .report_req_o        (report_req),
-    .record_o            (record),
-    .report_done_i       (report_done),
-    .state_o             (ctrl_state),
-    .pattern_count_o     (pattern_count),
-    .stalled_o           (stalled)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .cfg_i              (cfg),
+    .link_up_i          (link_up),
+    .start_i            (start),
+    .start_ok_i         (start_ok),
+    .start_tag_i        (start_tag),
+    .rate_set_i         (rate_set),
+    .rate_msg_i         (rate_msg),
+    .abort_i            (abort),
+    .release_i          (release_msg),
+    .live_o             (live),
+    .abortable_o        (abortable),
+    .tag_o              (live_tag),
+    .epoch_o            (epoch),
+    .session_end_o      (session_end),
+    .iso_state_i        (iso_status.state),
+    .iso_held_i         (iso_status.held),
+    .iso_timeout_i      (iso_status.timeout),
+    .run_req_o          (run_req),
+    .abort_req_o        (abort_req),
+    .release_req_o      (release_req),
+    .occ_enable_o       (occ_enable),
+    .rate_req_o         (rate_req),
+    .op_valid_o         (op_valid),
+    .op_capture_o       (op_capture),
+    .take_i             (take),
+    .period_end_i       (period_end),
+    .occ_busy_i         (occ_busy),
+    .apply_i            (apply),
+    .rate_in_force_i    (rate_in_force),
+    .shift_en_i         (occ_shift_en),
+    .chain_out_i        (chain_out_i),
+    .pattern_o          (pattern),
+    .stim_step_o        (stim_step),
+    .seed_ready_i       (seed_ready),
+    .flush_active_o     (flush_active),
+    .flush_bit_o        (flush_bit),
+    .unload_o           (unload),
+    .resp_step_o        (resp_step),
+    .pattern_done_o     (pattern_done),
+    .last_o             (last),
+    .mask_seed_load_o   (mask_seed_load),
+    .window_full_i      (window_full),
+    .compared_all_i     (compared_all),
+    .fail_i             (fail),
+    .fail_window_i      (fail_window),
+    .windows_i          (windows),
+    .misr_i             (misr),
+    .loaded_o           (loaded),
+    .stall_o            (stall),
+    .aborted_req_o      (aborted_req),
+    .aborted_status_o   (aborted_status),
+    .aborted_no_effect_o(aborted_no_effect),
+    .report_req_o       (report_req),
+    .record_o           (record),
+    .report_done_i      (report_done),
+    .state_o            (ctrl_state),
+    .pattern_count_o    (pattern_count),
+    .stalled_o          (stalled)
   );
 
   // ===========================================================================
@@ -354,10 +354,10 @@ module lhs_eng
   end
 
   lhs_clk_gate u_dp_gate (
-    .clk_i     (clk_i),
-    .en_i      (dp_en_q),
-    .test_en_i (test_en_i),
-    .clk_o     (dp_clk)
+    .clk_i    (clk_i),
+    .en_i     (dp_en_q),
+    .test_en_i(test_en_i),
+    .clk_o    (dp_clk)
   );
 
   // ===========================================================================
@@ -365,24 +365,24 @@ module lhs_eng
   // ===========================================================================
 
   lhs_occ u_occ (
-    .clk_i          (dp_clk),
-    .rst_ni         (rst_n),
-    .dead_before_i  (cfg.dead_before),
-    .dead_after_i   (cfg.dead_after),
-    .order_i        (cfg.order),
-    .enable_i       (occ_enable),
-    .rate_i         (rate_req),
-    .rate_o         (rate_in_force),
-    .apply_o        (apply),
-    .op_valid_i     (op_valid),
-    .op_capture_i   (op_capture),
-    .take_o         (take),
-    .period_end_o   (period_end),
-    .busy_o         (occ_busy),
-    .scan_en_o      (occ_scan_en),
-    .shift_en_o     (occ_shift_en),
-    .capture_full_o (occ_capture_full),
-    .capture_half_o (occ_capture_half)
+    .clk_i         (dp_clk),
+    .rst_ni        (rst_n),
+    .dead_before_i (cfg.dead_before),
+    .dead_after_i  (cfg.dead_after),
+    .order_i       (cfg.order),
+    .enable_i      (occ_enable),
+    .rate_i        (rate_req),
+    .rate_o        (rate_in_force),
+    .apply_o       (apply),
+    .op_valid_i    (op_valid),
+    .op_capture_i  (op_capture),
+    .take_o        (take),
+    .period_end_o  (period_end),
+    .busy_o        (occ_busy),
+    .scan_en_o     (occ_scan_en),
+    .shift_en_o    (occ_shift_en),
+    .capture_full_o(occ_capture_full),
+    .capture_half_o(occ_capture_half)
   );
 
   // ===========================================================================
@@ -390,46 +390,46 @@ module lhs_eng
   // ===========================================================================
 
   lhs_stim u_stim (
+    .clk_i          (dp_clk),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .load_i         (load),
+    .pattern_i      (pattern),
+    .step_i         (stim_step),
+    .chain_in_o     (stim_chain_in),
+    .prpg_o         (stim_prpg),
+    .seed_wr_valid_i(seed_wr_valid),
+    .seed_wr_data_i (seed_wr_data),
+    .seed_wr_ready_o(seed_wr_ready),
+    .seed_ready_o   (seed_ready),
+    .mask_seed_o    (mask_seed),
+    .seed_credit_o  (seed_credit)
+  );
+
+  lhs_resp u_resp (
     .clk_i           (dp_clk),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
     .load_i          (load),
-    .pattern_i       (pattern),
-    .step_i          (stim_step),
-    .chain_in_o      (stim_chain_in),
-    .prpg_o          (stim_prpg),
-    .seed_wr_valid_i (seed_wr_valid),
-    .seed_wr_data_i  (seed_wr_data),
-    .seed_wr_ready_o (seed_wr_ready),
-    .seed_ready_o    (seed_ready),
-    .mask_seed_o     (mask_seed),
-    .seed_credit_o   (seed_credit)
-  );
-
-  lhs_resp u_resp (
-    .clk_i            (dp_clk),
-    .rst_ni           (rst_n),
-    .cfg_i            (cfg),
-    .load_i           (load),
-    .chain_out_i      (chain_out_i),
-    .shift_en_i       (occ_shift_en),
-    .unload_i         (unload),
-    .step_i           (resp_step),
-    .pattern_done_i   (pattern_done),
-    .last_i           (last),
-    .mask_seed_i      (mask_seed),
-    .mask_seed_load_i (mask_seed_load),
-    .mask_wr_valid_i  (mask_wr_valid),
-    .mask_wr_data_i   (mask_wr_data),
-    .exp_wr_valid_i   (exp_wr_valid),
-    .exp_wr_data_i    (exp_wr_data),
-    .exp_credit_o     (exp_credit),
-    .window_full_o    (window_full),
-    .misr_o           (misr),
-    .fail_o           (fail),
-    .fail_window_o    (fail_window),
-    .windows_o        (windows),
-    .compared_all_o   (compared_all)
+    .chain_out_i     (chain_out_i),
+    .shift_en_i      (occ_shift_en),
+    .unload_i        (unload),
+    .step_i          (resp_step),
+    .pattern_done_i  (pattern_done),
+    .last_i          (last),
+    .mask_seed_i     (mask_seed),
+    .mask_seed_load_i(mask_seed_load),
+    .mask_wr_valid_i (mask_wr_valid),
+    .mask_wr_data_i  (mask_wr_data),
+    .exp_wr_valid_i  (exp_wr_valid),
+    .exp_wr_data_i   (exp_wr_data),
+    .exp_credit_o    (exp_credit),
+    .window_full_o   (window_full),
+    .misr_o          (misr),
+    .fail_o          (fail),
+    .fail_window_o   (fail_window),
+    .windows_o       (windows),
+    .compared_all_o  (compared_all)
   );
 
   // Flush data replaces the phase shifter while the flush runs
@@ -443,22 +443,32 @@ module lhs_eng
 
   logic [DBG_W-1:0] snapshot;
 
-  assign snapshot = {misr,
-                     stim_prpg,
-                     11'd0, pattern_count,
-                     2'd0, iso_status.engine_reset, iso_status.timeout, iso_status.held,
-                     stalled, rate_in_force.pause, live, iso_status.state, ctrl_state};
+  assign snapshot = {
+    misr,
+    stim_prpg,
+    11'd0,
+    pattern_count,
+    2'd0,
+    iso_status.engine_reset,
+    iso_status.timeout,
+    iso_status.held,
+    stalled,
+    rate_in_force.pause,
+    live,
+    iso_status.state,
+    ctrl_state
+  };
 
   lhs_eng_dbg #(
-    .WIDTH (DBG_W)
+    .WIDTH(DBG_W)
   ) u_dbg (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .snapshot_i (snapshot),
-    .tck_i      (tck_i),
-    .trst_ni    (trst_n),
-    .dbg_req_i  (dbg_req_i),
-    .dbg_tdo_o  (dbg_tdo_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .snapshot_i(snapshot),
+    .tck_i     (tck_i),
+    .trst_ni   (trst_n),
+    .dbg_req_i (dbg_req_i),
+    .dbg_tdo_o (dbg_tdo_o)
   );
 
   // ===========================================================================
@@ -469,8 +479,8 @@ module lhs_eng
 
   assign scan_active = scan_en_o || (|shift_en_o) || capture_full_o || capture_half_o;
 
-  `LHS_ASSERT(a_scan_isolated, scan_active |-> clamp_o && iso_ack_seen && quiesce_req_o,
-              clk_i, por_n)
+  `LHS_ASSERT(a_scan_isolated, scan_active |-> clamp_o && iso_ack_seen && quiesce_req_o, clk_i,
+              por_n)
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
   `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o) |-> scan_en_o, clk_i, por_n)
 

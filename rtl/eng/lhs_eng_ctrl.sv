@@ -10,82 +10,82 @@ module lhs_eng_ctrl
 #(
   parameter int unsigned PART = 0
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Configuration and control events from the link end
-  input  lhs_eng_cfg_t          cfg_i,
-  input  logic                  link_up_i,
-  input  logic                  start_i,
-  input  logic                  start_ok_i,
-  input  logic [TAG_W-1:0]      start_tag_i,
-  input  logic                  rate_set_i,
-  input  rate_msg_t             rate_msg_i,
-  input  logic                  abort_i,
-  input  logic                  release_i,
+  input lhs_eng_cfg_t             cfg_i,
+  input logic                     link_up_i,
+  input logic                     start_i,
+  input logic                     start_ok_i,
+  input logic         [TAG_W-1:0] start_tag_i,
+  input logic                     rate_set_i,
+  input rate_msg_t                rate_msg_i,
+  input logic                     abort_i,
+  input logic                     release_i,
 
   // Session state for the link end
-  output logic                  live_o,
-  output logic                  abortable_o,
-  output logic [TAG_W-1:0]      tag_o,
-  output logic [SEQ_W-1:0]      epoch_o,
-  output logic                  session_end_o,
+  output logic             live_o,
+  output logic             abortable_o,
+  output logic [TAG_W-1:0] tag_o,
+  output logic [SEQ_W-1:0] epoch_o,
+  output logic             session_end_o,
 
   // Partition sequencer, as seen through the synchronizer
-  input  iso_state_e            iso_state_i,
-  input  logic                  iso_held_i,
-  input  logic                  iso_timeout_i,
-  output logic                  run_req_o,
-  output logic                  abort_req_o,
-  output logic                  release_req_o,
+  input  iso_state_e iso_state_i,
+  input  logic       iso_held_i,
+  input  logic       iso_timeout_i,
+  output logic       run_req_o,
+  output logic       abort_req_o,
+  output logic       release_req_o,
 
   // Clock controller
-  output logic                  occ_enable_o,
-  output rate_t                 rate_req_o,
-  output logic                  op_valid_o,
-  output logic                  op_capture_o,
-  input  logic                  take_i,
-  input  logic                  period_end_i,
-  input  logic                  occ_busy_i,
-  input  logic                  apply_i,
-  input  rate_t                 rate_in_force_i,
-  input  logic [NUM_GROUPS-1:0] shift_en_i,
-  input  logic [NUM_CHAINS-1:0] chain_out_i,
+  output logic                   occ_enable_o,
+  output rate_t                  rate_req_o,
+  output logic                   op_valid_o,
+  output logic                   op_capture_o,
+  input  logic                   take_i,
+  input  logic                   period_end_i,
+  input  logic                   occ_busy_i,
+  input  logic                   apply_i,
+  input  rate_t                  rate_in_force_i,
+  input  logic  [NUM_GROUPS-1:0] shift_en_i,
+  input  logic  [NUM_CHAINS-1:0] chain_out_i,
 
   // Stimulus
-  output logic                  pattern_o,
-  output logic                  stim_step_o,
-  input  logic                  seed_ready_i,
-  output logic                  flush_active_o,
-  output logic                  flush_bit_o,
+  output logic pattern_o,
+  output logic stim_step_o,
+  input  logic seed_ready_i,
+  output logic flush_active_o,
+  output logic flush_bit_o,
 
   // Response
-  output logic                  unload_o,
-  output logic                  resp_step_o,
-  output logic                  pattern_done_o,
-  output logic                  last_o,
-  output logic                  mask_seed_load_o,
-  input  logic                  window_full_i,
-  input  logic                  compared_all_i,
-  input  logic                  fail_i,
-  input  logic [PATTERN_W-1:0]  fail_window_i,
-  input  logic [PATTERN_W-1:0]  windows_i,
-  input  logic [MISR_W-1:0]     misr_i,
+  output logic                 unload_o,
+  output logic                 resp_step_o,
+  output logic                 pattern_done_o,
+  output logic                 last_o,
+  output logic                 mask_seed_load_o,
+  input  logic                 window_full_i,
+  input  logic                 compared_all_i,
+  input  logic                 fail_i,
+  input  logic [PATTERN_W-1:0] fail_window_i,
+  input  logic [PATTERN_W-1:0] windows_i,
+  input  logic [   MISR_W-1:0] misr_i,
 
   // Reports
-  output logic                  loaded_o,
-  output logic                  stall_o,
-  output logic                  aborted_req_o,
-  output status_e               aborted_status_o,
-  output logic                  aborted_no_effect_o,
-  output logic                  report_req_o,
-  output lhs_record_t           record_o,
-  input  logic                  report_done_i,
+  output logic        loaded_o,
+  output logic        stall_o,
+  output logic        aborted_req_o,
+  output status_e     aborted_status_o,
+  output logic        aborted_no_effect_o,
+  output logic        report_req_o,
+  output lhs_record_t record_o,
+  input  logic        report_done_i,
 
   // Debug view
-  output logic [3:0]            state_o,
-  output logic [PATTERN_W-1:0]  pattern_count_o,
-  output logic                  stalled_o
+  output logic [          3:0] state_o,
+  output logic [PATTERN_W-1:0] pattern_count_o,
+  output logic                 stalled_o
 );
 
   // ===========================================================================
@@ -109,65 +109,65 @@ module lhs_eng_ctrl
   } ctrl_state_e;
 
   localparam int unsigned COUNT16_W = 16;
-  localparam int unsigned CYCLES_W  = 32;
-  localparam int unsigned TIMER_W   = 5;
-  localparam int unsigned SETTLE_W  = 2;
-  localparam rate_t       RATE_PAUSED = '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
+  localparam int unsigned CYCLES_W = 32;
+  localparam int unsigned TIMER_W = 5;
+  localparam int unsigned SETTLE_W = 2;
+  localparam rate_t RATE_PAUSED = '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
 
-  ctrl_state_e            state_q;
-  ctrl_state_e            state_d;
-  logic [TAG_W-1:0]       tag_q;
-  logic [SEQ_W-1:0]       epoch_q;
-  rate_t                  rate_req_q;
-  logic                   self_pause_q;
-  logic                   granted_q;
-  logic                   running_q;
-  status_e                abort_status_q;
-  status_e                abort_status_d;
-  logic                   run_req_q;
-  logic                   abort_req_q;
-  logic                   release_q;
-  logic                   start_bad_q;
+  ctrl_state_e                   state_q;
+  ctrl_state_e                   state_d;
+  logic        [      TAG_W-1:0] tag_q;
+  logic        [      SEQ_W-1:0] epoch_q;
+  rate_t                         rate_req_q;
+  logic                          self_pause_q;
+  logic                          granted_q;
+  logic                          running_q;
+  status_e                       abort_status_q;
+  status_e                       abort_status_d;
+  logic                          run_req_q;
+  logic                          abort_req_q;
+  logic                          release_q;
+  logic                          start_bad_q;
 
   // Block being shifted
-  logic [CHAIN_LEN_W-1:0] shift_q;
-  logic [CHAIN_LEN_W-1:0] shift_last_q;
-  logic                   last_shift_q;
-  logic                   last_running_q;
-  logic                   blk_load_q;
-  logic                   blk_unload_q;
-  logic                   blk_flush_q;
-  logic                   blk_final_q;
-  logic                   op_valid_q;
-  logic                   op_capture_q;
+  logic        [CHAIN_LEN_W-1:0] shift_q;
+  logic        [CHAIN_LEN_W-1:0] shift_last_q;
+  logic                          last_shift_q;
+  logic                          last_running_q;
+  logic                          blk_load_q;
+  logic                          blk_unload_q;
+  logic                          blk_flush_q;
+  logic                          blk_final_q;
+  logic                          op_valid_q;
+  logic                          op_capture_q;
 
   // Patterns and windows
-  logic [PATTERN_W-1:0]   pattern_q;
-  logic                   all_done_q;
-  logic [PATTERN_W-1:0]   window_mask_q;
-  logic                   window_close_q;
-  logic                   pattern_done_q;
-  logic                   last_q;
-  logic [SETTLE_W-1:0]    settle_q;
+  logic        [  PATTERN_W-1:0] pattern_q;
+  logic                          all_done_q;
+  logic        [  PATTERN_W-1:0] window_mask_q;
+  logic                          window_close_q;
+  logic                          pattern_done_q;
+  logic                          last_q;
+  logic        [   SETTLE_W-1:0] settle_q;
 
   // Stall and record counters
-  logic                   stall_active_q;
-  logic [TIMER_W-1:0]     stall_timer_q;
-  logic [COUNT16_W-1:0]   stalls_q;
-  logic [COUNT16_W-1:0]   throttles_q;
-  logic [CYCLES_W-1:0]    cycles_q;
-  logic                   cycles_run_q;
+  logic                          stall_active_q;
+  logic        [    TIMER_W-1:0] stall_timer_q;
+  logic        [  COUNT16_W-1:0] stalls_q;
+  logic        [  COUNT16_W-1:0] throttles_q;
+  logic        [   CYCLES_W-1:0] cycles_q;
+  logic                          cycles_run_q;
 
-  logic                   abortable;
-  logic                   abort_now;
-  logic                   block_end;
-  logic                   arm_final;
-  logic                   arm_closes;
-  logic                   arm_blocked;
-  logic                   arm_paused;
-  logic                   arm_go;
-  logic                   self_pause;
-  logic                   rate_lowered;
+  logic                          abortable;
+  logic                          abort_now;
+  logic                          block_end;
+  logic                          arm_final;
+  logic                          arm_closes;
+  logic                          arm_blocked;
+  logic                          arm_paused;
+  logic                          arm_go;
+  logic                          self_pause;
+  logic                          rate_lowered;
 
   // Once the final compare is done the partition is being returned, so an
   // abort no longer touches it and the session ends with DONE.
@@ -206,12 +206,12 @@ module lhs_eng_ctrl
   // Pattern boundary
   // ===========================================================================
 
-  assign arm_final   = all_done_q;
-  assign arm_closes  = arm_final || window_close_q;
+  assign arm_final = all_done_q;
+  assign arm_closes = arm_final || window_close_q;
   assign arm_blocked = (!arm_final && cfg_i.reseed && !seed_ready_i)
                     || (arm_closes && window_full_i);
-  assign arm_paused  = rate_req_q.pause || rate_in_force_i.pause;
-  assign arm_go      = (state_q == C_ARM) && !arm_paused && !arm_blocked;
+  assign arm_paused = rate_req_q.pause || rate_in_force_i.pause;
+  assign arm_go = (state_q == C_ARM) && !arm_paused && !arm_blocked;
   // A raise taken during the stall can lower d below the time already
   // stalled, so the bound is a threshold and not a single timer value
   assign self_pause  = (state_q == C_ARM) && !arm_paused && arm_blocked && stall_active_q
@@ -505,18 +505,18 @@ module lhs_eng_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_active_q <= 1'b0;
-      stall_timer_q  <= '0;
-      stalls_q       <= '0;
-      throttles_q    <= '0;
+      stall_active_q   <= 1'b0;
+      stall_timer_q    <= '0;
+      stalls_q         <= '0;
+      throttles_q      <= '0;
       cycles_q         <= '0;
       cycles_low_max_q <= 1'b0;
       cycles_run_q     <= 1'b0;
     end else if ((state_q == C_IDLE) && start_i) begin
-      stall_active_q <= 1'b0;
-      stall_timer_q  <= '0;
-      stalls_q       <= '0;
-      throttles_q    <= '0;
+      stall_active_q   <= 1'b0;
+      stall_timer_q    <= '0;
+      stalls_q         <= '0;
+      throttles_q      <= '0;
       cycles_q         <= '0;
       cycles_low_max_q <= 1'b0;
       cycles_run_q     <= 1'b0;
@@ -527,7 +527,7 @@ module lhs_eng_ctrl
         stall_active_q <= 1'b0;
         stall_timer_q  <= '0;
       end else if (arm_paused) begin
-        stall_timer_q  <= stall_timer_q;
+        stall_timer_q <= stall_timer_q;
       end else if (!stall_active_q) begin
         stall_active_q <= 1'b1;
         stall_timer_q  <= '0;
@@ -569,18 +569,18 @@ module lhs_eng_ctrl
   logic [7:0] flush_chain;
 
   lhs_eng_flush u_flush (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (start_flush),
-    .active_i    (blk_flush_q),
-    .take_i      (take_i),
-    .shift_i     (shift_q),
-    .chain_len_i (cfg_i.chain_len),
-    .shift_en_i  (shift_en_i),
-    .chain_out_i (chain_out_i),
-    .flush_bit_o (flush_bit),
-    .pass_o      (flush_pass),
-    .chain_o     (flush_chain)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_flush),
+    .active_i   (blk_flush_q),
+    .take_i     (take_i),
+    .shift_i    (shift_q),
+    .chain_len_i(cfg_i.chain_len),
+    .shift_en_i (shift_en_i),
+    .chain_out_i(chain_out_i),
+    .flush_bit_o(flush_bit),
+    .pass_o     (flush_pass),
+    .chain_o    (flush_chain)
   );
 
   // ===========================================================================
@@ -624,11 +624,11 @@ module lhs_eng_ctrl
       aborted_req_q <= 1'b0;
       report_req_q  <= 1'b0;
     end else begin
-      live_q        <= (state_d != C_IDLE);
+      live_q <= (state_d != C_IDLE);
       abortable_q   <= (state_d != C_IDLE) && (state_d != C_RELEASE) && (state_d != C_REPORT)
                     && (state_d != C_ABORT) && (state_d != C_ABORT_SEND);
       aborted_req_q <= (state_d == C_ABORT_SEND);
-      report_req_q  <= (state_d == C_REPORT);
+      report_req_q <= (state_d == C_REPORT);
     end
   end
 
@@ -636,42 +636,42 @@ module lhs_eng_ctrl
   // Outputs
   // ===========================================================================
 
-  assign live_o           = live_q;
-  assign abortable_o      = abortable_q;
-  assign tag_o            = tag_q;
-  assign epoch_o          = epoch_q;
-  assign session_end_o    = ((state_q == C_REPORT) || (state_q == C_ABORT_SEND)) && report_done_i;
+  assign live_o = live_q;
+  assign abortable_o = abortable_q;
+  assign tag_o = tag_q;
+  assign epoch_o = epoch_q;
+  assign session_end_o = ((state_q == C_REPORT) || (state_q == C_ABORT_SEND)) && report_done_i;
 
-  assign run_req_o        = run_req_q;
-  assign abort_req_o      = abort_req_q;
-  assign release_req_o    = release_q;
+  assign run_req_o = run_req_q;
+  assign abort_req_o = abort_req_q;
+  assign release_req_o = release_q;
 
-  assign occ_enable_o     = running_q;
-  assign rate_req_o       = rate_req_q;
-  assign op_valid_o       = op_valid_q;
-  assign op_capture_o     = op_capture_q;
+  assign occ_enable_o = running_q;
+  assign rate_req_o = rate_req_q;
+  assign op_valid_o = op_valid_q;
+  assign op_capture_o = op_capture_q;
 
-  assign pattern_o        = arm_go && !arm_final;
-  assign stim_step_o      = take_i && !op_capture_q && blk_load_q;
-  assign flush_active_o   = blk_flush_q;
-  assign flush_bit_o      = flush_bit;
+  assign pattern_o = arm_go && !arm_final;
+  assign stim_step_o = take_i && !op_capture_q && blk_load_q;
+  assign flush_active_o = blk_flush_q;
+  assign flush_bit_o = flush_bit;
 
-  assign unload_o         = blk_unload_q;
-  assign resp_step_o      = period_end_i && !blk_flush_q;
-  assign pattern_done_o   = pattern_done_q;
-  assign last_o           = last_q;
+  assign unload_o = blk_unload_q;
+  assign resp_step_o = period_end_i && !blk_flush_q;
+  assign pattern_done_o = pattern_done_q;
+  assign last_o = last_q;
   assign mask_seed_load_o = (state_q == C_ARM2) && blk_load_q;
 
-  assign loaded_o         = (state_q == C_CAPT) && take_i && (pattern_q == '0);
-  assign stall_o          = self_pause;
-  assign aborted_req_o    = aborted_req_q;
-  assign aborted_status_o    = abort_status_q;
+  assign loaded_o = (state_q == C_CAPT) && take_i && (pattern_q == '0);
+  assign stall_o = self_pause;
+  assign aborted_req_o = aborted_req_q;
+  assign aborted_status_o = abort_status_q;
   assign aborted_no_effect_o = start_bad_q;
-  assign report_req_o     = report_req_q;
+  assign report_req_o = report_req_q;
 
-  assign state_o          = state_q;
-  assign pattern_count_o  = pattern_q;
-  assign stalled_o        = stall_active_q;
+  assign state_o = state_q;
+  assign pattern_count_o = pattern_q;
+  assign stalled_o = stall_active_q;
 
   // Configuration and message fields used elsewhere
   logic unused_fields;
@@ -689,14 +689,14 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_no_op_before_ready, op_valid_q |-> run_req_q, clk_i, rst_ni)
   `LHS_ASSERT(a_take_needs_op, take_i |-> op_valid_q, clk_i, rst_ni)
   `LHS_ASSERT(a_shift_bounded, take_i && !op_capture_q |-> shift_q <= shift_last_q, clk_i, rst_ni)
-  `LHS_ASSERT(a_patterns_bounded, pattern_q <= cfg_i.pattern_count || state_q == C_IDLE, clk_i, rst_ni)
+  `LHS_ASSERT(a_patterns_bounded, pattern_q <= cfg_i.pattern_count || state_q == C_IDLE, clk_i,
+              rst_ni)
   `LHS_ASSERT(a_one_request, !(run_req_q && release_q), clk_i, rst_ni)
   `LHS_ASSERT(a_start_after_grant, running_q |-> granted_q, clk_i, rst_ni)
   `LHS_ASSERT(a_live_decode, live_q == (state_q != C_IDLE), clk_i, rst_ni)
   `LHS_ASSERT(a_abortable_decode, abortable_q == abortable, clk_i, rst_ni)
   `LHS_ASSERT(a_report_decode, report_req_q == (state_q == C_REPORT), clk_i, rst_ni)
-  `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i,
-              rst_ni)
+  `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i, rst_ni)
   `LHS_ASSERT(a_aborted_decode, aborted_req_q == (state_q == C_ABORT_SEND), clk_i, rst_ni)
   `LHS_ASSERT(a_flush_start, start_flush == ((state_q == C_ISO) && (state_d == C_ARM2)), clk_i,
               rst_ni)

@@ -11,15 +11,15 @@ module lhs_eng_dbg
   parameter int unsigned WIDTH = 176
 ) (
   // Engine domain
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [WIDTH-1:0] snapshot_i,
+  input logic             clk_i,
+  input logic             rst_ni,
+  input logic [WIDTH-1:0] snapshot_i,
 
   // Test clock domain
-  input  logic             tck_i,
-  input  logic             trst_ni,
-  input  lhs_dbg_req_t     dbg_req_i,
-  output logic             dbg_tdo_o
+  input  logic         tck_i,
+  input  logic         trst_ni,
+  input  lhs_dbg_req_t dbg_req_i,
+  output logic         dbg_tdo_o
 );
 
   // ===========================================================================
@@ -38,24 +38,24 @@ module lhs_eng_dbg
   // low for 32 engine cycles after each transfer and for 64 after a reset, so
   // the test clock side always sees it fall before the next one rises.
   lhs_hs_sync #(
-    .WIDTH         (WIDTH),
-    .RESP_WIDTH    (1),
-    .SETTLE_CYCLES (64),
-    .GAP_CYCLES    (32)
+    .WIDTH        (WIDTH),
+    .RESP_WIDTH   (1),
+    .SETTLE_CYCLES(64),
+    .GAP_CYCLES   (32)
   ) u_snapshot (
-    .src_clk_i   (clk_i),
-    .src_rst_ni  (rst_ni),
-    .src_valid_i (1'b1),
-    .src_data_i  (snapshot_i),
-    .src_ready_o (src_ready),
-    .src_done_o  (src_done),
-    .src_resp_o  (src_resp),
-    .dst_clk_i   (tck_i),
-    .dst_rst_ni  (trst_ni),
-    .dst_valid_o (snap_valid),
-    .dst_data_o  (snap_data),
-    .dst_ready_i (1'b1),
-    .dst_resp_i  (1'b0)
+    .src_clk_i  (clk_i),
+    .src_rst_ni (rst_ni),
+    .src_valid_i(1'b1),
+    .src_data_i (snapshot_i),
+    .src_ready_o(src_ready),
+    .src_done_o (src_done),
+    .src_resp_o (src_resp),
+    .dst_clk_i  (tck_i),
+    .dst_rst_ni (trst_ni),
+    .dst_valid_o(snap_valid),
+    .dst_data_o (snap_data),
+    .dst_ready_i(1'b1),
+    .dst_resp_i (1'b0)
   );
 
   // ===========================================================================
@@ -87,8 +87,8 @@ module lhs_eng_dbg
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_one_action, !(dbg_req_i.select && dbg_req_i.capture && dbg_req_i.shift),
-              tck_i, trst_ni)
+  `LHS_ASSERT(a_one_action, !(dbg_req_i.select && dbg_req_i.capture && dbg_req_i.shift), tck_i,
+              trst_ni)
 
   // Unused handshake outputs
   logic unused;

@@ -8,24 +8,24 @@
 module lhs_eng_flush
   import lhs_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Flush block from the sequencer
-  input  logic                   start_i,
-  input  logic                   active_i,
-  input  logic                   take_i,
-  input  logic [CHAIN_LEN_W-1:0] shift_i,
-  input  logic [CHAIN_LEN_W-1:0] chain_len_i,
+  input logic                   start_i,
+  input logic                   active_i,
+  input logic                   take_i,
+  input logic [CHAIN_LEN_W-1:0] shift_i,
+  input logic [CHAIN_LEN_W-1:0] chain_len_i,
 
   // Partition scan ports
-  input  logic [NUM_GROUPS-1:0]  shift_en_i,
-  input  logic [NUM_CHAINS-1:0]  chain_out_i,
+  input logic [NUM_GROUPS-1:0] shift_en_i,
+  input logic [NUM_CHAINS-1:0] chain_out_i,
 
   // Chain input value and result
-  output logic                   flush_bit_o,
-  output logic                   pass_o,
-  output logic [7:0]             chain_o
+  output logic       flush_bit_o,
+  output logic       pass_o,
+  output logic [7:0] chain_o
 );
 
   // ===========================================================================
@@ -34,17 +34,17 @@ module lhs_eng_flush
 
   // Period k shifts in bit 1 of k (0011 repeated); periods L to L + 3 see
   // the first four bits come out.
-  logic                   flush_bit_q;
-  logic                   check_q;
-  logic                   expect_q;
-  logic                   in_check_q;
-  logic                   check_bit_q;
-  logic [NUM_CHAINS-1:0]  fail_vec_q;
-  logic [NUM_GROUPS-1:0]  group_fail_q;
-  logic [NUM_GROUPS-1:0][3:0] group_first_q;
-  logic                   flush_pass_q;
-  logic [7:0]             flush_chain_q;
-  logic [CHAIN_LEN_W-1:0] check_index;
+  logic                        flush_bit_q;
+  logic                        check_q;
+  logic                        expect_q;
+  logic                        in_check_q;
+  logic                        check_bit_q;
+  logic [ NUM_CHAINS-1:0]      fail_vec_q;
+  logic [ NUM_GROUPS-1:0]      group_fail_q;
+  logic [ NUM_GROUPS-1:0][3:0] group_first_q;
+  logic                        flush_pass_q;
+  logic [            7:0]      flush_chain_q;
+  logic [CHAIN_LEN_W-1:0]      check_index;
 
   assign check_index = shift_i - chain_len_i;
 
@@ -75,7 +75,7 @@ module lhs_eng_flush
       // Each group is compared on the edge where it shifts
       if (check_q) begin
         for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-          if (shift_en_i[c / CHAINS_PER_GRP] && (chain_out_i[c] != expect_q)) begin
+          if (shift_en_i[c/CHAINS_PER_GRP] && (chain_out_i[c] != expect_q)) begin
             fail_vec_q[c] <= 1'b1;
           end
         end
@@ -95,10 +95,10 @@ module lhs_eng_flush
       flush_chain_q <= '0;
     end else begin
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        group_fail_q[g]  <= |fail_vec_q[g*CHAINS_PER_GRP +: CHAINS_PER_GRP];
+        group_fail_q[g]  <= |fail_vec_q[g*CHAINS_PER_GRP+:CHAINS_PER_GRP];
         group_first_q[g] <= '0;
         for (int i = CHAINS_PER_GRP - 1; i >= 0; i--) begin
-          if (fail_vec_q[g*CHAINS_PER_GRP + i]) begin
+          if (fail_vec_q[g*CHAINS_PER_GRP+i]) begin
             group_first_q[g] <= 4'(i);
           end
         end

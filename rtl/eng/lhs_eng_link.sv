@@ -8,63 +8,63 @@
 module lhs_eng_link
   import lhs_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Link halves
-  input  link_fwd_t             down_fwd_i,
-  output link_bwd_t             down_bwd_o,
-  output link_fwd_t             up_fwd_o,
-  input  link_bwd_t             up_bwd_i,
-  output logic                  link_up_o,
+  input  link_fwd_t down_fwd_i,
+  output link_bwd_t down_bwd_o,
+  output link_fwd_t up_fwd_o,
+  input  link_bwd_t up_bwd_i,
+  output logic      link_up_o,
 
   // Session configuration
-  output lhs_eng_cfg_t          cfg_o,
-  output logic                  cfg_active_o,
-  output logic                  load_o,
+  output lhs_eng_cfg_t cfg_o,
+  output logic         cfg_active_o,
+  output logic         load_o,
 
   // Control events to the sequencer
   output logic                  start_o,
   output logic                  start_ok_o,
-  output logic [TAG_W-1:0]      start_tag_o,
+  output logic      [TAG_W-1:0] start_tag_o,
   output logic                  rate_set_o,
   output rate_msg_t             rate_msg_o,
   output logic                  abort_o,
   output logic                  release_o,
 
   // Sequencer state used for decode
-  input  logic                  live_i,
-  input  logic                  abortable_i,
-  input  logic [TAG_W-1:0]      live_tag_i,
-  input  logic [SEQ_W-1:0]      epoch_i,
-  input  logic                  session_end_i,
+  input logic             live_i,
+  input logic             abortable_i,
+  input logic [TAG_W-1:0] live_tag_i,
+  input logic [SEQ_W-1:0] epoch_i,
+  input logic             session_end_i,
 
   // Rate in force
-  input  logic                  apply_i,
-  input  rate_t                 apply_rate_i,
-  input  rate_t                 rate_in_force_i,
+  input logic  apply_i,
+  input rate_t apply_rate_i,
+  input rate_t rate_in_force_i,
 
   // Data to the datapath
-  output logic                  seed_wr_valid_o,
-  output logic [63:0]           seed_wr_data_o,
-  input  logic                  seed_wr_ready_i,
-  output logic                  mask_wr_valid_o,
-  output logic [63:0]           mask_wr_data_o,
-  output logic                  exp_wr_valid_o,
-  output logic [63:0]           exp_wr_data_o,
-  input  logic                  seed_credit_i,
-  input  logic                  exp_credit_i,
+  output logic        seed_wr_valid_o,
+  output logic [63:0] seed_wr_data_o,
+  input  logic        seed_wr_ready_i,
+  output logic        mask_wr_valid_o,
+  output logic [63:0] mask_wr_data_o,
+  output logic        exp_wr_valid_o,
+  output logic [63:0] exp_wr_data_o,
+  input  logic        seed_credit_i,
+  input  logic        exp_credit_i,
 
   // Reports from the sequencer
-  input  iso_msg_t              iso_status_i,
-  input  logic                  loaded_i,
-  input  logic                  stall_i,
-  input  logic                  aborted_req_i,
-  input  status_e               aborted_status_i,
-  input  logic                  aborted_no_effect_i,
-  input  logic                  report_req_i,
-  input  lhs_record_t           record_i,
-  output logic                  report_done_o
+  input  iso_msg_t    iso_status_i,
+  input  logic        loaded_i,
+  input  logic        stall_i,
+  input  logic        aborted_req_i,
+  input  status_e     aborted_status_i,
+  input  logic        aborted_no_effect_i,
+  input  logic        report_req_i,
+  input  lhs_record_t record_i,
+  output logic        report_done_o
 );
 
   // ===========================================================================
@@ -81,25 +81,25 @@ module lhs_eng_link
   logic     up_up;
 
   lhs_link_fifo_rd u_down (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rd_valid_o (down_valid),
-    .rd_data_o  (down_data),
-    .rd_ready_i (down_ready),
-    .link_up_o  (down_up),
-    .fwd_i      (down_fwd_i),
-    .bwd_o      (down_bwd_o)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rd_valid_o(down_valid),
+    .rd_data_o (down_data),
+    .rd_ready_i(down_ready),
+    .link_up_o (down_up),
+    .fwd_i     (down_fwd_i),
+    .bwd_o     (down_bwd_o)
   );
 
   lhs_link_fifo_wr u_up (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .wr_valid_i (up_valid),
-    .wr_data_i  (up_data),
-    .wr_ready_o (up_ready),
-    .link_up_o  (up_up),
-    .fwd_o      (up_fwd_o),
-    .bwd_i      (up_bwd_i)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_valid_i(up_valid),
+    .wr_data_i (up_data),
+    .wr_ready_o(up_ready),
+    .link_up_o (up_up),
+    .fwd_o     (up_fwd_o),
+    .bwd_i     (up_bwd_i)
   );
 
   logic link_up_q;
@@ -144,27 +144,27 @@ module lhs_eng_link
 
   localparam int unsigned CONF_DEPTH = 4;
   localparam int unsigned CONF_PTR_W = 2;
-  localparam int unsigned NOEFF_W    = 2;
+  localparam int unsigned NOEFF_W = 2;
 
-  dn_kind_e               kind;
-  rate_msg_t              set_rate;
-  logic                   is_config;
-  logic                   data_tag_ok;
-  logic                   conf_full;
-  logic [NOEFF_W-1:0]     noeff_q;
-  logic                   noeff_full;
-  logic                   rate_live;
-  logic                   abort_hit;
+  dn_kind_e                kind;
+  rate_msg_t               set_rate;
+  logic                    is_config;
+  logic                    data_tag_ok;
+  logic                    conf_full;
+  logic      [NOEFF_W-1:0] noeff_q;
+  logic                    noeff_full;
+  logic                    rate_live;
+  logic                    abort_hit;
 
   // The message after the last CONFIG word waits one cycle, so that the
   // datapath load never meets a data write of the new session.
-  assign msg_live    = msg_valid_q && !load_q;
-  assign kind        = dn_kind_e'(msg_q.kind);
-  assign set_rate    = rate_msg_t'(msg_q.payload);
-  assign is_config   = msg_live && (kind == DN_CONFIG);
-  assign noeff_full  = (noeff_q == '1);
-  assign rate_live   = live_i && (set_rate.epoch == epoch_i) && (msg_q.tag == live_tag_i);
-  assign abort_hit   = abortable_i && (msg_q.tag == live_tag_i);
+  assign msg_live   = msg_valid_q && !load_q;
+  assign kind       = dn_kind_e'(msg_q.kind);
+  assign set_rate   = rate_msg_t'(msg_q.payload);
+  assign is_config  = msg_live && (kind == DN_CONFIG);
+  assign noeff_full = (noeff_q == '1);
+  assign rate_live  = live_i && (set_rate.epoch == epoch_i) && (msg_q.tag == live_tag_i);
+  assign abort_hit  = abortable_i && (msg_q.tag == live_tag_i);
 
   always_comb begin
     dispatch = !load_q;
@@ -182,24 +182,24 @@ module lhs_eng_link
 
   localparam int unsigned WORD_W = 3;
 
-  lhs_eng_cfg_t      cfg_q;
-  logic [TAG_W-1:0]  cfg_tag_q;
-  logic [WORD_W-1:0] cfg_words_q;
-  logic              cfg_active_q;
-  logic              cfg_done;
-  logic              config_new;
-  logic              abort_config;
-  desc_w0_t          word0;
-  desc_w1_t          word1;
-  desc_w3_t          word3;
+  lhs_eng_cfg_t              cfg_q;
+  logic         [ TAG_W-1:0] cfg_tag_q;
+  logic         [WORD_W-1:0] cfg_words_q;
+  logic                      cfg_active_q;
+  logic                      cfg_done;
+  logic                      config_new;
+  logic                      abort_config;
+  desc_w0_t                  word0;
+  desc_w1_t                  word1;
+  desc_w3_t                  word3;
 
-  assign word0 = desc_w0_t'(msg_q.payload);
-  assign word1 = desc_w1_t'(msg_q.payload);
-  assign word3 = desc_w3_t'(msg_q.payload);
+  assign word0        = desc_w0_t'(msg_q.payload);
+  assign word1        = desc_w1_t'(msg_q.payload);
+  assign word3        = desc_w3_t'(msg_q.payload);
 
-  assign cfg_done    = (cfg_words_q == WORD_W'(CONFIG_WORDS));
-  assign config_new  = cfg_done || !cfg_active_q || (msg_q.tag != cfg_tag_q);
-  assign data_tag_ok = cfg_active_q && (msg_q.tag == cfg_tag_q);
+  assign cfg_done     = (cfg_words_q == WORD_W'(CONFIG_WORDS));
+  assign config_new   = cfg_done || !cfg_active_q || (msg_q.tag != cfg_tag_q);
+  assign data_tag_ok  = cfg_active_q && (msg_q.tag == cfg_tag_q);
 
   // An ABORT for a session that has its configuration but no START
   assign abort_config = msg_live && (kind == DN_ABORT) && !live_i && data_tag_ok;
@@ -257,9 +257,9 @@ module lhs_eng_link
               cfg_q.dead_after  <= word1.dead_after;
               cfg_q.order       <= word1.order;
             end
-            WORD_W'(2): cfg_q.prpg_seed   <= msg_q.payload;
+            WORD_W'(2): cfg_q.prpg_seed <= msg_q.payload;
             WORD_W'(3): cfg_q.weight_seed <= word3.weight_seed;
-            default:    cfg_q.mask_seed   <= msg_q.payload;
+            default:    cfg_q.mask_seed <= msg_q.payload;
           endcase
         end
       end
@@ -271,21 +271,21 @@ module lhs_eng_link
     end
   end
 
-  assign cfg_o        = cfg_q;
-  assign cfg_active_o = cfg_active_q;
-  assign load_o       = load_q;
+  assign cfg_o           = cfg_q;
+  assign cfg_active_o    = cfg_active_q;
+  assign load_o          = load_q;
 
   // ===========================================================================
   // Events and data
   // ===========================================================================
 
-  assign start_o     = msg_live && (kind == DN_START);
-  assign start_ok_o  = cfg_active_q && cfg_done && (msg_q.tag == cfg_tag_q) && !live_i;
-  assign start_tag_o = msg_q.tag;
-  assign rate_set_o  = msg_live && (kind == DN_SET_RATE) && dispatch && rate_live;
-  assign rate_msg_o  = set_rate;
-  assign abort_o     = msg_live && (kind == DN_ABORT) && abort_hit;
-  assign release_o   = msg_live && (kind == DN_RELEASE);
+  assign start_o         = msg_live && (kind == DN_START);
+  assign start_ok_o      = cfg_active_q && cfg_done && (msg_q.tag == cfg_tag_q) && !live_i;
+  assign start_tag_o     = msg_q.tag;
+  assign rate_set_o      = msg_live && (kind == DN_SET_RATE) && dispatch && rate_live;
+  assign rate_msg_o      = set_rate;
+  assign abort_o         = msg_live && (kind == DN_ABORT) && abort_hit;
+  assign release_o       = msg_live && (kind == DN_RELEASE);
 
   assign seed_wr_valid_o = msg_live && (kind == DN_SEED) && data_tag_ok;
   assign seed_wr_data_o  = msg_q.payload;
@@ -307,9 +307,9 @@ module lhs_eng_link
   } conf_entry_t;
 
   conf_entry_t [CONF_DEPTH-1:0] conf_q;
-  logic [CONF_PTR_W:0]          conf_count_q;
-  logic [CONF_PTR_W-1:0]        conf_head_q;
-  logic [CONF_PTR_W-1:0]        conf_tail;
+  logic        [  CONF_PTR_W:0] conf_count_q;
+  logic        [CONF_PTR_W-1:0] conf_head_q;
+  logic        [CONF_PTR_W-1:0] conf_tail;
   logic                         conf_push;
   logic                         conf_pop;
   conf_entry_t                  conf_new;
@@ -321,13 +321,13 @@ module lhs_eng_link
   assign conf_ready = (conf_count_q != '0) && !conf_q[conf_head_q].wait_apply;
 
   always_comb begin
-    conf_new                = '0;
-    conf_new.tag            = msg_q.tag;
-    conf_new.msg            = set_rate;
-    conf_new.msg.reserved   = '0;
-    conf_new.msg.no_effect  = !rate_live;
-    conf_new.msg.rate       = rate_in_force_i;
-    conf_new.wait_apply     = rate_live;
+    conf_new               = '0;
+    conf_new.tag           = msg_q.tag;
+    conf_new.msg           = set_rate;
+    conf_new.msg.reserved  = '0;
+    conf_new.msg.no_effect = !rate_live;
+    conf_new.msg.rate      = rate_in_force_i;
+    conf_new.wait_apply    = rate_live;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,21 +373,23 @@ module lhs_eng_link
     iso_state_e state;
   } iso_entry_t;
 
-  iso_entry_t                  iso_now;
-  iso_entry_t                  iso_last_q;
-  iso_entry_t [ISO_DEPTH-1:0]  iso_q;
-  logic [ISO_PTR_W:0]          iso_count_q;
-  logic [ISO_PTR_W-1:0]        iso_head_q;
-  logic [ISO_PTR_W-1:0]        iso_tail;
-  logic                        iso_push;
-  logic                        iso_pop;
-  logic                        iso_full;
+  iso_entry_t                 iso_now;
+  iso_entry_t                 iso_last_q;
+  iso_entry_t [ISO_DEPTH-1:0] iso_q;
+  logic       [  ISO_PTR_W:0] iso_count_q;
+  logic       [ISO_PTR_W-1:0] iso_head_q;
+  logic       [ISO_PTR_W-1:0] iso_tail;
+  logic                       iso_push;
+  logic                       iso_pop;
+  logic                       iso_full;
 
-  assign iso_now  = '{live:         iso_status_i.live,
-                      held:         iso_status_i.held,
-                      timeout:      iso_status_i.timeout,
-                      engine_reset: iso_status_i.engine_reset,
-                      state:        iso_status_i.state};
+  assign iso_now = '{
+          live: iso_status_i.live,
+          held: iso_status_i.held,
+          timeout: iso_status_i.timeout,
+          engine_reset: iso_status_i.engine_reset,
+          state: iso_status_i.state
+      };
   assign iso_full = (iso_count_q == (ISO_PTR_W + 1)'(ISO_DEPTH));
   assign iso_tail = iso_head_q + iso_count_q[ISO_PTR_W-1:0];
   assign iso_push = link_up && ((iso_now != iso_last_q) || link_rise
@@ -408,7 +410,7 @@ module lhs_eng_link
       // A full queue keeps the newest state in its last entry
       if (iso_push) begin
         if (iso_full && !iso_pop) begin
-          iso_q[iso_head_q + ISO_PTR_W'(ISO_DEPTH - 1)] <= iso_now;
+          iso_q[iso_head_q+ISO_PTR_W'(ISO_DEPTH-1)] <= iso_now;
         end else begin
           iso_q[iso_tail] <= iso_now;
         end
@@ -428,12 +430,12 @@ module lhs_eng_link
   localparam int unsigned CRED_W = 16;
 
   logic [NOEFF_W-1:0] noeff_d;
-  logic [TAG_W-1:0]   noeff_tag_q;
+  logic [  TAG_W-1:0] noeff_tag_q;
   logic               loaded_q;
   logic               stall_q;
-  logic [CRED_W-1:0]  seed_cred_q;
-  logic [CRED_W-1:0]  exp_cred_q;
-  logic [2:0]         beat_q;
+  logic [ CRED_W-1:0] seed_cred_q;
+  logic [ CRED_W-1:0] exp_cred_q;
+  logic [        2:0] beat_q;
   logic               aborted_sent;
   logic               done_sent;
   logic               noeff_push;
@@ -484,9 +486,9 @@ module lhs_eng_link
   // Up arbitration
   // ===========================================================================
 
-  logic [RESULT_WORDS-1:0][63:0] record_beats;
-  iso_msg_t                      iso_payload;
-  iso_entry_t                    iso_head;
+  logic       [RESULT_WORDS-1:0][63:0] record_beats;
+  iso_msg_t                            iso_payload;
+  iso_entry_t                          iso_head;
 
   assign record_beats = record_i;
   assign iso_head     = iso_q[iso_head_q];
@@ -543,14 +545,14 @@ module lhs_eng_link
       up_data.payload = {56'd0, epoch_i};
       stall_pop       = up_ready;
     end else if (loaded_q) begin
-      up_valid        = 1'b1;
-      up_data.kind    = UP_LOADED;
-      loaded_pop      = up_ready;
+      up_valid     = 1'b1;
+      up_data.kind = UP_LOADED;
+      loaded_pop   = up_ready;
     end else if (report_req_i) begin
-      up_valid        = 1'b1;
+      up_valid = 1'b1;
       if (beat_q == 3'(RESULT_WORDS)) begin
-        up_data.kind  = UP_DONE;
-        done_sent     = up_ready;
+        up_data.kind = UP_DONE;
+        done_sent    = up_ready;
       end else begin
         up_data.kind    = UP_RESULT;
         up_data.payload = record_beats[beat_q[1:0]];
@@ -577,8 +579,7 @@ module lhs_eng_link
   end
 
   // A report that cannot be sent because the link is down is dropped
-  assign report_done_o = aborted_sent || done_sent
-                      || (!link_up && (aborted_req_i || report_req_i));
+  assign report_done_o = aborted_sent || done_sent || (!link_up && (aborted_req_i || report_req_i));
 
   // Descriptor and status fields this end does not use
   logic unused_fields;

@@ -8,20 +8,20 @@
 module lhs_iso
   import lhs_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  por_ni,
+  input logic clk_i,
+  input logic por_ni,
 
   // Engine requests, levels from the engine reset domain
-  input  logic                  eng_rst_ni,
-  input  logic                  run_req_i,
-  input  logic                  abort_req_i,
-  input  logic                  release_req_i,
+  input logic eng_rst_ni,
+  input logic run_req_i,
+  input logic abort_req_i,
+  input logic release_req_i,
 
   // Partition sequencing
-  output logic                  quiesce_req_o,
-  input  logic                  quiesce_ack_i,
-  output logic                  clamp_o,
-  output logic                  part_reset_o,
+  output logic quiesce_req_o,
+  input  logic quiesce_ack_i,
+  output logic clamp_o,
+  output logic part_reset_o,
 
   // Scan and capture enables, before and after the gate
   input  logic                  scan_en_i,
@@ -34,23 +34,23 @@ module lhs_iso
   output logic                  capture_half_o,
 
   // Status
-  output iso_state_e            state_o,
-  output logic                  held_o,
-  output logic                  timeout_o,
-  output logic                  engine_reset_o,
-  output logic                  live_o,
-  output logic                  ack_seen_o
+  output iso_state_e state_o,
+  output logic       held_o,
+  output logic       timeout_o,
+  output logic       engine_reset_o,
+  output logic       live_o,
+  output logic       ack_seen_o
 );
 
   // ===========================================================================
   // Timing
   // ===========================================================================
 
-  localparam int unsigned              STEP_W          = 4;
-  localparam logic [STEP_W-1:0]        CLAMP_LAST      = 4'd3;
-  localparam logic [STEP_W-1:0]        RESET_LAST      = 4'd15;
-  localparam logic [STEP_W-1:0]        RELEASE_LAST    = 4'd3;
-  localparam logic [QUIESCE_TO_W-1:0]  QUIESCE_LAST    = 16'd65534;
+  localparam int unsigned STEP_W = 4;
+  localparam logic [STEP_W-1:0] CLAMP_LAST = 4'd3;
+  localparam logic [STEP_W-1:0] RESET_LAST = 4'd15;
+  localparam logic [STEP_W-1:0] RELEASE_LAST = 4'd3;
+  localparam logic [QUIESCE_TO_W-1:0] QUIESCE_LAST = 16'd65534;
 
   // ===========================================================================
   // Synchronizers
@@ -71,12 +71,12 @@ module lhs_iso
   assign sync_in = {eng_rst_ni, run_req_i, abort_req_i, release_req_i, quiesce_ack_i};
 
   lhs_sync #(
-    .WIDTH (SYNC_W)
+    .WIDTH(SYNC_W)
   ) u_sync (
-    .clk_i  (clk_i),
-    .rst_ni (por_ni),
-    .d_i    (sync_in),
-    .q_o    (sync_out)
+    .clk_i (clk_i),
+    .rst_ni(por_ni),
+    .d_i   (sync_in),
+    .q_o   (sync_out)
   );
 
   assign eng_alive   = sync_out[4];
@@ -89,33 +89,33 @@ module lhs_iso
   // State machine
   // ===========================================================================
 
-  iso_state_e                state_q;
-  iso_state_e                state_d;
-  logic [QUIESCE_TO_W-1:0]   wait_q;
-  logic [QUIESCE_TO_W-1:0]   wait_d;
-  logic                      quiesce_q;
-  logic                      quiesce_d;
-  logic                      clamp_q;
-  logic                      clamp_d;
-  logic                      reset_q;
-  logic                      reset_d;
-  logic                      allow_q;
-  logic                      allow_d;
-  logic                      timeout_q;
-  logic                      timeout_d;
-  logic                      eng_reset_q;
-  logic                      eng_reset_d;
-  logic                      live;
-  logic                      to_held;
-  logic [STEP_W-1:0]         step_count;
+  iso_state_e                    state_q;
+  iso_state_e                    state_d;
+  logic       [QUIESCE_TO_W-1:0] wait_q;
+  logic       [QUIESCE_TO_W-1:0] wait_d;
+  logic                          quiesce_q;
+  logic                          quiesce_d;
+  logic                          clamp_q;
+  logic                          clamp_d;
+  logic                          reset_q;
+  logic                          reset_d;
+  logic                          allow_q;
+  logic                          allow_d;
+  logic                          timeout_q;
+  logic                          timeout_d;
+  logic                          eng_reset_q;
+  logic                          eng_reset_d;
+  logic                          live;
+  logic                          to_held;
+  logic       [      STEP_W-1:0] step_count;
 
   assign step_count = wait_q[STEP_W-1:0];
 
   // A sequence in progress is live; IDLE and HELD are not
-  assign live = (state_q != ISO_IDLE) && (state_q != ISO_HELD);
+  assign live       = (state_q != ISO_IDLE) && (state_q != ISO_HELD);
 
   // Abort causes other than the timeout
-  assign to_held = live && (abort_req || !eng_alive);
+  assign to_held    = live && (abort_req || !eng_alive);
 
   always_comb begin
     state_d     = state_q;
@@ -254,9 +254,9 @@ module lhs_iso
   // Outputs
   // ===========================================================================
 
-  assign quiesce_req_o  = quiesce_q;
-  assign clamp_o        = clamp_q;
-  assign part_reset_o   = reset_q;
+  assign quiesce_req_o = quiesce_q;
+  assign clamp_o       = clamp_q;
+  assign part_reset_o  = reset_q;
 
   // The acknowledge is checked again here so that its fall gates the
   // enables in the same cycle as the state machine sees it.
@@ -282,8 +282,8 @@ module lhs_iso
   // Single-expression forms, also taken by the formal flow
   `LHS_ASSERT_I(a_allow_needs_clamp, !allow_q || (clamp_q && quiesce_q && !reset_q), clk_i, por_ni)
   `LHS_ASSERT_I(a_allow_only_ready, !allow_q || (state_q == ISO_READY), clk_i, por_ni)
-  `LHS_ASSERT_I(a_held_outputs, (state_q != ISO_HELD) || (clamp_q && reset_q && quiesce_q),
-                clk_i, por_ni)
+  `LHS_ASSERT_I(a_held_outputs, (state_q != ISO_HELD) || (clamp_q && reset_q && quiesce_q), clk_i,
+                por_ni)
   `LHS_ASSERT_I(a_reset_clamped, !reset_q || clamp_q, clk_i, por_ni)
   `LHS_ASSERT_I(a_clamp_quiesced, !clamp_q || quiesce_q, clk_i, por_ni)
   `LHS_ASSERT_I(a_idle_outputs, (state_q != ISO_IDLE) || (!quiesce_q && !clamp_q && !reset_q),
@@ -294,32 +294,26 @@ module lhs_iso
   `LHS_ASSERT(a_timeout_bound, state_q == ISO_QUIESCE |-> wait_q <= QUIESCE_LAST, clk_i, por_ni)
 
   // Scan permission at the partition pins
-  `LHS_ASSERT_I(a_enables_isolated,
-                !(scan_en_o || (|shift_en_o) || capture_full_o || capture_half_o) ||
-                (quiesce_q && ack && clamp_q && !reset_q),
-                clk_i, por_ni)
+  `LHS_ASSERT_I(
+      a_enables_isolated,
+      !(scan_en_o || (|shift_en_o) || capture_full_o || capture_half_o) || (quiesce_q && ack && clamp_q && !reset_q),
+      clk_i, por_ni)
 
   // Abort and hold
-  `LHS_ASSERT_I(a_abort_held,
-                !$past(to_held) || (state_q == ISO_HELD && quiesce_q && clamp_q && reset_q),
-                clk_i, por_ni)
-  `LHS_ASSERT_I(a_held_until_release,
-                !$past(state_q == ISO_HELD && !release_req) || (state_q == ISO_HELD),
-                clk_i, por_ni)
+  `LHS_ASSERT_I(a_abort_held, !$past(to_held)
+                || (state_q == ISO_HELD && quiesce_q && clamp_q && reset_q), clk_i, por_ni)
+  `LHS_ASSERT_I(a_held_until_release, !$past(state_q == ISO_HELD && !release_req)
+                || (state_q == ISO_HELD), clk_i, por_ni)
 
   // Quiesce timeout
-  `LHS_ASSERT_I(a_quiesce_count_start,
-                !(state_q == ISO_QUIESCE && $past(state_q != ISO_QUIESCE)) || (wait_q == '0),
-                clk_i, por_ni)
-  `LHS_ASSERT_I(a_quiesce_count_step,
-                !(state_q == ISO_QUIESCE && $past(state_q == ISO_QUIESCE)) ||
-                (wait_q == $past(wait_q) + 1'b1),
-                clk_i, por_ni)
-  `LHS_ASSERT_I(a_quiesce_count_bound, (state_q != ISO_QUIESCE) || (wait_q <= QUIESCE_LAST),
-                clk_i, por_ni)
-  `LHS_ASSERT_I(a_quiesce_timeout,
-                !$past(state_q == ISO_QUIESCE && wait_q == QUIESCE_LAST && !ack && !to_held &&
-                       run_req) || (state_q == ISO_HELD && timeout_q),
-                clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_count_start, !(state_q == ISO_QUIESCE && $past(state_q != ISO_QUIESCE)
+                ) || (wait_q == '0), clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_count_step, !(state_q == ISO_QUIESCE && $past(state_q == ISO_QUIESCE)
+                ) || (wait_q == $past(wait_q) + 1'b1), clk_i, por_ni)
+  `LHS_ASSERT_I(a_quiesce_count_bound, (state_q != ISO_QUIESCE) || (wait_q <= QUIESCE_LAST), clk_i,
+                por_ni)
+  `LHS_ASSERT_I(a_quiesce_timeout, !$past
+                (state_q == ISO_QUIESCE && wait_q == QUIESCE_LAST && !ack && !to_held && run_req)
+                || (state_q == ISO_HELD && timeout_q), clk_i, por_ni)
 
 endmodule

@@ -8,26 +8,26 @@
 module lhs_occ
   import lhs_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Capture program, stable while a session is live
-  input  logic [2:0]            dead_before_i,
-  input  logic [2:0]            dead_after_i,
-  input  capture_order_e        order_i,
+  input logic           [2:0] dead_before_i,
+  input logic           [2:0] dead_after_i,
+  input capture_order_e       order_i,
 
   // Rate requested by the engine and rate in force
-  input  logic                  enable_i,
-  input  rate_t                 rate_i,
-  output rate_t                 rate_o,
-  output logic                  apply_o,
+  input  logic  enable_i,
+  input  rate_t rate_i,
+  output rate_t rate_o,
+  output logic  apply_o,
 
   // Operations: one shift period or one capture window
-  input  logic                  op_valid_i,
-  input  logic                  op_capture_i,
-  output logic                  take_o,
-  output logic                  period_end_o,
-  output logic                  busy_o,
+  input  logic op_valid_i,
+  input  logic op_capture_i,
+  output logic take_o,
+  output logic period_end_o,
+  output logic busy_o,
 
   // Enables to the partition (through lhs_iso)
   output logic                  scan_en_o,
@@ -41,9 +41,9 @@ module lhs_occ
   // ===========================================================================
 
   // Tables cover every index of their selector, so unused rows read as zero
-  localparam int unsigned PHASE_W  = 5;
-  localparam int unsigned WIN_MAX  = 1 << PHASE_W;
-  localparam int unsigned DIV_SEL  = 4;
+  localparam int unsigned PHASE_W = 5;
+  localparam int unsigned WIN_MAX = 1 << PHASE_W;
+  localparam int unsigned DIV_SEL = 4;
   localparam int unsigned NUM_DIVS = 1 << DIV_SEL;
 
   typedef logic [DIV_MAX-1:0][NUM_GROUPS-1:0] fire_row_t;
@@ -53,7 +53,7 @@ module lhs_occ
     fire_row_t row;
     row = '0;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      row[(g * div) / NUM_GROUPS][g] = 1'b1;
+      row[(g*div)/NUM_GROUPS][g] = 1'b1;
     end
     return row;
   endfunction
@@ -62,7 +62,7 @@ module lhs_occ
     logic [NUM_DIVS-1:0][DIV_MAX-1:0][NUM_GROUPS-1:0] table_v;
     table_v = '0;
     for (int unsigned d = DIV_MIN; d <= DIV_MAX; d++) begin
-      table_v[d - DIV_MIN] = fire_row(d);
+      table_v[d-DIV_MIN] = fire_row(d);
     end
     return table_v;
   endfunction
@@ -75,14 +75,14 @@ module lhs_occ
 
   // Each step of the window: full pulse, half pulse, and whether the window
   // may be held before the step (dead cycles and launch pulses only).
-  logic [WIN_MAX-1:0]   win_full_d;
-  logic [WIN_MAX-1:0]   win_half_d;
-  logic [WIN_MAX-1:0]   win_hold_d;
-  logic [PHASE_W-1:0]   win_last_d;
-  logic [WIN_MAX-1:0]   win_full_q;
-  logic [WIN_MAX-1:0]   win_half_q;
-  logic [WIN_MAX-1:0]   win_hold_q;
-  logic [PHASE_W-1:0]   win_last_q;
+  logic [WIN_MAX-1:0] win_full_d;
+  logic [WIN_MAX-1:0] win_half_d;
+  logic [WIN_MAX-1:0] win_hold_d;
+  logic [PHASE_W-1:0] win_last_d;
+  logic [WIN_MAX-1:0] win_full_q;
+  logic [WIN_MAX-1:0] win_half_q;
+  logic [WIN_MAX-1:0] win_hold_q;
+  logic [PHASE_W-1:0] win_last_q;
 
   always_comb begin
     logic [PHASE_W-1:0] first_pair;
@@ -101,33 +101,33 @@ module lhs_occ
     pairs_end   = two_pairs ? second_pair + (second_half ? PHASE_W'(3) : PHASE_W'(2)) : second_pair;
     win_last_d  = pairs_end + PHASE_W'(dead_after_i) - 1'b1;
 
-    win_full_d = '0;
-    win_half_d = '0;
-    win_hold_d = '1;
+    win_full_d  = '0;
+    win_half_d  = '0;
+    win_hold_d  = '1;
 
     // First pair
     if (first_half) begin
-      win_half_d[first_pair]        = 1'b1;
-      win_half_d[first_pair + 5'd2] = 1'b1;
-      win_hold_d[first_pair + 5'd1] = 1'b0;
-      win_hold_d[first_pair + 5'd2] = 1'b0;
+      win_half_d[first_pair]      = 1'b1;
+      win_half_d[first_pair+5'd2] = 1'b1;
+      win_hold_d[first_pair+5'd1] = 1'b0;
+      win_hold_d[first_pair+5'd2] = 1'b0;
     end else begin
-      win_full_d[first_pair]        = 1'b1;
-      win_full_d[first_pair + 5'd1] = 1'b1;
-      win_hold_d[first_pair + 5'd1] = 1'b0;
+      win_full_d[first_pair]      = 1'b1;
+      win_full_d[first_pair+5'd1] = 1'b1;
+      win_hold_d[first_pair+5'd1] = 1'b0;
     end
 
     // Second pair
     if (two_pairs) begin
       if (second_half) begin
-        win_half_d[second_pair]        = 1'b1;
-        win_half_d[second_pair + 5'd2] = 1'b1;
-        win_hold_d[second_pair + 5'd1] = 1'b0;
-        win_hold_d[second_pair + 5'd2] = 1'b0;
+        win_half_d[second_pair]      = 1'b1;
+        win_half_d[second_pair+5'd2] = 1'b1;
+        win_hold_d[second_pair+5'd1] = 1'b0;
+        win_hold_d[second_pair+5'd2] = 1'b0;
       end else begin
-        win_full_d[second_pair]        = 1'b1;
-        win_full_d[second_pair + 5'd1] = 1'b1;
-        win_hold_d[second_pair + 5'd1] = 1'b0;
+        win_full_d[second_pair]      = 1'b1;
+        win_full_d[second_pair+5'd1] = 1'b1;
+        win_hold_d[second_pair+5'd1] = 1'b0;
       end
     end
   end
@@ -157,28 +157,28 @@ module lhs_occ
     OCC_HOLD  = 2'd3
   } occ_mode_e;
 
-  occ_mode_e          mode_q;
-  occ_mode_e          mode_d;
-  logic [PHASE_W-1:0] phase_q;
-  logic [PHASE_W-1:0] phase_d;
-  logic [DIV_W-1:0]   div_q;
-  logic [DIV_W-1:0]   div_d;
-  logic [PHASE_W-1:0] last_phase_q;
-  logic [PHASE_W-1:0] last_phase_d;
-  rate_t              rate_q;
-  rate_t              rate_d;
-  logic               scan_q;
-  logic               scan_d;
-  logic               rate_point;
-  logic               boundary;
-  logic               take;
-  logic [DIV_W-1:0]   new_div;
-  logic [PHASE_W-1:0] next_step;
+  occ_mode_e               mode_q;
+  occ_mode_e               mode_d;
+  logic      [PHASE_W-1:0] phase_q;
+  logic      [PHASE_W-1:0] phase_d;
+  logic      [  DIV_W-1:0] div_q;
+  logic      [  DIV_W-1:0] div_d;
+  logic      [PHASE_W-1:0] last_phase_q;
+  logic      [PHASE_W-1:0] last_phase_d;
+  rate_t                   rate_q;
+  rate_t                   rate_d;
+  logic                    scan_q;
+  logic                    scan_d;
+  logic                    rate_point;
+  logic                    boundary;
+  logic                    take;
+  logic      [  DIV_W-1:0] new_div;
+  logic      [PHASE_W-1:0] next_step;
 
   // The end-of-period and end-of-window compares are registered from the
   // next phase, so the take and the enables behind it start from flops.
-  logic               at_last_q;
-  logic               at_win_last_q;
+  logic                    at_last_q;
+  logic                    at_win_last_q;
 
   // Out-of-range dividers run at the slowest rate
   assign new_div = ((rate_i.div < DIV_W'(DIV_MIN)) || (rate_i.div > DIV_W'(DIV_MAX)))
@@ -278,34 +278,34 @@ module lhs_occ
   logic [NUM_GROUPS-1:0] shift_q;
   logic                  full_q;
   logic                  half_q;
-  logic [DIV_SEL-1:0]    div_index;
+  logic [   DIV_SEL-1:0] div_index;
 
   assign div_index = DIV_SEL'(div_d - DIV_W'(DIV_MIN));
   assign shift_d   = (mode_d == OCC_SHIFT) ? FIRE[div_index][phase_d[3:0]] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q       <= OCC_IDLE;
-      phase_q      <= '0;
-      div_q        <= DIV_W'(DIV_MAX);
-      last_phase_q <= PHASE_W'(DIV_MAX - 1);
-      rate_q       <= '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
-      scan_q       <= 1'b0;
-      shift_q      <= '0;
-      full_q       <= 1'b0;
-      half_q       <= 1'b0;
+      mode_q        <= OCC_IDLE;
+      phase_q       <= '0;
+      div_q         <= DIV_W'(DIV_MAX);
+      last_phase_q  <= PHASE_W'(DIV_MAX - 1);
+      rate_q        <= '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
+      scan_q        <= 1'b0;
+      shift_q       <= '0;
+      full_q        <= 1'b0;
+      half_q        <= 1'b0;
       at_last_q     <= 1'b0;
       at_win_last_q <= 1'b0;
     end else begin
-      mode_q       <= mode_d;
-      phase_q      <= phase_d;
-      div_q        <= div_d;
-      last_phase_q <= last_phase_d;
-      rate_q       <= rate_d;
-      scan_q       <= scan_d;
-      shift_q      <= shift_d;
-      full_q       <= (mode_d == OCC_CAPT) && win_full_q[phase_d];
-      half_q       <= (mode_d == OCC_CAPT) && win_half_q[phase_d];
+      mode_q        <= mode_d;
+      phase_q       <= phase_d;
+      div_q         <= div_d;
+      last_phase_q  <= last_phase_d;
+      rate_q        <= rate_d;
+      scan_q        <= scan_d;
+      shift_q       <= shift_d;
+      full_q        <= (mode_d == OCC_CAPT) && win_full_q[phase_d];
+      half_q        <= (mode_d == OCC_CAPT) && win_half_q[phase_d];
       at_last_q     <= (phase_d == last_phase_d);
       at_win_last_q <= (phase_d == win_last_d);
     end
@@ -332,21 +332,20 @@ module lhs_occ
   `LHS_ASSERT_I(a_one_domain, !(full_q && half_q), clk_i, rst_ni)
   `LHS_ASSERT_I(a_hold_paused_i, (mode_q != OCC_HOLD) || rate_q.pause, clk_i, rst_ni)
   `LHS_ASSERT(a_full_pair, full_q && enable_i && !$past(full_q) |=> full_q, clk_i, rst_ni)
-  `LHS_ASSERT(a_half_pair, half_q && enable_i && !$past(half_q, 2) ##1 enable_i |=> half_q, clk_i, rst_ni)
-  `LHS_ASSERT(a_div_stable, mode_q == OCC_SHIFT && phase_q != last_phase_q |=> $stable(div_q), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_div_range, (div_q >= DIV_W'(DIV_MIN)) && (div_q <= DIV_W'(DIV_MAX)),
-                clk_i, rst_ni)
+  `LHS_ASSERT(a_half_pair, half_q && enable_i && !$past(half_q, 2) ##1 enable_i |=> half_q, clk_i,
+              rst_ni)
+  `LHS_ASSERT(a_div_stable, mode_q == OCC_SHIFT && phase_q != last_phase_q |=> $stable(div_q),
+              clk_i, rst_ni)
+  `LHS_ASSERT_I(a_div_range, (div_q >= DIV_W'(DIV_MIN)) && (div_q <= DIV_W'(DIV_MAX)), clk_i,
+                rst_ni)
   `LHS_ASSERT(a_take_at_boundary, take |-> boundary && !rate_i.pause, clk_i, rst_ni)
   `LHS_ASSERT_I(a_at_last, at_last_q == (phase_q == last_phase_q), clk_i, rst_ni)
   `LHS_ASSERT_I(a_at_win_last, at_win_last_q == (phase_q == win_last_q), clk_i, rst_ni)
 
   // Capture pairs complete whatever the rate, unless the session stops
-  `LHS_ASSERT_I(a_full_pair_i,
-                !($past(full_q && enable_i) && !$past(full_q, 2)) || full_q,
-                clk_i, rst_ni)
-  `LHS_ASSERT_I(a_half_pair_i,
-                !($past(half_q && enable_i, 2) && !$past(half_q, 4) &&
-                  $past(enable_i && rst_ni)) || half_q,
-                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_full_pair_i, !($past(full_q && enable_i) && !$past(full_q, 2)) || full_q, clk_i,
+                rst_ni)
+  `LHS_ASSERT_I(a_half_pair_i, !($past(half_q && enable_i, 2) && !$past(half_q, 4) && $past
+                (enable_i && rst_ni)) || half_q, clk_i, rst_ni)
 
 endmodule

@@ -9,37 +9,37 @@ module lhs_resp
   import lhs_pkg::*;
   import lhs_tables_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  lhs_eng_cfg_t          cfg_i,
-  input  logic                  load_i,
+  input lhs_eng_cfg_t cfg_i,
+  input logic         load_i,
 
   // Scan outputs and shift timing
-  input  logic [NUM_CHAINS-1:0] chain_out_i,
-  input  logic [NUM_GROUPS-1:0] shift_en_i,
-  input  logic                  unload_i,
-  input  logic                  step_i,
-  input  logic                  pattern_done_i,
-  input  logic                  last_i,
+  input logic [NUM_CHAINS-1:0] chain_out_i,
+  input logic [NUM_GROUPS-1:0] shift_en_i,
+  input logic                  unload_i,
+  input logic                  step_i,
+  input logic                  pattern_done_i,
+  input logic                  last_i,
 
   // Mask sources
-  input  logic [PRPG_W-1:0]     mask_seed_i,
-  input  logic                  mask_seed_load_i,
-  input  logic                  mask_wr_valid_i,
-  input  logic [63:0]           mask_wr_data_i,
+  input logic [PRPG_W-1:0] mask_seed_i,
+  input logic              mask_seed_load_i,
+  input logic              mask_wr_valid_i,
+  input logic [      63:0] mask_wr_data_i,
 
   // Expected signatures
-  input  logic                  exp_wr_valid_i,
-  input  logic [63:0]           exp_wr_data_i,
-  output logic                  exp_credit_o,
+  input  logic        exp_wr_valid_i,
+  input  logic [63:0] exp_wr_data_i,
+  output logic        exp_credit_o,
 
-  output logic                  window_full_o,
-  output logic [MISR_W-1:0]     misr_o,
-  output logic                  fail_o,
-  output logic [PATTERN_W-1:0]  fail_window_o,
-  output logic [PATTERN_W-1:0]  windows_o,
-  output logic                  compared_all_o
+  output logic                 window_full_o,
+  output logic [   MISR_W-1:0] misr_o,
+  output logic                 fail_o,
+  output logic [PATTERN_W-1:0] fail_window_o,
+  output logic [PATTERN_W-1:0] windows_o,
+  output logic                 compared_all_o
 );
 
   localparam int unsigned SLICES = NUM_CHAINS / MISR_W;
@@ -53,7 +53,7 @@ module lhs_resp
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_capture
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        capture_q[g*CHAINS_PER_GRP +: CHAINS_PER_GRP] <= '0;
+        capture_q[g*CHAINS_PER_GRP+:CHAINS_PER_GRP] <= '0;
       end else if (shift_en_i[g]) begin
         capture_q[g*CHAINS_PER_GRP +: CHAINS_PER_GRP] <= chain_out_i[g*CHAINS_PER_GRP +: CHAINS_PER_GRP];
       end
@@ -68,7 +68,7 @@ module lhs_resp
   // session, which comes after every MASK beat has been written.
   logic                      first_q;
   logic                      prepare;
-  logic [PATTERN_W-1:0]      unload_count_q;
+  logic [     PATTERN_W-1:0] unload_count_q;
   logic [WINDOW_EXP_MAX-1:0] window_mask_q;
   logic                      window_end;
   logic                      done_q;
@@ -83,7 +83,7 @@ module lhs_resp
 
   // The last unload period is still in the pipeline when pattern_done_i
   // arrives, so the snapshot waits until the MISR has taken it.
-  assign settle = done_q && !stage_q && !misr_busy_q;
+  assign settle     = done_q && !stage_q && !misr_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,16 +122,16 @@ module lhs_resp
   logic [NUM_CHAINS-1:0] mask;
 
   lhs_resp_mask u_mask (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg_i),
-    .load_i           (load_i),
-    .prepare_i        (prepare),
-    .mask_seed_i      (mask_seed_i),
-    .mask_seed_load_i (mask_seed_load_i),
-    .wr_valid_i       (mask_wr_valid_i),
-    .wr_data_i        (mask_wr_data_i),
-    .mask_o           (mask)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg_i),
+    .load_i          (load_i),
+    .prepare_i       (prepare),
+    .mask_seed_i     (mask_seed_i),
+    .mask_seed_load_i(mask_seed_load_i),
+    .wr_valid_i      (mask_wr_valid_i),
+    .wr_data_i       (mask_wr_data_i),
+    .mask_o          (mask)
   );
 
   // ===========================================================================
@@ -141,15 +141,15 @@ module lhs_resp
   // Stage one cycle after the step: the next period's first group captures
   // at the same edge, so capture_q still holds the period just shifted.
   logic [NUM_CHAINS-1:0] observed;
-  logic [MISR_W-1:0]     compacted;
-  logic [MISR_W-1:0]     compacted_q;
+  logic [    MISR_W-1:0] compacted;
+  logic [    MISR_W-1:0] compacted_q;
 
   assign observed = capture_q & ~mask;
 
   always_comb begin
     compacted = '0;
     for (int unsigned s = 0; s < SLICES; s++) begin
-      compacted ^= observed[s*MISR_W +: MISR_W];
+      compacted ^= observed[s*MISR_W+:MISR_W];
     end
   end
 
@@ -176,9 +176,9 @@ module lhs_resp
 
   for (genvar i = 0; i < MISR_W; i++) begin : g_misr
     if (MISR_INJ_MASK[i]) begin : g_inject
-      assign misr_next[i] = misr_q[(i + 1) % MISR_W] ^ misr_q[MISR_INJ_SRC[i]] ^ compacted_q[i];
+      assign misr_next[i] = misr_q[(i+1)%MISR_W] ^ misr_q[MISR_INJ_SRC[i]] ^ compacted_q[i];
     end else begin : g_shift
-      assign misr_next[i] = misr_q[(i + 1) % MISR_W] ^ compacted_q[i];
+      assign misr_next[i] = misr_q[(i+1)%MISR_W] ^ compacted_q[i];
     end
   end
 
@@ -203,21 +203,21 @@ module lhs_resp
   assign reserve = pattern_done_i && (last_i || window_end) && !load_i;
 
   lhs_sig_buf u_sig_buf (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .clear_i        (load_i),
-    .reserve_i      (reserve),
-    .push_i         (settle && done_snap_q),
-    .push_last_i    (done_last_q),
-    .push_data_i    (misr_q),
-    .exp_valid_i    (exp_wr_valid_i),
-    .exp_data_i     (exp_wr_data_i),
-    .exp_credit_o   (exp_credit_o),
-    .full_o         (window_full_o),
-    .fail_o         (fail_o),
-    .fail_window_o  (fail_window_o),
-    .windows_o      (windows_o),
-    .compared_all_o (compared_all_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (load_i),
+    .reserve_i     (reserve),
+    .push_i        (settle && done_snap_q),
+    .push_last_i   (done_last_q),
+    .push_data_i   (misr_q),
+    .exp_valid_i   (exp_wr_valid_i),
+    .exp_data_i    (exp_wr_data_i),
+    .exp_credit_o  (exp_credit_o),
+    .full_o        (window_full_o),
+    .fail_o        (fail_o),
+    .fail_window_o (fail_window_o),
+    .windows_o     (windows_o),
+    .compared_all_o(compared_all_o)
   );
 
   // ===========================================================================

@@ -8,16 +8,16 @@
 module lhs_seed_ring
   import lhs_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic              clear_i,
-  input  logic              two_words_i,
+  input logic clear_i,
+  input logic two_words_i,
 
   // SEED words from the link
-  input  logic              wr_valid_i,
-  input  logic [63:0]       wr_data_i,
-  output logic              wr_ready_o,
+  input  logic        wr_valid_i,
+  input  logic [63:0] wr_data_i,
+  output logic        wr_ready_o,
 
   // Prefetched seeds of the next pattern
   input  logic              take_i,
@@ -27,7 +27,7 @@ module lhs_seed_ring
   output logic              credit_o
 );
 
-  localparam int unsigned PTR_W   = SEED_ADDR_W + 1;
+  localparam int unsigned PTR_W = SEED_ADDR_W + 1;
   localparam int unsigned COUNT_W = SEED_ADDR_W + 1;
 
   // ===========================================================================
@@ -36,8 +36,8 @@ module lhs_seed_ring
 
   // The occupancy is kept in its own register, so ready and the prefetch
   // request need no pointer subtraction.
-  logic [PTR_W-1:0]   wr_ptr_q;
-  logic [PTR_W-1:0]   rd_ptr_q;
+  logic [  PTR_W-1:0] wr_ptr_q;
+  logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
   logic               full;
   logic               write;
@@ -50,8 +50,8 @@ module lhs_seed_ring
   // ===========================================================================
 
   // fill_q counts words read for the next pattern, including one in flight.
-  logic [1:0]  fill_q;
-  logic [1:0]  need;
+  logic [ 1:0] fill_q;
+  logic [ 1:0] need;
   logic        pending_q;
   logic        slot_q;
   logic [63:0] rdata;
@@ -115,15 +115,15 @@ module lhs_seed_ring
   // ===========================================================================
 
   lhs_ram_sp #(
-    .DEPTH (SEED_DEPTH),
-    .WIDTH (64)
+    .DEPTH(SEED_DEPTH),
+    .WIDTH(64)
   ) u_ram (
-    .clk_i   (clk_i),
-    .req_i   (read || write),
-    .we_i    (!read),
-    .addr_i  (read ? rd_ptr_q[SEED_ADDR_W-1:0] : wr_ptr_q[SEED_ADDR_W-1:0]),
-    .wdata_i (wr_data_i),
-    .rdata_o (rdata)
+    .clk_i  (clk_i),
+    .req_i  (read || write),
+    .we_i   (!read),
+    .addr_i (read ? rd_ptr_q[SEED_ADDR_W-1:0] : wr_ptr_q[SEED_ADDR_W-1:0]),
+    .wdata_i(wr_data_i),
+    .rdata_o(rdata)
   );
 
   // ===========================================================================

@@ -8,21 +8,21 @@
 module lhs_sig_buf
   import lhs_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                 clear_i,
+  input logic clear_i,
 
   // Snapshots: reserved when the window closes, pushed once the MISR settles
-  input  logic                 reserve_i,
-  input  logic                 push_i,
-  input  logic                 push_last_i,
-  input  logic [MISR_W-1:0]    push_data_i,
+  input logic              reserve_i,
+  input logic              push_i,
+  input logic              push_last_i,
+  input logic [MISR_W-1:0] push_data_i,
 
   // EXPECTED words from the link
-  input  logic                 exp_valid_i,
-  input  logic [MISR_W-1:0]    exp_data_i,
-  output logic                 exp_credit_o,
+  input  logic              exp_valid_i,
+  input  logic [MISR_W-1:0] exp_data_i,
+  output logic              exp_credit_o,
 
   output logic                 full_o,
   output logic                 fail_o,
@@ -40,12 +40,12 @@ module lhs_sig_buf
   // Entries hold either snapshots waiting for their expected values or
   // expected values waiting for their snapshots, never both, because a pair
   // is compared as soon as both halves exist.
-  logic [MISR_W-1:0]     entry_q [SIG_DEPTH];
+  logic [    MISR_W-1:0] entry_q     [SIG_DEPTH];
   logic [SIG_ADDR_W-1:0] head_q;
   logic [SIG_ADDR_W-1:0] tail_q;
-  logic [COUNT_W-1:0]    count_q;
+  logic [   COUNT_W-1:0] count_q;
   logic                  holds_exp_q;
-  logic [MISR_W-1:0]     head_data;
+  logic [    MISR_W-1:0] head_data;
 
   assign head_data = entry_q[head_q];
 
@@ -65,34 +65,34 @@ module lhs_sig_buf
   assign exp_waiting  = holds_exp_q && (count_q != '0);
 
   always_comb begin
-    compare      = 1'b0;
-    pop          = 1'b0;
-    store        = 1'b0;
-    store_data   = push_data_i;
-    store_exp    = holds_exp_q;
+    compare    = 1'b0;
+    pop        = 1'b0;
+    store      = 1'b0;
+    store_data = push_data_i;
+    store_exp  = holds_exp_q;
 
     if (push_i && exp_valid_i) begin
       compare = 1'b1;
       if (snap_waiting) begin
-        pop          = 1'b1;
-        store        = 1'b1;
+        pop   = 1'b1;
+        store = 1'b1;
       end else if (exp_waiting) begin
-        pop         = 1'b1;
-        store       = 1'b1;
-        store_data  = exp_data_i;
+        pop        = 1'b1;
+        store      = 1'b1;
+        store_data = exp_data_i;
       end
     end else if (push_i) begin
       if (exp_waiting) begin
-        compare     = 1'b1;
-        pop         = 1'b1;
+        compare = 1'b1;
+        pop     = 1'b1;
       end else begin
         store     = 1'b1;
         store_exp = 1'b0;
       end
     end else if (exp_valid_i) begin
       if (snap_waiting) begin
-        compare      = 1'b1;
-        pop          = 1'b1;
+        compare = 1'b1;
+        pop     = 1'b1;
       end else begin
         store      = 1'b1;
         store_data = exp_data_i;
@@ -140,8 +140,8 @@ module lhs_sig_buf
   // ===========================================================================
 
   logic                 cmp_valid_q;
-  logic [MISR_W-1:0]    cmp_snap_q;
-  logic [MISR_W-1:0]    cmp_exp_q;
+  logic [   MISR_W-1:0] cmp_snap_q;
+  logic [   MISR_W-1:0] cmp_exp_q;
   logic [PATTERN_W-1:0] cmp_window_q;
   logic [PATTERN_W-1:0] compared_q;
   logic [PATTERN_W-1:0] windows_q;

@@ -9,23 +9,23 @@ module lhs_stim
   import lhs_pkg::*;
   import lhs_tables_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  lhs_eng_cfg_t          cfg_i,
-  input  logic                  load_i,
-  input  logic                  pattern_i,
-  input  logic                  step_i,
-  output logic [NUM_CHAINS-1:0] chain_in_o,
-  output logic [PRPG_W-1:0]     prpg_o,
+  input  lhs_eng_cfg_t                  cfg_i,
+  input  logic                          load_i,
+  input  logic                          pattern_i,
+  input  logic                          step_i,
+  output logic         [NUM_CHAINS-1:0] chain_in_o,
+  output logic         [    PRPG_W-1:0] prpg_o,
 
   // Seed ring
-  input  logic                  seed_wr_valid_i,
-  input  logic [63:0]           seed_wr_data_i,
-  output logic                  seed_wr_ready_o,
-  output logic                  seed_ready_o,
-  output logic [PRPG_W-1:0]     mask_seed_o,
-  output logic                  seed_credit_o
+  input  logic              seed_wr_valid_i,
+  input  logic [      63:0] seed_wr_data_i,
+  output logic              seed_wr_ready_o,
+  output logic              seed_ready_o,
+  output logic [PRPG_W-1:0] mask_seed_o,
+  output logic              seed_credit_o
 );
 
   // ===========================================================================
@@ -40,18 +40,18 @@ module lhs_stim
   assign two_words   = cfg_i.reseed && (cfg_i.mask_mode == MASK_PRPG);
 
   lhs_seed_ring u_ring (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (load_i),
-    .two_words_i (two_words),
-    .wr_valid_i  (seed_wr_valid_i),
-    .wr_data_i   (seed_wr_data_i),
-    .wr_ready_o  (seed_wr_ready_o),
-    .take_i      (reseed_take),
-    .ready_o     (seed_ready_o),
-    .seed_o      (ring_seed),
-    .mask_seed_o (mask_seed_o),
-    .credit_o    (seed_credit_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (load_i),
+    .two_words_i(two_words),
+    .wr_valid_i (seed_wr_valid_i),
+    .wr_data_i  (seed_wr_data_i),
+    .wr_ready_o (seed_wr_ready_o),
+    .take_i     (reseed_take),
+    .ready_o    (seed_ready_o),
+    .seed_o     (ring_seed),
+    .mask_seed_o(mask_seed_o),
+    .credit_o   (seed_credit_o)
   );
 
   // ===========================================================================
@@ -63,9 +63,9 @@ module lhs_stim
 
   for (genvar i = 0; i < PRPG_W; i++) begin : g_prpg
     if (PRPG_INJ_MASK[i]) begin : g_inject
-      assign prpg_next[i] = prpg_q[(i + 1) % PRPG_W] ^ prpg_q[PRPG_INJ_SRC[i]];
+      assign prpg_next[i] = prpg_q[(i+1)%PRPG_W] ^ prpg_q[PRPG_INJ_SRC[i]];
     end else begin : g_shift
-      assign prpg_next[i] = prpg_q[(i + 1) % PRPG_W];
+      assign prpg_next[i] = prpg_q[(i+1)%PRPG_W];
     end
   end
 
@@ -90,9 +90,9 @@ module lhs_stim
 
   for (genvar i = 0; i < WEIGHT_PRPG_W; i++) begin : g_weight
     if (WEIGHT_INJ_MASK[i]) begin : g_inject
-      assign weight_next[i] = weight_q[(i + 1) % WEIGHT_PRPG_W] ^ weight_q[WEIGHT_INJ_SRC[i]];
+      assign weight_next[i] = weight_q[(i+1)%WEIGHT_PRPG_W] ^ weight_q[WEIGHT_INJ_SRC[i]];
     end else begin : g_shift
-      assign weight_next[i] = weight_q[(i + 1) % WEIGHT_PRPG_W];
+      assign weight_next[i] = weight_q[(i+1)%WEIGHT_PRPG_W];
     end
   end
 
@@ -157,9 +157,9 @@ module lhs_stim
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_chain_in
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        chain_in_q[g*CHAINS_PER_GRP +: CHAINS_PER_GRP] <= '0;
+        chain_in_q[g*CHAINS_PER_GRP+:CHAINS_PER_GRP] <= '0;
       end else if (step_i && fresh[g]) begin
-        chain_in_q[g*CHAINS_PER_GRP +: CHAINS_PER_GRP] <= phase[g*CHAINS_PER_GRP +: CHAINS_PER_GRP];
+        chain_in_q[g*CHAINS_PER_GRP+:CHAINS_PER_GRP] <= phase[g*CHAINS_PER_GRP+:CHAINS_PER_GRP];
       end
     end
   end

@@ -8,14 +8,14 @@ module fakeram7_64x256 (
   input  logic         clk,
   input  logic         ce_in,
   input  logic         we_in,
-  input  logic [5:0]   addr_in,
+  input  logic [  5:0] addr_in,
   input  logic [255:0] wd_in,
   output logic [255:0] rd_out
 );
 
 `ifndef SYNTHESIS
 
-  logic [255:0] mem [64];
+  logic [255:0] mem[64];
 
   // A write leaves the read port undefined, and the port holds its last
   // value while the macro is not enabled.

@@ -8,14 +8,14 @@ module fakeram_256x64 (
   input  logic        clk,
   input  logic        ce_in,
   input  logic        we_in,
-  input  logic [7:0]  addr_in,
+  input  logic [ 7:0] addr_in,
   input  logic [63:0] wd_in,
   output logic [63:0] rd_out
 );
 
 `ifndef SYNTHESIS
 
-  logic [63:0] mem [256];
+  logic [63:0] mem[256];
 
   // A write leaves the read port undefined, and the port holds its last
   // value while the macro is not enabled.
