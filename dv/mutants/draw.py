@@ -37,6 +37,7 @@ PER_FILE = 4
 # matching prefix wins.
 UNITS = [
     ("lhs_link_fifo", "common", "link_fifo", 5),
+    ("lhs_link_resync", "common", "link_fifo", 5),
     ("lhs_reset_sync", "common", "reset_sync", 1),
     ("lhs_hs_sync", "common", "hs_sync", 1),
     ("lhs_sync", "common", "sync", 1),
