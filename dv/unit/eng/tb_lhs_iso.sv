@@ -20,7 +20,7 @@ module tb_lhs_iso;
 
   `LHS_TB_CLOCK(clk, half)
 
-  logic                  por_n;
+  logic                  por_n = 1'b0;
   logic                  eng_rst_n;
   logic                  run_req;
   logic                  abort_req;
@@ -467,10 +467,8 @@ module tb_lhs_iso;
   initial begin
     errors = 0;
     checks = 0;
-    // Reset starts high so that its assertion is an edge in every simulator
-    por_n  = 1'b1;
-    #0.1;
-    por_n  = 1'b0;
+    // Reset is low from time zero, so no clock edge sees the sequencer
+    // before its reset has acted
     drive_idle();
     cycles(4);
     test_normal();
