@@ -153,49 +153,57 @@ take, and the Liberty models of ``fakeram_256x64`` (two make the seed memory)
 and ``fakeram7_64x256`` (the mask memory). Registers keep the polarity of the
 RTL, so the equivalence check can pair them by name. The netlists and full
 logs are written to ``build/syn/<block>`` and are not kept in the repository.
-``lhs_top`` takes about 14 minutes and 6.2 GB, the two blocks about 4
-minutes together.
+Each block can also be run alone as ``make synth-<block>``.
 
 Slacks are given in two forms. The worst slack per clock is timed with ideal
 clocks and wires estimated by fan-out, before any repair. The layout estimate
 adds estimated wires, a clock tree and port buffers to the same netlist and
-gives one figure for the block.
+gives one figure for the block. Engine paths came out 150 to 250 ps worse in
+the ``lhs_top`` runs than the same paths in the ``lhs_eng`` runs of the same
+RTL (for example the signature compare operands at +189.5 ps alone and
+-50.5 ps in ``lhs_top``), so a block run alone does not show that a path
+meets its clock in ``lhs_top``.
 
 6 Results
 =========
 
-The following table gives the results of ``make synth``.
+The following table gives the results of ``make synth`` on the final RTL.
+The run times were taken on a shared machine with 4 threads.
 
 =========================  ===========  ============  ==============
 Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
 =========================  ===========  ============  ==============
-Cells                      23,048       266,654       823,069
-Registers                  6,120        51,609        198,489
+Cells                      22,939       265,050       815,545
+Registers                  6,122        51,023        197,935
 SRAM macros                3            0             72
-Area (um2)                 6,561.3      41,173.1      199,441.5
-Worst slack ``clk`` (ps)   -39.0        -196.0        -513.1
-Worst slack partition      (``clk``)    none          -205.4 to
-clocks (ps)                                           +71.1
-Worst slack ``tck`` (ps)   11,125.7     1,874.7       9,440.4
-Total negative slack (ps)  -44.7        -16,496.6     -300,169.2
-Failing endpoints          2            236           2,460
-Layout estimate            met by 61    met by 35     met by 4 ps
-                           ps           ps
+Area (um2)                 6,551.5      40,838.1      198,608.7
+Worst slack ``clk`` (ps)   +164.4       +25.2         -151.3
+Worst slack partition      (``clk``)    none          -89.6 to
+clocks (ps)                                           +183.6
+Worst slack ``tck`` (ps)   11,060.7     1,875.1       9,445.7
+Total negative slack (ps)  0            0             -128,025.5
+Failing endpoints          0            0             4,630
+Layout estimate            met by 53    met by 9 ps   met by 3 ps
+                           ps
+Run time                   7 s          129 s         544 s
 =========================  ===========  ============  ==============
 
-In ``lhs_top`` 20 of the 24 partition clocks have negative slack, with the
-worst at ``part_clk_12``. The engines share their RTL and differ only in
-``PART``. No block meets its clocks with ideal clocks, so none is signed
-off. No path between the central clock and a partition clock has less than
-80 ps of slack.
+The engine and the central controller meet their clocks in their block
+runs. In ``lhs_top`` 5 of the 24 partition clocks have negative slack, with
+the worst at ``part_clk_0``, and the central clock has negative slack on
+APB read paths of ``lhs_regs``. The engines share their RTL and differ only
+in ``PART``, so the spread between the partition clocks comes from the
+synthesis of each copy. No path between the central clock and a partition
+clock is under 0 ps. ``lhs_top`` is therefore not signed off at synthesis.
 
 7 Failing and near-failing paths
 ================================
 
 The following table lists every group of endpoints with less than 100 ps of
 slack in the block runs, and with less than 0 ps in the ``lhs_top`` run,
-worst first within each unit. A dash means that the group was not under
-that limit in that run.
+worst first. A dash means that the group was not under that limit in that
+run. Names in ``lhs_top`` carry the prefix ``u_core.`` or
+``g_eng[p].u_eng.``.
 
 .. list-table::
    :header-rows: 1
@@ -206,171 +214,272 @@ that limit in that run.
      - Unit
      - Block run (ps)
      - ``lhs_top`` (ps)
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.merged_q``
-     - ``lhs_regs``
-     - -155.4
-     - -513.1
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.timer_q``
-     - ``lhs_regs``
-     - -196.0
-     - -506.8
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.dropped_q``
+   * - ``penable_i``
+     - ``u_regs.tap_rdata_q``
      - ``lhs_regs``
      - \-
-     - -349.7
-   * - ``psel_i``
-     - ``u_regs.tmpl_addr_q``
+     - -151.3
+   * - ``penable_i``
+     - ``u_regs.prdata_q``
      - ``lhs_regs``
      - \-
-     - -268.0
-   * - ``psel_i``
+     - -122.5
+   * - ``penable_i``
      - ``u_regs.u_cmd_queue.cmd_q``
      - ``lhs_regs``
-     - -106.5
-     - -244.5
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.older_q``
-     - ``lhs_regs``
-     - -95.9
-     - -228.1
-   * - ``psel_i``
-     - ``u_regs.period_q``
-     - ``lhs_regs``
      - \-
-     - -217.7
-   * - ``psel_i``
-     - ``u_regs.cmd_addr_q``
-     - ``lhs_regs``
-     - \-
-     - -172.6
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.valid_q``
-     - ``lhs_regs``
-     - \-
-     - -147.1
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.alloc_q``
-     - ``lhs_regs``
-     - \-
-     - -99.0
-   * - ``psel_i``
-     - ``u_regs.cfg_q``
-     - ``lhs_regs``
-     - \-
-     - -87.6
-   * - ``psel_i``
-     - ``u_regs.u_cmd_queue.pending_q``
-     - ``lhs_regs``
-     - 19.7
-     - \-
-   * - ``u_sess.g_row[*].u_row.seed_cred_q``
-     - ``u_sess.g_row[*].u_row.exp_cred_q``
-     - ``lhs_sess``
-     - 54.8
-     - -164.2
-   * - ``u_sess.g_row[*].u_row.seed_cred_q``
-     - ``u_sess.g_row[*].u_row.seed_cred_q``
-     - ``lhs_sess``
-     - \-
-     - -9.0
-   * - ``u_pwr.held_q``
-     - ``u_pwr.allow_q``
-     - ``lhs_pwr``
-     - 43.9
-     - -49.9
+     - -6.2
    * - ``u_pwr.u_budget.level_q``
      - ``u_pwr.held_q``
      - ``lhs_pwr``
-     - 56.7
+     - +25.2
      - \-
-   * - ``u_ctrl.state_q``
-     - ``u_link.exp_cred_q``
-     - ``lhs_eng``
-     - -39.0
-     - -205.4
-   * - ``u_ctrl.state_q``
-     - ``u_link.seed_cred_q``
-     - ``lhs_eng``
-     - 60.9
-     - -134.9
-   * - ``u_ctrl.state_q``
-     - ``u_link.cfg_q``
-     - ``lhs_eng``
+   * - ``u_pwr.g_price[*].u_next.cost_o``
+     - ``u_pwr.allow_q``
+     - ``lhs_pwr``
+     - +37.4
      - \-
-     - -46.2
-   * - ``u_ctrl.state_q``
-     - ``u_link.msg_q``
-     - ``lhs_eng``
+   * - ``u_pwr.window_q``
+     - ``u_pwr.allow_q``
+     - ``lhs_pwr``
      - \-
-     - -26.1
-   * - ``u_occ.phase_q``
-     - ``u_occ.full_q``, ``half_q``, ``shift_q``
-     - ``lhs_occ``
-     - \-
-     - -34.6
-   * - ``u_link.load_q``
-     - ``u_resp.u_mask.wr_entry_q``
+     - -47.6
+   * - ``u_resp.u_sig_buf.count_q``
+     - ``u_resp.u_sig_buf.entry_q``
      - ``lhs_resp``
      - \-
-     - -15.8
+     - -89.6
+   * - ``u_resp.u_sig_buf.count_q``
+     - ``u_resp.u_sig_buf.full_q``
+     - ``lhs_resp``
+     - \-
+     - -25.6
+   * - ``u_occ.mode_q``
+     - ``u_stim.prpg_q``
+     - ``lhs_occ``, ``lhs_stim``
+     - \-
+     - -19.6
 
-In the block run of ``lhs_core`` the ``lhs_pwr`` row starts at
-``u_pwr.g_price[*].u_next.cost_o`` rather than ``u_pwr.held_q``. Names in
-``lhs_top`` carry the prefix ``u_core.`` or ``g_eng[p].u_eng.``.
+The block run of ``lhs_eng`` has no endpoint under 100 ps. The
+``lhs_sig_buf`` paths write the 32 x 64 signature buffer, whose 2,048 flops
+take their enable from the pairing decode of the buffer count. They were at
++37.8 ps and +18.4 ps in the two earlier ``lhs_top`` runs and are the
+largest engine miss left. The fix must take the pairing decode off these
+enables, for example by writing the tail entry in every cycle in which the
+buffer has a free entry and treating a store into a full buffer, which comes
+only with a pop, apart. It is not made yet.
 
-The ``lhs_regs`` paths start at ``psel_i`` after its 40% input delay and run
-through the APB write decode into the registers, the periodic timers and the
-command queue. Decoding the access in the APB setup phase into registered
-write strobes removes all of them. The credit paths of ``lhs_sess`` and
-``lhs_eng`` add a credit to a 16-bit count through a ripple chain behind the
-state decode, and registering the pop and credit terms removes them. The
-other paths decode a state register into wide load enables (``cfg_q``,
-``msg_q``, ``wr_entry_q``) or capture pulses (``full_q``, ``half_q``), which a
-registered enable computed one cycle earlier removes.
+The engine and central paths of the earlier runs were removed in the RTL, by
+registering a decode one cycle earlier or by moving a late select behind an
+adder. The following table lists each change.
 
-After these results were taken, ``lhs_regs`` was changed to register the
-address, write flag, data and strobes in the APB setup cycle. A synthesis of
-``lhs_core`` alone with the settings of ``make synth`` then had no ``lhs_regs``
-endpoint under 100 ps. Its worst setup slack was -223.3 ps, from
-``u_pwr.u_budget.level_q`` to ``u_pwr.held_q``, a path that was above 100 ps in
-the run before the change, so the ``lhs_pwr`` paths vary between runs by more
-than their margin. The table above has not been regenerated.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-8 Layout
+   * - Path
+     - Cause
+     - Change
+   * - ``u_ctrl.state_q`` to ``u_link.exp_cred_q`` and ``seed_cred_q``
+       (``lhs_eng`` -39.0 ps, ``lhs_top`` -205.4 ps)
+     - The up arbitration decoded the sequencer state and its pop cleared
+       the 16-bit credit count before the add.
+     - ``live``, ``abortable`` and the report requests are registered from
+       the next state, and the pop selects between the credit and the sum.
+   * - ``u_link.conf_head_q`` and ``u_ctrl.live_q`` to ``u_link.cfg_q``
+       (``lhs_top`` -123.9 ps)
+     - The session-end and abort clear, which comes through the report
+       handshake, gated the 300-bit configuration load.
+     - The fields load on a configuration word alone, which never meets a
+       session end or an ABORT (assertion ``a_cfg_write_alone``).
+   * - ``u_link.conf_head_q`` to ``u_ctrl.shift_q`` (``lhs_eng`` +65.6 ps
+       after the first change)
+     - The flush start was decoded from the whole next state.
+     - The flush start is decoded from its own terms.
+   * - ``u_ctrl.cycles_q`` to itself (``lhs_eng`` +121.1 ps)
+     - A saturating 32-bit increment in one cycle.
+     - The upper half counts on a registered flag for a full lower half.
+   * - ``u_link.load_q`` and ``msg_q`` to ``u_resp.u_sig_buf.cmp_snap_q``
+       (``lhs_top`` -50.5 ps)
+     - The pairing decode of the expected word enabled the 128 operand flops.
+     - The operands load in every cycle from the waiting side's head or the
+       new word, and are read only after a compare.
+   * - ``u_link.load_q`` to ``u_ctrl.shift_last_q`` (``lhs_top`` -48.1 ps)
+     - The flush start selected the input of the length adder.
+     - The flush length loads throughout the isolation wait.
+   * - ``u_occ.phase_q`` to ``u_stim.prpg_q`` and ``u_occ`` enables
+       (``lhs_top`` -50.1 ps)
+     - The end-of-period and end-of-window compares fed the take.
+     - Both compares are registered from the next phase.
+   * - ``u_sess.g_row[p].u_row.seed_cred_q`` to ``exp_cred_q``
+       (``lhs_top`` -164.2 ps)
+     - The forwarded credit kind came through a 24-way mux of the counts,
+       and the take cleared the count before the add.
+     - The kind comes from the one-hot grant, and the take selects after
+       the add.
+   * - ``u_link.u_up.mem_q`` of an engine to ``u_row.seed_cred_q`` and
+       ``exp_cred_q`` (``lhs_top`` -40.7 ps, held to 1,667 ps)
+     - The credit add sat on the link storage read.
+     - The credit count and kind are registered before the add.
+   * - ``u_dma.u_buf.read_err_part_o`` to
+       ``u_dma.u_rd.g_stream[p].u_stream.seed_credit_q`` (``lhs_top``
+       -22.5 ps)
+     - The issue from the read arbitration selected the input of the credit
+       adders.
+     - The returned credit is added first and the issued burst taken off
+       last.
+
+8 Area of the central controller
+================================
+
+``make synth-units`` synthesizes ``lhs_core`` with its units kept apart and
+counts the cells and registers of each. The netlist of this run is for the
+count alone, and the totals are a little above those of the flat run. The
+following table gives the counts before the changes of section 7 and the
+result trimming below, and after them. A unit with 24 places has one
+instance per partition, and its figures are the sum of all 24.
+
+===================  ======  ========  =========  ========  =========
+Unit                 Places  Cells     Registers  Cells     Registers
+                             before    before     after     after
+===================  ======  ========  =========  ========  =========
+``lhs_pwr``          1       101,438   13,642     101,623   13,642
+``lhs_sess_row``     24      41,681    10,104     40,114    9,552
+``lhs_sess_link``    24      34,154    8,688      34,106    8,688
+``lhs_dma_stream``   24      23,730    4,824      23,548    4,824
+``lhs_sched``        1       17,289    1,489      17,041    1,489
+``lhs_dma_buf``      1       16,910    4,522      16,946    4,522
+``lhs_regs``         1       14,072    2,772      14,127    2,772
+``lhs_sess_check``   1       8,866     2,105      8,865     2,105
+``lhs_cmd_queue``    1       7,914     1,731      7,896     1,731
+``lhs_sess``         1       5,111     357        4,496     316
+``lhs_log``          1       2,401     707        2,283     666
+``lhs_tap``          1       1,130     314        1,136     314
+``lhs_dma_rd``       1       1,024     77         1,060     77
+``lhs_dma_wr``       1       881       290        879       290
+``lhs_dma``          1       506       48         504       48
+``lhs_core`` glue    1       287       4          288       4
+Total                        277,394   51,674     274,912   51,040
+===================  ======  ========  =========  ========  =========
+
+The token manager holds 37% of the cells and 27% of the registers, most of
+them in its pricing pipelines (``lhs_pwr_price``) and in the pipeline of its
+cut solver (``lhs_pwr_solve``). The per-partition state that the
+architecture places in the central controller makes up most of the rest:
+the session rows with their 256-bit result words, the write halves of the 24
+down links with their 4-entry FIFO storage (6,816 flops) and the 24 DMA
+stream states with their three address pointers and counts.
+
+No register array of the units above is larger than 4,096 bits, so none maps
+to an SRAM macro. The largest is the read buffer of ``lhs_dma_buf`` at
+exactly 4,096 bits. The session rows kept the 41 reserved bits of each
+engine's result words, which the record defines as 0, and now store only the
+fields that the record takes from the engine (the tag and partition bits were
+already unread). This removes 984 registers from the rows and 41 from each
+later copy of the record in ``lhs_sess`` and ``lhs_log``. The rows now also
+register the engine's credit count before adding it (18 flops per row, 432 in
+all), so the rows fell by 552 registers.
+
+9 Layout
 ========
 
 ``syn/lhs_eng/config.mk`` and ``syn/lhs_core/config.mk`` set up the stock
 OpenROAD flow for each block from its synthesized netlist
-(``SYNTH_NETLIST_FILES``) and its constraint file. The engine's macros come
-in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a halo of 2 um.
-Both blocks are timed at the slow corner ``WC`` and the fast corner ``BC``.
-The core is sized for 40% utilization. Layout times recovery and removal on
-the built reset trees, because the pre-placement exception of section 4 is
-not set there.
+(``SYNTH_NETLIST_FILES``) and its constraint file. The flow's own synthesis
+is not run. The engine's macros come in through ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS`` with a halo of 2 um. Both blocks are timed at the slow
+corner ``WC`` and the fast corner ``BC``. The core is sized for 40%
+utilization. The central controller has 15,522 pins, mostly the 24 link
+bundles, so its pins may take every track of the core's edge
+(``PLACE_PINS_ARGS``). Layout times recovery and removal on the built reset
+trees, because the pre-placement exception of section 4 is not set there.
 
-``make pnr`` synthesizes ``lhs_eng`` and lays it out to GDS in
-``build/syn/pnr/lhs_eng``. The following table gives its results.
+After the final report, ``syn/corner_report.tcl`` writes the worst and total
+negative setup and hold slack of each corner and counts the signal nets of two
+or more pins that carry no routed wire. ``syn/check_layout.py`` reads these,
+the router's DRC count and the equivalence result, prints the figures and
+fails on a missing report or figure, an unrouted net, a router DRC violation,
+negative slack at either corner or a failed equivalence check.
 
-==============================  ==========================
-Result                          ``lhs_eng``
-==============================  ==========================
-Standard cells                  29,231 (4,088.6 um2)
-Macros                          3
-Core area                       16,531.3 um2
-Utilization                     42.6%
-Nets routed                     28,542 of 28,542
-Router DRC violations           0
-Antenna violations              0
-Worst setup slack               +441.7 ps (``clk``, ``WC``)
-Worst hold slack                +12.9 ps (``clk``, ``BC``)
-Worst recovery slack            +1,014.3 ps (``WC``)
-Worst removal slack             +41.7 ps (``BC``)
-Slew, capacitance and fan-out   no violation
-==============================  ==========================
+``make pnr`` synthesizes, lays out and checks each block in turn, then runs
+the check. The following table gives its results. Both blocks are laid out
+whole, and the central controller needs no split.
 
-The routed netlist has not been proved equal to the RTL, and
-``lhs_core`` (266,654 cells) has not been laid out. Both are needed before
-``make pnr`` can pass.
+=============================  ===========  ============
+Result                         ``lhs_eng``  ``lhs_core``
+=============================  ===========  ============
+Cells at synthesis             22,939       265,050
+Registers                      6,122        51,023
+Standard cells after layout    29,116       327,732
+Macros                         3            0
+Utilization                    42.7%        44.5%
+Signal nets routed             28,038 of    345,690 of
+                               28,038       345,690
+Router DRC violations          0            0
+Antenna violations             0            0
+Worst setup slack ``WC`` (ps)  +497.5       +697.1
+Worst setup slack ``BC`` (ps)  +672.1       +1,388.5
+Worst hold slack ``WC`` (ps)   +58.5        +53.5
+Worst hold slack ``BC`` (ps)   +15.7        +18.7
+Slew, capacitance, fan-out     none         none
+violations
+Equivalence of the routed      proved       no answer
+netlist                                     yet
+Run time: synthesis, layout,   7 s, 209 s,  129 s,
+equivalence                    9 s          1,290 s,
+                                            over 1,700 s
+=============================  ===========  ============
+
+10 Equivalence
+==============
+
+Each routed netlist (the flow's ``6_final.v``) is proved equal to a
+word-level reference written from the block's RTL file list, with the SRAM
+macros compared at their pins and the tap, filler and decap cells ignored.
+The registers are free, not paired one to one, so moved and duplicated
+registers of the layout pass. Both clocks are listed. Because the blocks have
+several clocks, the check of glitches on clocks and resets is off, so the
+crossings rely on the timing of section 3 and on the link's own assertions.
+Only a proof passes. A check that finds a difference, gives no answer within
+its time budget of one hour or cannot run fails ``make pnr``.
+
+The routed ``lhs_eng`` was proved equal in 9 s. The check of the routed
+``lhs_core`` (327,732 cells) had run for over 28 minutes of its budget without
+an answer when these results were taken, so ``make pnr`` has not passed for
+``lhs_core`` yet. If it gives no answer within the budget, the central
+controller must be checked unit by unit.
+
+11 Gate-level simulation
+========================
+
+``make gates`` runs the synthesized netlists of ``lhs_eng`` and ``lhs_core``
+in the simulator from X, with the ASAP7 cell models of the flow's platform
+and without their timing. The SRAM macros keep the project's own models.
+It runs two tests, and both must pass.
+
+The first, ``dv/gate/tb_gate_reset.sv``, joins the two netlists by link 0,
+holds the other links' far sides in reset, asserts every reset for 20
+central cycles and releases it. From 40 cycles after the release it checks
+every output of both blocks in each of 200 cycles. A control output must be
+known. A data output (APB read data, the AXI address and write channels,
+RAS data, TDO and the chain inputs) may be unknown only while the output that
+qualifies it is low. The link FIFO storage may be unknown in any cycle,
+because the far side reads only the entries between the pointers, which are
+control outputs. The test also checks that link 0 has left reset at both
+ends.
+
+The second is the top-level test ``plain_smoke`` (plain mode, one session
+end to end, checked against the reference model) on ``lhs_top`` with
+``lhs_core`` as its netlist and the 24 engines as RTL. The whole
+``lhs_top`` netlist (815,545 cells) was not simulated.
+
+The following table gives the results.
+
+=====================  ========  =============================================
+Test                   Result    Notes
+=====================  ========  =============================================
+Reset from X           passed    0 errors. In the last checked cycle 7,096
+                                 bits of data outputs were unknown, none of
+                                 them qualified.
+``plain_smoke``        passed    2,847 checks, 1 record, 0 errors, 11 s.
+=====================  ========  =============================================
