@@ -126,6 +126,7 @@ PNR_BLOCK = rm -rf $(4) && mkdir -p $(PNR_RESULTS) && \
 EQCHECK        ?= eqcheck
 EQ_THREADS     ?= 4
 EQ_WALL_S      ?= 3600
+EQ_RESET_CYCLES ?= 4
 EQ_LIBS         = $(SYNTH_CELL_LIBS)
 EQ_PHYS_CELLS   = TAPCELL* FILLER* DECAP*
 
@@ -135,7 +136,8 @@ space := $(empty) $(empty)
 EQ_LIST = $(subst $(space),$(comma) ,$(foreach w,$(1),'$(w)'))
 
 # $(1) top, $(2) file list, $(3) routed netlist, $(4) synthesis stages,
-# $(5) clock ports, $(6) output folder. The job, the logs and report.json go
+# $(5) clock ports, $(6) output folder, $(7) active-low reset ports, held
+# low at the start so both designs begin from their reset state. The job, the logs and report.json go
 # to $(6), and the last lines of the log are printed.
 EQ_BLOCK = out=$(abspath $(6)); rm -rf $$out && mkdir -p $$out/in && \
            cp $(3) $$out/in/net.v && cp -r $(4) $$out/in/stages && \
@@ -154,6 +156,8 @@ EQ_BLOCK = out=$(abspath $(6)); rm -rf $$out && mkdir -p $$out/in && \
              echo "coarse_cells: true"; \
              echo "clock: [$(call EQ_LIST,$(5))]"; \
              echo "control_rule: off"; \
+             echo "reset: {$(subst @, ,$(subst $(space),$(comma) ,$(foreach r,$(7),$(r):@0)))}"; \
+             echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
              echo "ignored_cells: [$(call EQ_LIST,$(EQ_PHYS_CELLS))]"; \
              echo "hints: ['in/stages']"; \
              echo "threads: $(EQ_THREADS)"; \
