@@ -139,6 +139,8 @@ SYN_DIR       = $(BUILD_DIR)/syn
 # Clock ports of each laid-out block, for the equivalence check
 CLOCKS_lhs_eng  = clk_i tck_i
 CLOCKS_lhs_core = clk_i tck_i
+RESETS_lhs_eng  = rst_ni por_ni trst_ni
+RESETS_lhs_core = rst_ni trst_ni
 
 .PHONY: synth pnr $(addprefix synth-,$(SYNTH_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS)) \
         $(addprefix eq-,$(PNR_BLOCKS))
@@ -175,7 +177,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 
 $(addprefix eq-,$(PNR_BLOCKS)): eq-%:
 	@$(call EQ_BLOCK,$*,rtl/$*.f,$(SYN_DIR)/pnr/$*/results/asap7/$*/base/6_final.v,\
-	  $(SYN_DIR)/$*/stages,$(CLOCKS_$*),$(SYN_DIR)/eq/$*)
+	  $(SYN_DIR)/$*/stages,$(CLOCKS_$*),$(SYN_DIR)/eq/$*,$(RESETS_$*))
 
 # ==============================================================================
 # Gate-level simulation
