@@ -424,10 +424,10 @@ Worst hold slack ``BC`` (ps)   +15.7        +18.7
 Slew, capacitance, fan-out     none         none
 violations
 Equivalence of the routed      proved       no answer
-netlist                                     yet
+netlist                                     (exit 2)
 Run time: synthesis, layout,   7 s, 209 s,  129 s,
 equivalence                    9 s          1,290 s,
-                                            over 1,700 s
+                                            2,290 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -443,11 +443,14 @@ crossings rely on the timing of section 3 and on the link's own assertions.
 Only a proof passes. A check that finds a difference, gives no answer within
 its time budget of one hour or cannot run fails ``make pnr``.
 
-The routed ``lhs_eng`` was proved equal in 9 s. The check of the routed
-``lhs_core`` (327,732 cells) had run for over 28 minutes of its budget without
-an answer when these results were taken, so ``make pnr`` has not passed for
-``lhs_core`` yet. If it gives no answer within the budget, the central
-controller must be checked unit by unit.
+Both designs start from their reset, with every reset input held low for
+``EQ_RESET_CYCLES`` (4) cycles, because without it the netlist may start in a
+state that the RTL cannot reach. The routed ``lhs_eng`` was proved equal in
+9 s without the reset and again with it. The check of the routed ``lhs_core``
+(327,732 cells) without the reset ended after 2,290 s with no answer, and 5,750
+registers without a partner, so ``make pnr`` has not passed for ``lhs_core``.
+Its check with the reset was started after these results were taken and has
+no result here.
 
 11 Gate-level simulation
 ========================
