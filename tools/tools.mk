@@ -190,3 +190,10 @@ GATE_SIM = mkdir -p $(4) && \
              > $(4)/sim.log 2>&1; \
            status=$$?; tail -n 4 $(4)/sim.log; echo "seconds $$(cat $(4)/sim.time)"; \
            [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(4)/sim.log
+
+# ==============================================================================
+# Tools that the checks of CI need
+# ==============================================================================
+
+# Commands that no package installs. .ci/run fails if one is missing.
+CI_TOOLS = $(GATESYN) $(POPPY)
