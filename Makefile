@@ -81,13 +81,14 @@ COMMON_CMD_ELAB = $(PARAMS_OF_REST); \
 # Targets
 # ==============================================================================
 
-.PHONY: help lint format lint-common test elab elab-common clean
+.PHONY: help tools-check lint format lint-common test elab elab-common clean
 
 help:
 	@echo "Targets:"
 	@echo "  lint          formatting, Verilator -Wall and slang on every shipped build"
 	@echo "  lint-common   the same on each wrapper of rtl/common alone"
 	@echo "  format        format the RTL as rtl/lint/verible.flags sets"
+	@echo "  tools-check   fail if a tool that the checks need is not on PATH"
 	@echo "  test          every test of dv/**/tests.list (SIM=verilator for Verilator,"
 	@echo "                TESTS=regex to filter by name, SEED=n to override the seeds)"
 	@echo "  elab          elaboration check of every shipped build: no latch but the"
@@ -112,6 +113,12 @@ help:
 
 lint:
 	$(call run_checks,lint,$(BUILD_DIR)/lint,$(BUILDS),$(BUILD_CMD_LINT))
+
+# Fails when a tool that the checks need is not on PATH
+tools-check:
+	@status=0; for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null 2>&1 || { echo "FAIL  $$tool is not on PATH"; status=1; }; \
+	done; exit $$status
 
 format:
 	$(FORMATTER) --inplace $$(folders="rtl/common rtl/core rtl/eng rtl/top rtl/macros"; $(RTL_SOURCES))
