@@ -321,7 +321,8 @@ module tb_gate_reset;
     end
 
     // The links must have come up, so the pointers and requests moved
-    if (down_bwd[0].ctrl.rst_n !== 1'b1 || up_bwd[0].ctrl.rst_n !== 1'b1) begin
+    if (down_bwd[0].ctrl.pending !== 1'b0 || down_bwd[0].ctrl.held !== 1'b0 ||
+        up_bwd[0].ctrl.pending !== 1'b0 || up_bwd[0].ctrl.held !== 1'b0) begin
       $error("link 0 is still in reset after %0d cycles", SETTLE_CYCLES + CHECK_CYCLES);
       errors++;
     end

@@ -1,3 +1,4 @@
++define+LHS_GATE
 -F ../../rtl/common/files.f
 -F ../../rtl/eng/files.f
 -F ../../rtl/macros/files.f

@@ -311,6 +311,9 @@ module tb;
     env.finish(name);
   end
 
+  // The cover points read the RTL hierarchy, which a netlist does not keep
+`ifndef LHS_GATE
   `include "lhs_tb_cover.svh"
+`endif
 
 endmodule
