@@ -188,8 +188,8 @@ GATE_SIM = mkdir -p $(4) && \
              $(foreach m,$(GATE_CELL_MODELS),-v $(m)) \
              $(foreach n,$(2),$(abspath $(n))) -F $(1) --top $(3) --seed 1 +seed=1 $(5) \
              > $(4)/sim.log 2>&1; \
-           status=$$?; tail -n 4 $(4)/sim.log; echo "seconds $$(cat $(4)/sim.time)"; \
-           [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(4)/sim.log
+           sim_status=$$?; tail -n 4 $(4)/sim.log; echo "seconds $$(cat $(4)/sim.time)"; \
+           [ $$sim_status -eq 0 ] && grep -q '^TEST PASSED' $(4)/sim.log
 
 # ==============================================================================
 # Tools that the checks of CI need
