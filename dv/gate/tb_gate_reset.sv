@@ -165,10 +165,13 @@ module tb_gate_reset;
   // Engine on link 0
   // ===========================================================================
 
-  // The other links see a far side that is held in reset
+  // The other links see a far side that is held in reset, which shows its
+  // pending and held flags set
+  localparam link_ctrl_t HELD_CTRL = '{pending: 1'b1, held: 1'b1, default: '0};
+
   for (genvar p = 1; p < NUM_PART; p++) begin : g_idle_link
-    assign down_bwd[p] = '0;
-    assign up_fwd[p]   = '0;
+    assign down_bwd[p] = '{ctrl: HELD_CTRL, default: '0};
+    assign up_fwd[p]   = '{ctrl: HELD_CTRL, default: '0};
     assign dbg_tdo[p]  = 1'b0;
   end
 
