@@ -11,7 +11,8 @@ Each line of a tests.list reads
 
 FILELIST is relative to the repository root, SEEDS is a comma-separated list
 and a trailing word "known" marks a test whose failure is listed in
-doc/known_issues.rst. A TOP of the form python:SCRIPT runs SCRIPT (relative
+doc/known_issues.rst. A trailing "known:SIMULATOR" (for example
+"known:verilator") marks it only in that simulator. A TOP of the form python:SCRIPT runs SCRIPT (relative
 to the repository root) with the seed in LHS_SEED and the plusargs as
 arguments. Every seed is one run in its own folder.
 
@@ -63,7 +64,7 @@ class Run:
         return f"{Path(self.filelist).parent.as_posix().replace('/', '_')}.{self.top}"
 
 
-def parse_lists(seed_override):
+def parse_lists(seed_override, simulator=None):
     runs = []
     errors = []
     for path in sorted((ROOT / "dv").rglob("tests.list")):
@@ -76,8 +77,9 @@ def parse_lists(seed_override):
             if len(words) < 4:
                 errors.append(f"{where}: expected NAME FILELIST TOP SEEDS")
                 continue
-            known = words[-1] == "known"
-            if known:
+            last = words[-1]
+            known = last == "known" or (simulator is not None and last == f"known:{simulator}")
+            if last == "known" or last.startswith("known:"):
                 words = words[:-1]
             name, filelist, top, seeds = words[:4]
             try:
@@ -215,7 +217,7 @@ def main():
                         help="keep the results.json entries of runs not run this time")
     args = parser.parse_args()
 
-    runs, errors = parse_lists(args.seed)
+    runs, errors = parse_lists(args.seed, args.sim)
     for error in errors:
         print(f"FAIL  {error}")
     pattern = re.compile(args.filter)

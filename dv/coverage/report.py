@@ -196,7 +196,7 @@ def main():
     # Every listed run must have a result
     sys.path.insert(0, str(ROOT / "dv"))
     from run_tests import parse_lists
-    listed, _errors = parse_lists(None)
+    listed, _errors = parse_lists(None, "verilator")
     have = {f"{r['name']}.s{r['seed']}" for r in results["runs"]}
     for run in listed:
         if run.label not in have and not run.known:
