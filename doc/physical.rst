@@ -159,7 +159,9 @@ meets its clock in ``lhs_top``.
 6 Results
 =========
 
-The following table gives the results of ``make synth`` on the final RTL.
+The following table gives the results of ``make synth`` on the RTL before
+the token manager was rebuilt around shared pricing units and a rolling ramp
+window, and before the link clears were moved onto each side's own clock.
 The run times were taken on a shared machine with 4 threads.
 
 =========================  ===========  ============  ==============
@@ -187,6 +189,26 @@ APB read paths of ``lhs_regs``. The engines share their RTL and differ only
 in ``PART``, so the spread between the partition clocks comes from the
 synthesis of each copy. No path between the central clock and a partition
 clock is under 0 ps. ``lhs_top`` is therefore not signed off at synthesis.
+
+The final RTL was synthesized again with ``make synth-lhs_eng synth-lhs_core``
+and ``make synth-lhs_top``. The following table gives those results.
+
+=========================  ===========  ============  ==============
+Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
+=========================  ===========  ============  ==============
+Cells                      22,970       248,962       796,889
+Registers                  6,136        50,355        197,603
+Worst slack ``clk`` (ps)   +154.4       +47.5         -152.2
+Worst slack partition      (``clk``)    none          -149.6 to
+clocks (ps)                                           +238.0
+Worst slack ``tck`` (ps)   11,255.8     1,875.2       9,470.6
+Layout estimate            met by 45    met by 78 ps  met by 14 ps
+                           ps
+=========================  ===========  ============  ==============
+
+In the final ``lhs_top`` run 8 of the 24 partition clocks and the central
+clock have negative slack, so ``lhs_top`` is not signed off at synthesis.
+The paths of section 7 were taken from the earlier runs.
 
 7 Failing and near-failing paths
 ================================
@@ -394,32 +416,34 @@ fails on a missing report or figure, an unrouted net, a router DRC violation,
 negative slack at either corner or a failed equivalence check.
 
 ``make pnr`` synthesizes, lays out and checks each block in turn, then runs
-the check. The following table gives its results. Both blocks are laid out
-whole, and the central controller needs no split.
+the check. The following table gives its results on the final RTL. Both
+blocks are laid out whole, and the central controller needs no split. The
+equivalence check of ``lhs_core`` had not ended when these figures were
+taken, so ``make pnr`` has not passed for it (section 10).
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             22,939       265,050
-Registers                      6,122        51,023
-Standard cells after layout    29,116       327,732
+Cells at synthesis             22,970       248,962
+Registers                      6,136        50,355
+Standard cells after layout    29,488       312,267
 Macros                         3            0
-Utilization                    42.7%        44.5%
-Signal nets routed             28,038 of    345,690 of
-                               28,038       345,690
+Utilization                    42.7%        44.9%
+Signal nets routed             27,974 of    327,069 of
+                               27,974       327,069
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +497.5       +697.1
-Worst setup slack ``BC`` (ps)  +672.1       +1,388.5
-Worst hold slack ``WC`` (ps)   +58.5        +53.5
-Worst hold slack ``BC`` (ps)   +15.7        +18.7
+Worst setup slack ``WC`` (ps)  +492.3       +990.3
+Worst setup slack ``BC`` (ps)  +691.0       +1,514.0
+Worst hold slack ``WC`` (ps)   +55.1        +53.2
+Worst hold slack ``BC`` (ps)   +14.4        +22.1
 Slew, capacitance, fan-out     none         none
 violations
-Equivalence of the routed      proved       no answer
-netlist                                     (exit 2)
-Run time: synthesis, layout,   7 s, 209 s,  129 s,
-equivalence                    9 s          1,290 s,
-                                            2,290 s
+Equivalence of the routed      proved       not proved
+netlist
+Run time: synthesis, layout,   9 s, 287 s,  128 s,
+equivalence                    78 s         613 s, see
+                                            section 10
 =============================  ===========  ============
 
 10 Equivalence
@@ -437,15 +461,17 @@ its time budget of one hour or cannot run fails ``make pnr``.
 
 Both designs start from their reset, with every reset input held low for
 ``EQ_RESET_CYCLES`` (4) cycles, because without it the netlist may start in a
-state that the RTL cannot reach. The routed ``lhs_eng`` was proved equal in
-9 s without the reset and again with it. The check of the routed ``lhs_core``
-(327,732 cells) without the reset ended after 2,290 s with no answer, and 5,750
-registers without a partner, so ``make pnr`` has not passed for ``lhs_core``.
-Its check with the reset was started after these results were taken and has
-no result here.
+state that the RTL cannot reach. The routed ``lhs_eng`` of the final RTL was
+proved equal in 78 s. On the earlier RTL of section 6, the check of the
+routed ``lhs_core`` (327,732 cells) without the reset ended after 2,290 s with
+no answer, and 5,750 registers without a partner. The check of the final
+routed ``lhs_core`` with the reset had no verdict after 1,440 s of its
+3,600 s budget when these figures were taken, so ``make pnr`` has not
+passed for ``lhs_core``, and a check unit by unit has not been set up.
 
 11 Gate-level simulation
 ========================
+
 
 ``make gates`` runs the synthesized netlists of ``lhs_eng`` and ``lhs_core``
 in the simulator from X, with the ASAP7 cell models of the flow's platform
@@ -476,5 +502,7 @@ Test                   Result    Notes
 Reset from X           passed    0 errors. In the last checked cycle 7,096
                                  bits of data outputs were unknown, none of
                                  them qualified.
-``plain_smoke``        passed    2,847 checks, 1 record, 0 errors, 11 s.
+``plain_smoke``        passed    5,442 checks, 1 record, 0 errors.
 =====================  ========  =============================================
+
+These results are from the final RTL.
