@@ -670,49 +670,41 @@ Every run of ``dv/top`` and ``dv/targets``  ``a_ras_no_overflow`` of ``lhs_log``
 ==========================================  =========================================================
 
 Every failing run stopped at time zero, so these runs do not yet show whether
-a flop relies on its initial value after the resets have acted. To pass from a random state,
-the assertions must stay off until each reset has been seen asserted once, and
-the unit testbenches must assert their resets before the first clock edge.
+a flop relies on its initial value after the resets have acted. Since that
+run, the testbenches of ``sync``, ``dma_*``, ``log_*`` and ``eng_iso`` assert
+their resets before the first clock edge, and each of them passes from a
+random start. The other testbenches still need the same change, so
+``make coverage`` runs from a zero start.
 
 7.4 Coverage results
 --------------------
 
-The coverage figures below were measured with the runner and report that
-``make coverage`` calls, from a zero start state, on the seeds of the lists,
-with six runs in parallel. The run was completed in parts on the same builds: the top-level and target runs, the unit
-runs, the target runs that the first part had not reached, and
-``top_cover_por_alone`` once more after a fix to its expected status. Both
-runs of ``targets_cut_latency`` were stopped after 19 minutes and count as
-failed. Line and branch points are summed over 214 passing runs. The total is 99.2 % of 1,575
-lines and 98.3 % of 1,000 branches. The following table lists the modules
-below 100 %. Every other module of ``rtl/lhs_top.f`` reaches 100 % of both.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run``
+on a clean clone, from a zero start state, on the seeds of the lists, with
+eight runs in parallel. Line and branch points are summed over 250 passing
+runs. The two runs of ``targets_cut_latency`` are marked ``known:verilator``
+and are not counted, because under Verilator they do not end within the
+run's limit of 1,800 s (the known-issues list gives the reason). Every other
+listed run passed.
 
-==================  ========  ==========  =================================================
-Module              Lines     Branches    Uncovered lines
-==================  ========  ==========  =================================================
-``lhs_log``         86.7 %    100 %       56 to 59, the returns of the severity function
-``lhs_dma_buf``     91.7 %    100 %       229 to 231, the returns of the kind function
-``lhs_tap_ctrl``    95.0 %    94.1 %      25, 32, 38
-``lhs_eng_ctrl``    98.1 %    95.0 %      190, 302, 307, 308, 520, 523
-``lhs_cmd_queue``   98.3 %    95.2 %      292, 293, 302
-``lhs_pwr``         99.4 %    96.8 %      628, 629, 641, 657
-``lhs_sched``       100 %     95.0 %      368
-``lhs_sess_check``  100 %     96.3 %      407, 457
-``lhs_sig_buf``     100 %     96.9 %      84
-``lhs_eng_link``    100 %     97.2 %      390
-``lhs_sess_row``    100 %     98.4 %      364
-==================  ========  ==========  =================================================
+The total is 99.5 % of 1,693 lines and 98.2 % of 1,084 branches. Every
+module of ``rtl/lhs_top.f`` reaches 90 % of both. The following table lists
+the modules below 100 %. The uncovered lines of each are written to
+``holes.txt``.
 
-The tests produce records of every status that the two functions of
-``lhs_log`` and ``lhs_dma_buf`` map, and mask and seed beats, yet Verilator
-counts no execution of these function bodies. The cause has not been found, and
-the lines are not excluded. ``lhs_log`` therefore misses the line target.
+====================  ========  ==========
+Module                Lines     Branches
+====================  ========  ==========
+``lhs_cmd_queue``     98.3 %    95.2 %
+``lhs_eng_ctrl``      98.2 %    95.3 %
+``lhs_eng_link``      100 %     97.8 %
+``lhs_link_resync``   90.0 %    90.9 %
+``lhs_pwr_sess``      99.1 %    94.4 %
+``lhs_sched``         100 %     93.3 %
+``lhs_sess_check``    100 %     96.3 %
+``lhs_sess_row``      100 %     98.7 %
+``lhs_sig_buf``       100 %     97.4 %
+``lhs_tap_ctrl``      95.0 %    94.1 %
+====================  ========  ==========
 
-Two cover points have a bin that was never hit: ``cp_pause_point`` (a pause
-in a capture window) and ``cp_cut_action`` (a throttle in a cut). Two tests
-failed in the coverage run: ``top_abort_race`` seed 2,
-whose record of session 1 on partition 14 showed 4 capture windows at the
-ports where 3 were expected, and ``sync`` seeds 1 and 2, whose check of the
-synchronizer output fails at the edge that the simulator gives every clock at
-time zero.
-
+Every bin of every cover point of section 7.2 and of ``cg_record`` was hit.
