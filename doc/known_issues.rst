@@ -1,6 +1,6 @@
 .. ============================================================================
 .. known_issues.rst
-.. Failing tests, unmet targets and missing features
+.. Failing tests, unmet targets and open limitations
 .. ============================================================================
 
 ############
@@ -10,33 +10,23 @@ Known issues
 1 Failing tests
 ===============
 
-The following tests are in the suite and fail. Their ``tests.list`` lines are
-marked ``known``, so the runner reports them without counting them.
+Every test of the ``tests.list`` files passes in the default simulator
+(``make test``). The following runs fail under Verilator (``make coverage``),
+and their ``tests.list`` line is marked ``known:verilator``, so the coverage
+run reports them without counting them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 30 70
 
-   * - Test
+   * - Run
      - Reason
-   * - ``targets_ramp_release``
-     - Checks that the current steps of engines that start shifting stay
-       within RAMP_STEP in every sliding 256-cycle window. The specification
-       (TOK-20) reloads the ramp allowance at fixed window boundaries, so two
-       grants either side of a boundary can together reach twice RAMP_STEP
-       within fewer than 256 cycles. Measured: 170 against a step of 100. The
-       design meets TOK-20 as written. Closing the gap needs a sliding-window
-       ramp in the token manager.
-   * - ``targets_stall_raise``
-     - An engine that stalls for seeds while raises are granted. The engine
-       now pauses itself once a stall passes the divider in force, also when a
-       raise lowers the divider during the stall, and returns at divider 16
-       (unit test ``eng_stall_raise``). The test still fails on its TOK-22
-       check: across a capture window or a stalled boundary the partition
-       ports show two one-step raises between two shift periods, because
-       every such cycle is a rate point (PAR-19, PAR-21). Whether the token
-       manager must space its raises by at least one shift period, or the
-       check is stricter than the rules, is not yet decided.
+   * - ``targets_cut_latency`` seeds 1 and 2, under Verilator
+     - Each run takes about 60 s in the default simulator and passes there
+       (worst 40.3 partition cycles against 64). Under Verilator with
+       coverage both runs were still running after 20 minutes, and they end
+       at the coverage run's limit of 1,800 s. The cause of the slowdown has
+       not been found. The coverage figures do not include these two runs.
 
 2 Targets not met
 =================
@@ -52,61 +42,76 @@ make target that measured it.
      - Required
      - Measured
      - Reason
-   * - Stuck-at coverage of ``lhs_sched`` in plain mode after 8,192
-       patterns (``make grade``)
-     - 90 %
-     - 74.22 %
-     - The eligibility of an entry needs a 7-bit key compare and a free
-       partition, which random scan states almost never give, so the
-       selection logic is rarely exercised. ``doc/grading.rst`` gives the
-       analysis and the restructuring proposed for a second attempt. The
-       low-toggle weights lose no points against plain mode.
-   * - Setup slack at synthesis, ideal clocks (``make synth``)
+   * - Setup slack of ``lhs_top`` at synthesis, ideal clocks (``make synth``)
      - 0 ps or more
-     - ``lhs_core`` -223 ps, ``lhs_eng`` -39 ps, ``lhs_top`` -513 ps
-     - The APB decode paths of the first run were removed by registering the
-       decode in the setup cycle. The worst central path is now in
-       ``lhs_pwr`` (``level_q`` to ``held_q``), whose paths vary between runs
-       by more than their margin. The engine path is a 16-bit credit add
-       behind the sequencer state decode. The engine laid out alone closes
-       with +441.7 ps setup and +12.9 ps hold (``make pnr``).
-       ``doc/physical.rst`` lists every failing path.
+     - -152.2 ps (central clock), -149.6 ps (worst of 8 failing partition clocks)
+     - The engine and the central controller meet their clocks in their own
+       runs (``lhs_eng`` +154.4 ps, ``lhs_core`` +47.5 ps), but the same
+       paths come out 150 to 250 ps worse in the run of the whole top. The
+       worst are the APB read paths of ``lhs_regs`` and, in the engines, the
+       signature-buffer entry write (``lhs_sig_buf`` ``count_q`` to
+       ``entry_q``) and the clock controller's mode into the PRPG. This is
+       the second attempt, and the miss is listed.
+   * - Equivalence of the routed ``lhs_core`` with its RTL (``make pnr``)
+     - proved
+     - no answer
+     - The check of 327,732 cells without the reset inputs named ended after
+       2,290 s with no answer and 5,750 registers without a partner. The
+       check with the resets named has not been completed. A check unit by
+       unit has not been set up. The routed ``lhs_eng`` is proved equal.
 
-3 Missing features and checks
-=============================
+3 Limits of the checks
+======================
 
-The following items are not built or not run yet.
+The following checks run with limits that the reader should know.
 
-- Layout of ``lhs_core`` (266,654 cells at synthesis, beyond the 40,000-cell
-  guidance for one run) and the equivalence check of routed netlists
-  (``make pnr`` covers one ``lhs_eng`` only). The synthesized netlist has not
-  been simulated from X.
-- TAP register accesses carry no error flag. An access that APB would refuse
-  has no effect and reads as zero.
-- The PRPG field of the engine debug segment shows chain inputs 0 to 63,
-  because ``lhs_stim`` has no PRPG output.
-- Coverage collection, the formal target and random-initial-state runs are
-  not in ``make test``. SymbiYosys proofs of ``lhs_iso`` and ``lhs_occ``
-  exist in ``dv/unit/eng`` but have no make target, and ``lhs_pwr`` has no
-  proof yet.
-- Under Verilator each testbench build takes 6 to 8 minutes, which exceeds
-  the runner's default limit on a loaded machine. Of the top-level suite only
-  ``top_tap_idcode`` and ``top_plain_smoke`` were run under Verilator
-  (``python3 dv/run_tests.py --sim verilator --timeout 1800``), and both pass.
-  The unit tests of the engine pass under Verilator.
-- The RTL has not been run through Verible's formatter.
+- The token manager proofs (``make formal``) are bounded, at three sessions,
+  with cost-table entries of 0 to 7, to depth 9 (``lhs_pwr_budget``) and 13
+  (``lhs_pwr_grant``). Neither depth reaches a throttle or pause
+  confirmation, a cut that must wait for one, or a second ramp window. Those
+  paths are checked by the same properties in simulation only. The
+  verification plan, section 6.4, gives the coverage of each depth.
+- ``lhs_pwr_grant`` no longer reaches the commit case that it once found (a
+  commit applied one cycle after the shadow tables changed). The fix is
+  covered in simulation by ``pwr_commit_write``.
+- ``top_pause_launch`` cannot tell from the ports whether a pause reached
+  the engine on the launch pulse or on the capture pulse, because both take
+  effect after the capture pulse. The test claims no more than that.
+- The power-controller model of the top-level testbench drops its request
+  after an acknowledge even if a central reset fell in between, although the
+  reset rule (RST-1) lets it hold the request until the acknowledge rises
+  again. No test resets the central domain while the acknowledge is high
+  except ``top_reset_pwr_req``, which drives the handshake itself.
+- The pricing wait of one session with a stale price in the pricing unit (up
+  to 8 cycles, TOK-22a) is derived from the pipeline and not measured by a
+  test.
+- Runs from a random start state (Verilator) stop at time zero in most
+  testbenches, because the simulator gives every clock a rising edge at time
+  zero before the testbench asserts its resets. The synchronizer, DMA, log
+  and sequencer testbenches were changed to assert their resets before the
+  first clock edge and pass from a random start. The others, and the
+  top-level testbench, still run from a zero start in ``make coverage``.
+- The failing and near-failing paths (section 7 of the physical design
+  document) and the area per unit (section 8) were taken on the RTL before
+  the token manager was rebuilt and the link clears were changed. The final
+  RTL was synthesized, laid out and run at gate level again, and those
+  figures are in sections 6 and 9 to 11.
 
 4 Deliberate deviations
 =======================
 
-- The acknowledge flop of ``lhs_hs_sync_dst`` and its request synchronizer
-  have no reset. Dropping the acknowledge in a central reset while the power
-  controller still holds its request would let the next request merge with
-  the one already answered. RST-1 states the resulting behaviour.
-- The raw reset bit of each link control bundle crosses without a
-  synchronizer. It only gates the reset of the counters, echoes and pointers
-  while both domains are in reset. If one domain leaves reset at the instant
-  the other enters it, the combined reset can be a short pulse.
-- A repricing at a commit is not charged to the ramp allowance (TOK-20),
-  and a session whose booked cost exceeds a RAMP_STEP lowered by a commit
-  waits for its start grant until the step is raised (TOK-21).
+- Ramp grants stay charged for 272 central cycles, 16 beyond the 256-cycle
+  window of the requirements, to cover the spread of the delay from a grant
+  to its effect at the partition ports (TOK-20). The ramp is therefore about
+  7 % slower than a plain 256-cycle window would allow.
+- A repricing at a commit is not charged to the ramp (TOK-20), and a session
+  whose booked cost exceeds a RAMP_STEP lowered by a commit waits for its
+  start grant until the step is raised (TOK-21).
+- A cut decided while a session's divider-16 price is being recomputed counts
+  that session at its holding, so the cut can throttle or pause more sessions
+  than the prices would need (TOK-25). This keeps the decision at edge 7.
+- A reservation takes effect one cycle after the command ages, so one
+  admission or raise can pass in that cycle (TOK-15).
+- The scheduler carries test points that act only while ``test_en_i`` is
+  high (the grading document, section 3). They change nothing in mission
+  mode.

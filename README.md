@@ -61,14 +61,27 @@ in tokens from a 1,023-token budget.
 The test command is
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`make test` runs every test listed in a `tests.list` under `dv/` and ends with
-a line `N passed, N failed`. `.ci/run` installs what the checks need and runs
-the three targets. `make model` runs the Murphi protocol models,
-`make mutants` the mutant campaign and `make synth` the synthesis. The tools
-behind each step and their versions are given in `tools/README.rst`.
+`make lint` checks the formatting of the RTL and runs Verilator `-Wall` and
+slang on each shipped build. `make test` runs every test listed in a
+`tests.list` under `dv/` in the simulator, `make elab` checks every build for
+latches, loops and undriven or multiply driven nets, `make coverage` runs the
+same tests under Verilator and reports line, branch and cover-point coverage
+per module, `make formal` runs the SymbiYosys proofs of `dv/formal`, and
+`make mutants` runs the mutant table of `dv/mutants`. Each ends with a line
+`N passed, N failed`. `.ci/run` installs what the checks need and runs the six
+targets.
+
+Outside CI, `make grade` grades the scheduler for stuck-at faults,
+`make utilization` measures utilization over 200,000 central cycles,
+`make model` runs the Murphi protocol models, `make synth` synthesizes the
+engine, the central controller and the whole top, `make pnr` lays out and
+proves `lhs_eng` and `lhs_core` (both whole), and `make gates` runs the
+synthesized netlists from X and the top-level `plain_smoke` test with
+`lhs_core` as its netlist. The tools behind each step and their versions are
+given in `tools/README.rst`.
 
 ## Measured results
 
@@ -76,13 +89,21 @@ The following figures were measured by the make targets named.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
-| Active cost at or below a new budget after a cut | 64 partition cycles | worst 41.6 | `make test` (`targets_cut_latency`) |
-| Granted tokens with six or more sessions waiting | 85 % of the budget | 98.1 % over 20,000 cycles, 97.35 % over 200,000 | `make test` (`targets_utilization`, the longer run by hand as `doc/targets.rst` gives) |
-| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.55 % | `make test` (`stim`) |
-| Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 74.22 % (missed) | `make grade` |
-| Loss of the low-toggle weights against plain mode | 3 points or less | none (all higher) | `make grade` |
-| Setup slack at synthesis, slow corner | 0 ps or more | `lhs_eng` -39 ps, `lhs_core` -223 ps (missed) | `make synth` |
-| `lhs_eng` laid out alone: setup, hold | 0 ps or more | +441.7 ps, +12.9 ps | `make pnr` |
+| Active cost at or below a new budget after a cut | 64 partition cycles | worst 40.3 | `make test` (`targets_cut_latency`) |
+| Granted tokens with six or more sessions waiting, 200,000 central cycles | 85 % of the budget | 96.02 % | `make utilization` |
+| The same over 10,000 cycles | 85 % of the budget | 97.31 % | `make test` (`targets_utilization`) |
+| Ramp amounts in any 256 central cycles, at the ports | RAMP_STEP (100) | 100 | `make test` (`targets_ramp_release`) |
+| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.55 % at `lhs_stim`, 10.65 % to 12.12 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
+| Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.34 % | `make grade` |
+| Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) | `make grade` |
+| Line and branch coverage per module | 90 % | every module 90 % or more, total 99.5 % of lines and 98.2 % of branches, every cover point hit (the two `targets_cut_latency` runs are known under Verilator) | `make coverage` |
+| Proofs of `lhs_iso`, `lhs_occ` and `lhs_pwr` | pass | 4 of 4 (`lhs_pwr` bounded) | `make formal` |
+| Mutants | every one killed, at most two waived | 27 killed, 1 equivalent, 2 waived of 30 | `make mutants` |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +154.4 ps, `lhs_core` +47.5 ps, `lhs_top` -152.2 ps (missed) | `make synth` |
+| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +492.3 ps, +14.4 ps, 0 | `make pnr` |
+| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +990.3 ps, +22.1 ps, 0 | `make pnr` |
+| Routed netlists equal to the RTL | proved | `lhs_eng` proved, `lhs_core` not proved (missed) | `make pnr` |
+| Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass | `make gates` |
 | Protocol models | no error | both pass | `make model` |
 
 Known issues and unmet targets are listed in `doc/known_issues.rst`.
