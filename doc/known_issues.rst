@@ -55,10 +55,12 @@ make target that measured it.
    * - Equivalence of the routed ``lhs_core`` with its RTL (``make pnr``)
      - proved
      - no answer
-     - The check of 327,732 cells without the reset inputs named ended after
-       2,290 s with no answer and 5,750 registers without a partner. The
-       check with the resets named has not been completed. A check unit by
-       unit has not been set up. The routed ``lhs_eng`` is proved equal.
+     - Two attempts gave no answer (exit 2): on the earlier RTL without the
+       reset inputs named (2,290 s, 5,750 registers without a partner), and
+       on the final RTL with them (3,600 s, its budget, 5,258 registers
+       without a partner). Leaving the registers that the reset does not set
+       free, or a check unit by unit, has not been tried. The routed
+       ``lhs_eng`` is proved equal.
 
 3 Limits of the checks
 ======================

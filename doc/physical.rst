@@ -418,8 +418,8 @@ negative slack at either corner or a failed equivalence check.
 ``make pnr`` synthesizes, lays out and checks each block in turn, then runs
 the check. The following table gives its results on the final RTL. Both
 blocks are laid out whole, and the central controller needs no split. The
-equivalence check of ``lhs_core`` had not ended when these figures were
-taken, so ``make pnr`` has not passed for it (section 10).
+equivalence check of ``lhs_core`` gave no answer, so ``make pnr`` has not
+passed for it (section 10).
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
@@ -442,8 +442,8 @@ violations
 Equivalence of the routed      proved       not proved
 netlist
 Run time: synthesis, layout,   9 s, 287 s,  128 s,
-equivalence                    78 s         613 s, see
-                                            section 10
+equivalence                    78 s         613 s,
+                                            3,600 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -465,9 +465,12 @@ state that the RTL cannot reach. The routed ``lhs_eng`` of the final RTL was
 proved equal in 78 s. On the earlier RTL of section 6, the check of the
 routed ``lhs_core`` (327,732 cells) without the reset ended after 2,290 s with
 no answer, and 5,750 registers without a partner. The check of the final
-routed ``lhs_core`` with the reset had no verdict after 1,440 s of its
-3,600 s budget when these figures were taken, so ``make pnr`` has not
-passed for ``lhs_core``, and a check unit by unit has not been set up.
+routed ``lhs_core`` with the reset ended at its budget of 3,600 s with no
+answer (exit 2), with 5,258 registers without a partner. The checker
+reports that the reset leaves some registers unset, so the proof might hold
+if those registers were left free after the reset. That was not tried, and a
+check unit by unit has not been set up, so ``make pnr`` has not passed for
+``lhs_core``.
 
 11 Gate-level simulation
 ========================

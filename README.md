@@ -102,7 +102,7 @@ The following figures were measured by the make targets named.
 | Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +154.4 ps, `lhs_core` +47.5 ps, `lhs_top` -152.2 ps (missed) | `make synth` |
 | `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +492.3 ps, +14.4 ps, 0 | `make pnr` |
 | `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +990.3 ps, +22.1 ps, 0 | `make pnr` |
-| Routed netlists equal to the RTL | proved | `lhs_eng` proved, `lhs_core` not proved (missed) | `make pnr` |
+| Routed netlists equal to the RTL | proved | `lhs_eng` proved, `lhs_core` no answer after 3,600 s (missed) | `make pnr` |
 | Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass | `make gates` |
 | Protocol models | no error | both pass | `make model` |
 
