@@ -12,9 +12,9 @@ Each line of a tests.list reads
 FILELIST is relative to the repository root, SEEDS is a comma-separated list
 and a trailing word "known" marks a test whose failure is listed in
 doc/known_issues.rst. A trailing "known:SIMULATOR" (for example
-"known:verilator") marks it only in that simulator. A TOP of the form python:SCRIPT runs SCRIPT (relative
-to the repository root) with the seed in LHS_SEED and the plusargs as
-arguments. Every seed is one run in its own folder.
+"known:verilator") marks it only in that simulator. A TOP of the form
+python:SCRIPT runs SCRIPT (relative to the repository root) with the seed in
+LHS_SEED and the plusargs as arguments. Every seed is one run in its own folder.
 
 A run passes when it exits 0, prints "TEST PASSED" and prints no line that
 starts with ERROR or FATAL, or with %Error or %Fatal after an optional time
