@@ -5,7 +5,9 @@
 # =============================================================================
 #
 # usage: sim.sh SIMULATOR WORKDIR FILELIST TOP SEED [PLUSARGS...]
+#        sim.sh --names
 #   SIMULATOR  poppy, verilator, or default (poppy)
+#   --names    prints the simulator names this script takes
 # Runs in WORKDIR; the caller reads the exit code and the log on stdout.
 #
 # Environment, Verilator only:
@@ -19,6 +21,11 @@
 #                   memory before time zero
 
 set -u
+
+if [ "${1:-}" = --names ]; then
+  echo "poppy verilator"
+  exit 0
+fi
 
 here=$(cd "$(dirname "$0")" && pwd)
 simulator=$1
