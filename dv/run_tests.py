@@ -64,9 +64,19 @@ class Run:
         return f"{Path(self.filelist).parent.as_posix().replace('/', '_')}.{self.top}"
 
 
+def simulator_names():
+    result = subprocess.run([str(ROOT / "tools" / "sim.sh"), "--names"],
+                            capture_output=True, text=True, check=False)
+    names = result.stdout.split()
+    if result.returncode != 0 or not names:
+        sys.exit("FATAL: tools/sim.sh --names gave no simulator names")
+    return set(names)
+
+
 def parse_lists(seed_override, simulator=None):
     runs = []
     errors = []
+    known_words = {"known"} | {f"known:{name}" for name in simulator_names()}
     for path in sorted((ROOT / "dv").rglob("tests.list")):
         for number, line in enumerate(path.read_text().splitlines(), 1):
             text = line.split("#", 1)[0].strip()
@@ -79,7 +89,11 @@ def parse_lists(seed_override, simulator=None):
                 continue
             last = words[-1]
             known = last == "known" or (simulator is not None and last == f"known:{simulator}")
-            if last == "known" or last.startswith("known:"):
+            if last.startswith("known"):
+                if last not in known_words:
+                    errors.append(f"{where}: unknown mark '{last}' "
+                                  f"(one of {', '.join(sorted(known_words))})")
+                    continue
                 words = words[:-1]
             name, filelist, top, seeds = words[:4]
             try:
