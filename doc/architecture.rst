@@ -97,6 +97,13 @@ reset. Its inputs from the rest of the engine are one-hot levels whose reset
 value is the safe one, and they pass a synchronizer on the power-on reset, so
 an engine reset can only withdraw a request.
 
+The sequencer state comes back to the engine through a synchronizer and one
+more register stage, which reads the reset code while the synchronized
+power-on reset is seen, because that reset can strike while the binary state
+code is being sampled and tear it. The engine therefore sees the sequencer
+three cycles late. A power-on reset seen before the release sequence of a
+session has started aborts the session, whatever the sequencer state.
+
 3 Session flow
 ==============
 

@@ -282,10 +282,11 @@ PAR-27
 
 PAR-28
   An abort (ABORT, a quiesce timeout, a lost acknowledge, the sequencer leaving
-  READY on its own, the link going down while live, or a START while live) stops every enable at the next edge, takes the
-  sequencer to HELD and then sends ABORTED with the status in payload bits 3:0
-  (SOFTWARE_ABORT, QUIESCE_TIMEOUT, INVALID_STATE or CENTRAL_RESET) and
-  ``no_effect`` in bit 4. When the link is down the ABORTED message is dropped,
+  READY on its own, a partition power-on reset while live (PAR-9), the link
+  going down while live, or a START while live) stops every enable at the next
+  edge, takes the sequencer to HELD and then sends ABORTED with the status in
+  payload bits 3:0 (SOFTWARE_ABORT, QUIESCE_TIMEOUT, INVALID_STATE or
+  CENTRAL_RESET) and ``no_effect`` in bit 4. When the link is down the ABORTED message is dropped,
   and the held state is reported by ISO_STATUS when the link comes back up. An
   ABORT that arrives once every window has been compared (the release sequence
   of PAR-5 has started) has no effect. The session ends with DONE, and the

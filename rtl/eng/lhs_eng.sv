@@ -193,10 +193,17 @@ module lhs_eng
     .ack_seen_o    (iso_ack_seen)
   );
 
-  // The sequencer is reset by por_ni alone, so its state is resampled here
+  // The sequencer is reset by por_ni alone, so its state is resampled here.
+  // That reset can strike while the binary state code is being sampled and
+  // tear it, so the view takes one more stage and reads the reset code while
+  // the synchronized power-on reset is seen. The view lags the sequencer by
+  // three cycles.
   localparam int unsigned ISO_VIEW_W = 8;
 
+  logic     [ISO_VIEW_W-1:0] iso_sample;
+  logic     [ISO_VIEW_W-1:0] iso_sample_q;
   logic     [ISO_VIEW_W-1:0] iso_view;
+  logic                      iso_por_n;
   iso_msg_t                  iso_status;
 
   lhs_sync #(
@@ -205,8 +212,28 @@ module lhs_eng
     .clk_i (clk_i),
     .rst_ni(rst_n),
     .d_i   ({iso_live, iso_held, iso_timeout, iso_engine_reset, iso_state}),
-    .q_o   (iso_view)
+    .q_o   (iso_sample)
   );
+
+  lhs_sync #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b0)
+  ) u_iso_por (
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .d_i   (por_n),
+    .q_o   (iso_por_n)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_sample_q <= '0;
+    end else begin
+      iso_sample_q <= iso_sample;
+    end
+  end
+
+  assign iso_view = iso_por_n ? iso_sample_q : '0;
 
   always_comb begin
     iso_status              = '0;
@@ -293,6 +320,7 @@ module lhs_eng
     .iso_state_i        (iso_status.state),
     .iso_held_i         (iso_status.held),
     .iso_timeout_i      (iso_status.timeout),
+    .iso_por_i          (!iso_por_n),
     .run_req_o          (run_req),
     .abort_req_o        (abort_req),
     .release_req_o      (release_req),
@@ -483,5 +511,14 @@ module lhs_eng
               por_n)
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
   `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o) |-> scan_en_o, clk_i, por_n)
+
+  // Sequencer view, as a torn sample would break it
+  `LHS_ASSERT(a_iso_view_code, iso_view[3:0] <= 4'(ISO_ACK_WAIT), clk_i, rst_n)
+  `LHS_ASSERT(a_iso_view_held, iso_status.held == (iso_status.state == ISO_HELD), clk_i, rst_n)
+  `LHS_ASSERT(a_iso_view_live,
+              iso_status.live == ((iso_status.state != ISO_IDLE) && (iso_status.state != ISO_HELD)),
+              clk_i, rst_n)
+  `LHS_ASSERT(a_iso_view_flags, iso_status.timeout || iso_status.engine_reset |-> iso_status.held,
+              clk_i, rst_n)
 
 endmodule

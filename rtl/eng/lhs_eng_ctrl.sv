@@ -35,6 +35,7 @@ module lhs_eng_ctrl
   input  iso_state_e iso_state_i,
   input  logic       iso_held_i,
   input  logic       iso_timeout_i,
+  input  logic       iso_por_i,
   output logic       run_req_o,
   output logic       abort_req_o,
   output logic       release_req_o,
@@ -188,8 +189,13 @@ module lhs_eng_ctrl
       end else if (iso_held_i) begin
         abort_now      = 1'b1;
         abort_status_d = iso_timeout_i ? STATUS_QUIESCE_TIMEOUT : STATUS_INVALID_STATE;
+      end else if (iso_por_i) begin
+        // Caught here in every state, because IDLE, QUIESCE and CLAMP are
+        // normal while the engine waits for READY
+        abort_now      = 1'b1;
+        abort_status_d = STATUS_INVALID_STATE;
       end else if ((state_q != C_ISO) && (iso_state_i != ISO_READY)) begin
-        // The partition left READY on its own, as after a power-on reset
+        // The partition left READY on its own
         abort_now      = 1'b1;
         abort_status_d = STATUS_INVALID_STATE;
       end else if (abort_i) begin
@@ -699,6 +705,14 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i, rst_ni)
   `LHS_ASSERT(a_aborted_decode, aborted_req_q == (state_q == C_ABORT_SEND), clk_i, rst_ni)
   `LHS_ASSERT(a_flush_start, start_flush == ((state_q == C_ISO) && (state_d == C_ARM2)), clk_i,
+              rst_ni)
+
+  // Power-on reset of the sequencer under a live session
+  `LHS_ASSERT(a_por_aborts, abortable && iso_por_i |=> state_q == C_ABORT, clk_i, rst_ni)
+  `LHS_ASSERT(a_por_status,
+              abortable && link_up_i && iso_por_i |=> abort_status_q == STATUS_INVALID_STATE,
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_por_no_grant, iso_por_i |-> (state_d != C_ARM) && (state_d != C_ARM2), clk_i,
               rst_ni)
 
 endmodule

@@ -1503,6 +1503,102 @@ module tb_lhs_eng;
           "idle state reported after link up");
   endtask
 
+  // Partition power-on reset before READY (+phase=quiesce, clamp or start): the
+  // session is aborted with INVALID_STATE and the partition held once the
+  // reset ends, although IDLE, QUIESCE and CLAMP are normal during the wait
+  task automatic test_por_iso();
+    session_t    s;
+    string       phase;
+    int unsigned n;
+    int unsigned seq;
+    if (!$value$plusargs("phase=%s", phase)) begin
+      phase = "quiesce";
+    end
+    s = '{len: 6, patterns: 12, flush: 0, reseed: 0, window_exp: 1,
+          ord: CAPTURE_FULL, db: 0, da: 0};
+    tag = 4'd5;
+    load_session(s);
+    clear_model();
+    reset_checker(1'b0, DIV_MAX);
+    epoch    = '0;
+    seq_next = 0;
+    unique case (phase)
+      "quiesce": begin
+        // No acknowledge, so the sequencer stays in QUIESCE
+        ack_never = 1'b1;
+        send(DN_START, tag, 64'(TOGGLE_PLAIN));
+        seq = send_rate(DIV_MAX, 1'b0, 1'b1, epoch);
+        n   = 0;
+        while (!quiesce_req && n < 2000) begin
+          eng_cycles(1);
+          n++;
+        end
+        check(quiesce_req && !clamp, "quiesce requested");
+        eng_cycles($urandom_range(1, 40));
+        check(quiesce_req && !clamp, "still in QUIESCE");
+      end
+      "clamp": begin
+        ack_delay = 2;
+        send(DN_START, tag, 64'(TOGGLE_PLAIN));
+        seq = send_rate(DIV_MAX, 1'b0, 1'b1, epoch);
+        n   = 0;
+        while (!clamp && n < 2000) begin
+          eng_cycles(1);
+          n++;
+        end
+        check(clamp, "clamp raised");
+        // CLAMP lasts four cycles, so this lands before READY
+        eng_cycles($urandom_range(0, 2));
+        check(!scan_en, "no scan enable yet");
+      end
+      default: begin
+        // START arrives while the power-on reset is asserted
+        por_n <= 1'b0;
+        eng_cycles(4);
+        send(DN_START, tag, 64'(TOGGLE_PLAIN));
+        seq = send_rate(DIV_MAX, 1'b0, 1'b1, epoch);
+        eng_cycles(200);
+        check(!quiesce_req && !clamp && !part_reset, "sequencer idle in power-on reset");
+      end
+    endcase
+    por_n <= 1'b0;
+    eng_cycles($urandom_range(1, 8));
+    #0.1;
+    check(!clamp && !part_reset && !quiesce_req, "sequencing outputs low in power-on reset");
+    check(!scan_en && shift_en == '0 && !capture_full && !capture_half, "enables low");
+    ack_never = 1'b0;
+    por_n <= 1'b1;
+    n = 0;
+    while (aborted_count == 0 && done_count == 0 && n < 4000) begin
+      @(posedge cclk);
+      n++;
+    end
+    check(aborted_count == 1 && aborted_payload[0][3:0] == 4'(STATUS_INVALID_STATE)
+          && !aborted_payload[0][4] && aborted_tag[0] == tag, "abort with INVALID_STATE");
+    eng_cycles(100);
+    check(done_count == 0 && result_beat.size() == 0, "no result after the abort");
+    check(clamp && part_reset && quiesce_req, "held after the power-on reset");
+    check(!scan_en && shift_en == '0, "no scan after the power-on reset");
+    check(iso_hist.size() != 0 && iso_hist[iso_hist.size() - 1].held
+          && iso_hist[iso_hist.size() - 1].state == ISO_HELD, "held state reported");
+    check(rate_done_count.exists(int'(seq)) && rate_done_count[int'(seq)] == 1,
+          "start grant confirmed once");
+
+    // Release, then a full session on the same partition
+    send(DN_RELEASE, tag, '0);
+    wait_iso(ISO_IDLE, 400);
+    eng_cycles(20);
+    check(!clamp && !part_reset && !quiesce_req, "released");
+    ack_delay = 3;
+    s = '{len: 4, patterns: 5, flush: 0, reseed: 0, window_exp: 1,
+          ord: CAPTURE_FULL, db: 0, da: 0};
+    tag = 4'd6;
+    load_session(s);
+    start_session(s, TOGGLE_PLAIN);
+    wait_end(100000);
+    check_record(s, 0, 1'b0);
+  endtask
+
   // Partition power-on reset mid-shift: outputs drop, the session aborts
   task automatic test_por_reset();
     session_t    s;
@@ -1608,6 +1704,7 @@ module tb_lhs_eng;
       "central_reset": test_central_reset();
       "flush_fault":   test_flush_fault();
       "por_reset":     test_por_reset();
+      "por_iso":       test_por_iso();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
