@@ -307,7 +307,9 @@ Bits   Field       Type  Reset  Description
 =====  ==========  ====  =====  =================================================================
 9:0    IN_FORCE    RO    0      Budget in force, in tokens
 25:16  ACKED       RO    0      Acknowledged budget, in tokens
-30:28  LEVEL       RO    0      Last budget level requested by the power controller
+30:28  LEVEL       RO    0      Last budget level requested by the power controller. It changes
+                                at edge 3 of the request (counted as in TOK-6), for a cut as
+                                for a rise, while ACKED changes at the acknowledge
 =====  ==========  ====  =====  =================================================================
 
 4.3.17 HELD_TOTAL

@@ -284,6 +284,7 @@ module lhs_pwr
   // ===========================================================================
 
   logic [ LEVEL_W-1:0] level;
+  logic [ LEVEL_W-1:0] level_requested;
   logic [BUDGET_W-1:0] budget_acked;
   logic [BUDGET_W-1:0] budget_in_force;
   logic                cut;
@@ -301,6 +302,7 @@ module lhs_pwr
     .held_bound_i     (held_bound),
     .hold_i           (commit_apply || settling),
     .level_o          (level),
+    .level_requested_o(level_requested),
     .budget_acked_o   (budget_acked),
     .budget_in_force_o(budget_in_force),
     .cut_o            (cut),
@@ -560,7 +562,7 @@ module lhs_pwr
   assign unused_cfg = ^{cfg_i.enable, cfg_i.cgroup, cfg_i.ring_base, cfg_i.ring_size,
                         cfg_i.ring_tail, ramp_spent, confirmed, outstanding};
 
-  assign pwr_status_o.level = level;
+  assign pwr_status_o.level = level_requested;
   assign pwr_status_o.cut_active = cut;
   assign pwr_status_o.reserve_active = reserve_any_q;
   assign pwr_status_o.grants_stopped = stop;

@@ -22,6 +22,7 @@ module lhs_pwr_budget
   input logic                                hold_i,
 
   output logic [ LEVEL_W-1:0] level_o,
+  output logic [ LEVEL_W-1:0] level_requested_o,
   output logic [BUDGET_W-1:0] budget_acked_o,
   output logic [BUDGET_W-1:0] budget_in_force_o,
   output logic                cut_o,
@@ -110,10 +111,27 @@ module lhs_pwr_budget
   end
 
   // ===========================================================================
+  // Requested level
+  // ===========================================================================
+
+  // Loaded while the request is offered, so it shows a cut's level from the
+  // same edge as CUT_ACTIVE instead of waiting for the acknowledge
+  logic [LEVEL_W-1:0] requested_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= '0;
+    end else if (request) begin
+      requested_q <= request_level;
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
   assign level_o           = level_q;
+  assign level_requested_o = requested_q;
   assign budget_acked_o    = budget_acked;
   assign cut_o             = cut_q;
   assign answer_o          = answer;
@@ -129,5 +147,7 @@ module lhs_pwr_budget
   `LHS_ASSERT_I(a_answer_fits, !answer || (held_bound_i <= TOTAL_W'(budget_of(
                 level_budget_i, cap_i, level_d))), clk_i, rst_ni)
   `LHS_ASSERT(a_cut_until_answer, cut_q && !answer |=> cut_q, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_requested_settled, request || (requested_q == level_q), clk_i, rst_ni)
+  `LHS_ASSERT(a_requested_taken, request |=> requested_q == $past(request_level), clk_i, rst_ni)
 
 endmodule

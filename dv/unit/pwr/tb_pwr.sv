@@ -217,6 +217,8 @@ module tb_pwr;
   // ===========================================================================
 
   int acked_level;
+  int shown_level;
+  int req_edges;
   int req_level;
   int req_cycle;
   bit cut_window;
@@ -370,6 +372,8 @@ module tb_pwr;
       ramp_at.delete();
       ramp_amount.delete();
       acked_level    = 0;
+      shown_level    = 0;
+      req_edges      = 0;
       cut_window     = 1'b0;
       admit_last     = 1'b0;
       fit_cycles     = 0;
@@ -416,12 +420,22 @@ module tb_pwr;
         end
       end
 
-      // Status and headroom agree with the model
-      if (status.level != LEVEL_W'(acked_level) ||
+      // Status and headroom agree with the model. The requested level shows
+      // from edge 3 of the request, counting the first edge that samples it
+      // high as edge 0, and the acknowledged budget from the acknowledge.
+      if (status.level != LEVEL_W'(shown_level) ||
           int'(status.budget_acked) != budget_of(tables, acked_level)) begin
         fail($sformatf("status shows level %0d budget %0d, model level %0d budget %0d",
-                       status.level, status.budget_acked, acked_level,
+                       status.level, status.budget_acked, shown_level,
                        budget_of(tables, acked_level)));
+      end
+      if (pwr_req) begin
+        req_edges++;
+        if (req_edges == 4) begin
+          shown_level = req_level;
+        end
+      end else begin
+        req_edges = 0;
       end
       if (budget_in_force > status.budget_acked || status.budget_in_force != budget_in_force) begin
         fail($sformatf("budget in force %0d above the acknowledged budget", budget_in_force));
@@ -1429,6 +1443,8 @@ module tb_pwr;
     errors            = 0;
     cycle             = 0;
     acked_level       = 0;
+    shown_level       = 0;
+    req_edges         = 0;
     req_level         = 0;
     cut_window        = 1'b0;
     pwr_busy          = 1'b0;
