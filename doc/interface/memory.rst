@@ -222,8 +222,9 @@ RECORD_LOST     Whose write got an error response
 A RAS report (``lhs_ras_t``) of event RAS_SESSION is sent for every record whose
 STATUS is not PASS, and one of event RAS_RECORD_LOST for every record whose write
 failed. Both carry the record's partition, tag and status, and carry the record's
-slot number in bits 11:0 of their INFO field. The following table gives the
-severity of each report.
+slot number in bits 11:0 of their INFO field. RAS_SESSION is event code 0 and
+RAS_RECORD_LOST event code 1. No other event code is sent. The following table
+gives the severity of each report.
 
 ======================  ========  ===============================================
 Report                  Severity  Cause

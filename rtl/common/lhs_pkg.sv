@@ -388,9 +388,7 @@ package lhs_pkg;
 
   typedef enum logic [3:0] {
     RAS_SESSION     = 4'd0,
-    RAS_RECORD_LOST = 4'd1,
-    RAS_LINK_DOWN   = 4'd2,
-    RAS_UNFUNDABLE  = 4'd3
+    RAS_RECORD_LOST = 4'd1
   } ras_event_e;
 
   typedef struct packed {
