@@ -69,4 +69,16 @@ module lhs_hs_sync #(
     .resp_i (dst_resp_i)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // One completion for every accepted transfer
+  `LHS_ASSERT(a_done_before_next, src_valid_i && src_ready_o |=> !src_ready_o until src_done_o,
+              src_clk_i, src_rst_ni)
+  `LHS_ASSERT(a_done_not_ready, src_done_o |-> !src_ready_o, src_clk_i, src_rst_ni)
+  `LHS_ASSERT_KNOWN(a_src_ready_known, src_ready_o, src_clk_i, src_rst_ni)
+  `LHS_ASSERT_KNOWN(a_dst_valid_known, dst_valid_o, dst_clk_i, dst_rst_ni)
+  `LHS_ASSERT_KNOWN_IF(a_dst_data_known, dst_data_o, dst_valid_o, dst_clk_i, dst_rst_ni)
+
 endmodule

@@ -126,10 +126,12 @@ module lhs_hs_sync_src #(
   `LHS_ASSERT_KNOWN_IF(data_known, data_i, accept, clk_i, rst_ni)
   `LHS_ASSERT(one_done_per_request, done_q |-> !req_q, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
   initial begin
     if (GAP_CYCLES < 1 || GAP_CYCLES > SETTLE_CYCLES) begin
       $fatal(1, "lhs_hs_sync_src needs 1 <= GAP_CYCLES <= SETTLE_CYCLES");
     end
   end
+`endif
 
 endmodule

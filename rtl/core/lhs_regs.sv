@@ -110,7 +110,7 @@ module lhs_regs
 
   // The setup cycle stages the address, write flag, data and strobes, which
   // stay stable up to the execution edge. The staging flops have no reset, so
-  // a setup cycle held in reset is still captured (REG-2). apb_slot_q marks
+  // a setup cycle held in reset is still captured. apb_slot_q marks
   // the cycle after a setup cycle, which is the first access cycle, and the
   // first cycle after reset, where a held transfer executes.
   assign apb_setup = psel_i && !penable_i;

@@ -3,6 +3,8 @@
 // Central controller, 24 partition engines and their links
 // =============================================================================
 
+`include "lhs_assert.svh"
+
 module lhs_top
   import lhs_pkg::*;
 (
@@ -222,5 +224,32 @@ module lhs_top
       .chain_out_i   (chain_out_i[p])
     );
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Partition pins, from the power-on reset of each partition
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_check
+    logic scan_active;
+
+    assign scan_active = scan_en_o[p] || (|shift_en_o[p]) || capture_full_o[p] || capture_half_o[p];
+
+    `LHS_ASSERT(a_scan_isolated, scan_active |-> quiesce_req_o[p] && clamp_o[p] && !part_reset_o[p],
+                part_clk_i[p], part_por_ni[p])
+    `LHS_ASSERT(a_scan_not_in_reset, !part_rst_ni[p] |-> !scan_active, part_clk_i[p],
+                part_por_ni[p])
+    `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o[p]) |-> scan_en_o[p], part_clk_i[p],
+                part_por_ni[p])
+    `LHS_ASSERT(a_reset_clamped, part_reset_o[p] |-> clamp_o[p], part_clk_i[p], part_por_ni[p])
+    `LHS_ASSERT(a_clamp_quiesced, clamp_o[p] |-> quiesce_req_o[p], part_clk_i[p], part_por_ni[p])
+  end
+
+  // Central ports
+  `LHS_ASSERT(a_pready_one_cycle, pready_o |=> !pready_o, clk_i, rst_ni)
+  `LHS_ASSERT(a_error_reads_zero, pready_o && pslverr_o |-> (prdata_o == '0), clk_i, rst_ni)
+  `LHS_ASSERT(a_ras_held, ras_valid_o && !ras_ready_i |=> ras_valid_o && $stable(ras_data_o),
+              clk_i, rst_ni)
+  `LHS_ASSERT_KNOWN(a_irq_known, {irq_o, fault_o, pwr_ack_o}, clk_i, rst_ni)
 
 endmodule
