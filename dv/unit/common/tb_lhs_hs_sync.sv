@@ -137,10 +137,23 @@ module tb_lhs_hs_sync;
     outstanding = 1'b0;
   end
 
+  // Outputs in reset are sampled once the edge has settled, so that a reset
+  // asserted at the same edge, as at time zero, has acted
   always @(posedge src_clk) begin
+    #0.01;
     if (!src_rst_n && (src_ready || src_done)) begin
       fail("source active while in reset");
     end
+  end
+
+  always @(posedge dst_clk) begin
+    #0.01;
+    if (!dst_rst_n && dst_valid) begin
+      fail("destination offering while in reset");
+    end
+  end
+
+  always @(posedge src_clk) begin
     if (src_done) begin
       if (!outstanding) begin
         fail("done without an outstanding transfer");
@@ -180,9 +193,6 @@ module tb_lhs_hs_sync;
   assign dst_resp = response_of(dst_data);
 
   always @(posedge dst_clk) begin
-    if (!dst_rst_n && dst_valid) begin
-      fail("destination offering while in reset");
-    end
     if (dst_valid && dst_ready) begin
       check_delivery(dst_data);
     end
@@ -294,17 +304,15 @@ module tb_lhs_hs_sync;
 
   initial begin
     `LHS_TB_SEED(seed)
-    // Resets start high and fall, so every simulator sees the edge
-    src_rst_n = 1'b1;
-    dst_rst_n = 1'b1;
+    // Resets are low from time zero, because a simulator may give every clock
+    // a rising edge at time zero
+    src_rst_n = 1'b0;
+    dst_rst_n = 1'b0;
     src_valid = 1'b0;
     src_data  = '0;
     dst_ready = 1'b0;
     pick_clocks();
-    #(0.1);
-    src_rst_n = 1'b0;
-    dst_rst_n = 1'b0;
-    #(10.7);
+    #(10.8);
     src_rst_n = 1'b1;
     #(1.3);
     dst_rst_n = 1'b1;

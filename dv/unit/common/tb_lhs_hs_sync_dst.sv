@@ -82,10 +82,17 @@ module tb_lhs_hs_sync_dst;
     check(ack === 1'b0 && valid === 1'b0, "acknowledge or offer left up at reset");
   end
 
+  // Sampled once the edge has settled, so that a reset asserted at the same
+  // edge, as at time zero, has acted
   always @(posedge dst_clk) begin
+    #(0.01);
     if (!rst_n) begin
       check(ack === 1'b0 && valid === 1'b0, "acknowledge or offer while in reset");
-    end else if (valid && ready) begin
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    if (rst_n && valid && ready) begin
       deliveries++;
       check(req === 1'b1, "offer answered with the request low");
       check(data === level, $sformatf("delivered level %0d, request holds %0d", data, level));
@@ -240,10 +247,10 @@ module tb_lhs_hs_sync_dst;
     req   = 1'b0;
     level = '0;
     ready = 1'b1;
-    rst_n = 1'b1;
-    #(0.1);
+    // Reset is low from time zero, because a simulator may give every clock a
+    // rising edge at time zero
     rst_n = 1'b0;
-    #(10.3);
+    #(10.4);
     rst_n = 1'b1;
     wait_dst(4);
 

@@ -255,8 +255,16 @@ module tb_lhs_link_fifo;
     return msg;
   endfunction
 
+  // The first reset may fall in the same time step as the first clock edge,
+  // so the checks of each side start once its first reset has acted
+  bit wr_reset_seen = 1'b0;
+  bit rd_reset_seen = 1'b0;
+
+  always @(negedge wr_rst_n) wr_reset_seen <= 1'b1;
+  always @(negedge rd_rst_n) rd_reset_seen <= 1'b1;
+
   // Sampled before the edge, so a reset asserted at an edge is no race
-  writer_idle_in_reset: assert property (@(posedge wr_clk) !wr_rst_n |-> !wr_ready)
+  writer_idle_in_reset: assert property (@(posedge wr_clk) wr_reset_seen && !wr_rst_n |-> !wr_ready)
     else fail("writer ready while in reset");
 
   always @(posedge wr_clk) begin
@@ -285,7 +293,7 @@ module tb_lhs_link_fifo;
   int unsigned rd_percent = 50;
   bit          rd_force   = 1'b0;
 
-  reader_idle_in_reset: assert property (@(posedge rd_clk) !rd_rst_n |-> !rd_valid)
+  reader_idle_in_reset: assert property (@(posedge rd_clk) rd_reset_seen && !rd_rst_n |-> !rd_valid)
     else fail("reader offering a message while in reset");
 
   always @(posedge rd_clk) begin
@@ -722,17 +730,15 @@ module tb_lhs_link_fifo;
     if (!$value$plusargs("episodes=%d", episodes)) begin
       episodes = 160;
     end
-    // Resets start high and fall, so every simulator sees the edge
-    wr_rst_n = 1'b1;
-    rd_rst_n = 1'b1;
+    // Resets are low from time zero, because a simulator may give every clock
+    // a rising edge at time zero
+    wr_rst_n = 1'b0;
+    rd_rst_n = 1'b0;
     wr_valid = 1'b0;
     wr_data  = '0;
     rd_ready = 1'b0;
     pick_clocks();
-    #(0.1);
-    wr_rst_n = 1'b0;
-    rd_rst_n = 1'b0;
-    #(20.0);
+    #(20.1);
     fork
       begin
         #(fraction_of(wr_half));

@@ -51,6 +51,9 @@ module tb_lhs_reset_sync;
     if (!test_en) begin
       if (!rst_n) begin
         edges_low = 0;
+        // Sampled once the edge has settled, so that a reset asserted at the
+        // same edge, as at time zero, has acted
+        #0.001;
         if (rst_out_n !== 1'b0) begin
           fail("output released while the input reset is asserted");
         end
@@ -94,12 +97,11 @@ module tb_lhs_reset_sync;
 
   initial begin
     `LHS_TB_SEED(seed)
-    // The reset starts high and falls, so every simulator sees the edge
-    rst_n   = 1'b1;
-    test_en = 1'b0;
-    #(0.1);
+    // The reset is low from time zero, because a simulator may give every
+    // clock a rising edge at time zero
     rst_n   = 1'b0;
-    #(5.3);
+    test_en = 1'b0;
+    #(5.4);
     for (int i = 0; i < 200; i++) begin
       half = real'($urandom_range(500, 3000)) / 1000.0;
       between_edges();

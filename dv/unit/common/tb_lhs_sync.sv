@@ -106,17 +106,18 @@ module tb_lhs_sync;
   endfunction
 
   always @(negedge dst_rst_n) begin
-    reset_seen = 1'b1;
     level_seen.delete();
     gray_seen.delete();
     #0.001;
+    reset_seen = 1'b1;
     if (level_q !== LEVEL_INIT || gray_q !== '0) begin
       fail("outputs did not take their reset values at once");
     end
   end
 
-  // Checks start at the first reset, because the outputs hold no known value
-  // before it
+  // Checks start once the first reset has acted, because the outputs hold no
+  // known value before it. That reset may fall at the same time as the first
+  // clock edge.
   always @(posedge dst_clk) begin
     if (reset_seen) begin
       if (!dst_rst_n) begin
@@ -177,15 +178,14 @@ module tb_lhs_sync;
 
   initial begin
     `LHS_TB_SEED(seed)
-    // The reset starts high and falls, so every simulator sees the edge
-    dst_rst_n = 1'b1;
+    // The reset is low from time zero, because a simulator may give every
+    // clock a rising edge at time zero
+    dst_rst_n = 1'b0;
     level_d   = 1'b0;
     count_q   = '0;
     gray_d    = '0;
     gray_last = '0;
-    #(0.1);
-    dst_rst_n = 1'b0;
-    #(10.3);
+    #(10.4);
     dst_rst_n = 1'b1;
     for (int phase = 0; phase < 30; phase++) begin
       pick_clocks();

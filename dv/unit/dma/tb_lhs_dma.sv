@@ -31,14 +31,14 @@ module tb_lhs_dma;
   // ===========================================================================
 
   logic   clk   = 1'b0;
-  logic   rst_n = 1'b1;
+  logic   rst_n;
   longint cycle = 0;
 
   always #1.667 clk = !clk;
 
-  // The reset falls from 1 before the first clock edge, so the flops start
-  // from their reset values whatever their initial state
-  initial #0.1 rst_n = 1'b0;
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
 
   logic [AXI_ID_W-1:0]        awid;
   logic [AXI_ADDR_W-1:0]      awaddr;
@@ -247,8 +247,11 @@ module tb_lhs_dma;
   a_wstrb: assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> (wstrb == 8'hFF))
     else $error("WSTRB not all ones");
 
-  // Outputs that start a transfer stay low while the reset is asserted
+  // Outputs that start a transfer stay low while the reset is asserted. They
+  // are sampled once the edge has settled, so that a reset asserted at the
+  // same edge, as at time zero, has acted.
   always @(posedge clk) begin
+    #0.01;
     if (!rst_n && (arvalid || awvalid || wvalid || rready || bready || desc_valid || data_valid ||
                    read_err)) begin
       fail("a port is active during reset");

@@ -806,31 +806,23 @@ module tb_lhs_eng;
   // Resets
   // ===========================================================================
 
-  // Resets start high so that their assertion is an edge in every simulator.
-  // +reset_at_zero holds them low from time zero instead, with no test enable,
-  // as a system testbench does: a two-state simulator then sees no reset edge.
+  // Resets are low from time zero, because a simulator may give every clock a
+  // rising edge at time zero. Test enable is high with them, so that the reset
+  // synchronizers pass them straight through at that edge and the gated clock
+  // runs. +reset_at_zero leaves test enable low, as a system testbench does.
   bit reset_at_zero;
 
   initial begin
     reset_at_zero = $test$plusargs("reset_at_zero");
-    test_en       = 1'b0;
-    eng_rst_n     = !reset_at_zero;
-    por_n         = !reset_at_zero;
-    central_rst_n = !reset_at_zero;
-    trst_n        = !reset_at_zero;
+    test_en       = !reset_at_zero;
+    eng_rst_n     = 1'b0;
+    por_n         = 1'b0;
+    central_rst_n = 1'b0;
+    trst_n        = 1'b0;
   end
 
   task automatic reset_all();
-    #0.1;
-    eng_rst_n     <= 1'b0;
-    por_n         <= 1'b0;
-    central_rst_n <= 1'b0;
-    trst_n        <= 1'b0;
     down_q.delete();
-    // Test enable runs the gated clock during the first reset, so that a
-    // simulator starting from zero without a reset edge still resets the
-    // gated flops
-    test_en       <= !reset_at_zero;
     eng_cycles(8);
     test_en       <= 1'b0;
     eng_cycles(2);

@@ -35,14 +35,14 @@ module tb_lhs_log;
   // ===========================================================================
 
   logic   clk   = 1'b0;
-  logic   rst_n = 1'b1;
+  logic   rst_n;
   longint cycle = 0;
 
   always #1.667 clk = !clk;
 
-  // The reset falls from 1 before the first clock edge, so the flops start
-  // from their reset values whatever their initial state
-  initial #0.1 rst_n = 1'b0;
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
 
   logic [AXI_ID_W-1:0]        awid;
   logic [AXI_ADDR_W-1:0]      awaddr;
@@ -251,11 +251,17 @@ module tb_lhs_log;
     $error("%0t: %s", $time, text);
   endfunction
 
+  // Outputs in reset are sampled once the edge has settled, so that a reset
+  // asserted at the same edge, as at time zero, has acted
   always @(posedge clk) begin
+    #0.01;
     if (!rst_n && (ras_valid || awvalid || wvalid || session_done || session_fail ||
                    record_lost)) begin
       fail("an output is active during reset");
     end
+  end
+
+  always @(posedge clk) begin
     if (rst_n && (arvalid || desc_valid || data_valid)) begin
       fail("read side active without requests");
     end

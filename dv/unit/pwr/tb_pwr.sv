@@ -16,6 +16,10 @@ module tb_pwr;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
+
   string       scenario;
   bit          verbose;
   int unsigned cycles;
@@ -1481,7 +1485,6 @@ module tb_pwr;
     pwr_level       = '0;
     reserve_valid   = 1'b0;
     reserve_cost    = '0;
-    rst_n           = 1'b0;
 
     case (scenario)
       "random": begin

@@ -33,6 +33,10 @@ module tb_pwr_price;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
+
   // ===========================================================================
   // Reference
   // ===========================================================================
@@ -95,7 +99,6 @@ module tb_pwr_price;
     factor  = '0;
     div     = 5'd16;
     key_in  = '0;
-    rst_n   = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -290,6 +290,12 @@ module tb_lhs_regs;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+  end
+
+  // Sampled once the edge has settled, so that a reset asserted at the same
+  // edge, as at time zero, has acted
+  always @(posedge clk) begin
+    #0.01;
     if (!rst_n && pready === 1'b1) fail("pready high in reset");
   end
 

@@ -14,12 +14,13 @@ module tb_lhs_resp;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  // Reset falls after time zero so that every flop sees its edge
-  initial #0.1 rst_n = 1'b0;
+  logic rst_n;
 
   always #0.833 clk = ~clk;
+
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
 
   lhs_eng_cfg_t          cfg;
   logic                  load;

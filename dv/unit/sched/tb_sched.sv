@@ -16,6 +16,10 @@ module tb_sched;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Reset is asserted at time zero, ahead of the rising edge that a simulator
+  // may give every clock at time zero
+  initial rst_n = 1'b0;
+
   string       scenario;
   int unsigned cycles;
   int unsigned errors;

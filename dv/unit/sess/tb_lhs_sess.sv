@@ -33,6 +33,13 @@ module tb_lhs_sess;
 
   `LHS_TB_CLOCK(clk, 5)
 
+  // Resets are asserted at time zero, ahead of the rising edge that a
+  // simulator may give every clock at time zero
+  initial begin
+    rst_n     = 1'b0;
+    eng_rst_n = '0;
+  end
+
   for (genvar p = 0; p < NUM_PART; p++) begin : g_eng_clk
     initial begin
       eng_clk[p] = 1'b0;
@@ -1623,8 +1630,6 @@ module tb_lhs_sess;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "basic";
     end
-    rst_n             = 1'b0;
-    eng_rst_n         = '0;
     for (int p = 0; p < NUM_PART; p++) begin
       tag_ctr[p]    = '0;
       admits[p]     = 0;

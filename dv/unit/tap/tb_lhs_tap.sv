@@ -36,15 +36,22 @@ module tb_lhs_tap;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n;
   logic tck = 1'b0;
-  logic trst_n = 1'b1;
+  logic trst_n;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
   logic tdo_en;
 
   always #1.667 clk = !clk;
+
+  // Resets are asserted at time zero, ahead of the rising edge that a
+  // simulator may give every clock at time zero
+  initial begin
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+  end
 
   logic [APB_ADDR_W-1:0]                   paddr = '0;
   logic                                    psel = 1'b0;
@@ -783,9 +790,6 @@ module tb_lhs_tap;
     string name;
     if (!$value$plusargs("test=%s", name)) name = "all";
     $display("tb_lhs_tap: test %s", name);
-    #(1);
-    rst_n  = 1'b0;
-    trst_n = 1'b0;
     tck_idle(2);
     rst_n  = 1'b1;
     trst_n = 1'b1;
