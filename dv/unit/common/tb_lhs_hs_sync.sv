@@ -153,8 +153,9 @@ module tb_lhs_hs_sync;
     end
   end
 
+  // A done in reset is the check above's to report
   always @(posedge src_clk) begin
-    if (src_done) begin
+    if (src_rst_n && src_done) begin
       if (!outstanding) begin
         fail("done without an outstanding transfer");
       end else if (src_resp !== response_of(outstanding_data)) begin
