@@ -15,6 +15,12 @@ class lhs_tgt_test extends lhs_test_base;
 
   lhs_tgt_ports ports;
 
+  // Stop flags of the forked cut-latency loops. Verilator hands a task's
+  // local variable to a join_none process as a copy when the process only
+  // reads it, so a flag set later by the task would never stop the loop.
+  bit           stop_traffic;
+  bit           stop_eval;
+
   function new(lhs_env env, string name);
     super.new(env, name);
     ports = new(env);
@@ -115,8 +121,6 @@ class lhs_tgt_test extends lhs_test_base;
     time             exceed_end[$];
     time             t_req[$];
     int unsigned     budget[$];
-    bit              stop_traffic;
-    bit              stop_eval;
 
     if (!$value$plusargs("CUTS=%d", num_cuts)) begin
       num_cuts = 14;
