@@ -11,6 +11,8 @@ source, and the first lines within the per-file limit are taken.
 
 import argparse
 import csv
+import fnmatch
+import hashlib
 import re
 import subprocess
 import sys
@@ -464,11 +466,14 @@ def unit_of(stem):
     return None
 
 
-def candidates():
+def candidates(patterns=()):
+    """Every candidate row, or those of the files whose stem matches a pattern."""
     rows = []
     for folder in FOLDERS:
         for path in sorted((ROOT / folder).glob("*.sv")):
             if path.name in EXCLUDED:
+                continue
+            if patterns and not any(fnmatch.fnmatchcase(path.stem, p) for p in patterns):
                 continue
             owner = unit_of(path.stem)
             if owner is None:
@@ -496,36 +501,54 @@ def candidates():
     return rows
 
 
-def shuffled(keys):
+def seeded_source(seed, folder):
+    """A random source of SHA-256 digests chained from the seed, as a file."""
+    path = Path(folder) / f"random_source_{seed}.txt"
+    digest = hashlib.sha256(f"lhs mutant draw {seed}".encode()).hexdigest()
+    lines = []
+    for _ in range(RANDOM_SOURCE.stat().st_size // 65 + 1):
+        lines.append(digest)
+        digest = hashlib.sha256(digest.encode()).hexdigest()
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def shuffled(keys, source=RANDOM_SOURCE):
     with tempfile.NamedTemporaryFile("w", suffix=".txt") as handle:
         handle.write("\n".join(keys) + "\n")
         handle.flush()
-        result = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}", handle.name],
+        result = subprocess.run(["shuf", f"--random-source={source}", handle.name],
                                 check=True, stdout=subprocess.PIPE, text=True)
     return result.stdout.split()
 
 
-def draw(rows, taken_keys=(), per_file=None, wanted=None):
-    """Walk each class in shuf order and take lines within the file limit.
+def draw(rows, taken_keys=(), per_file=None, wanted=None, source=RANDOM_SOURCE,
+         per_draw=None):
+    """Walk each class in shuf order and take lines within the file limits.
 
     taken_keys are file:line keys that are never drawn again, per_file holds
-    the rows each file already has, and wanted the rows to take per class.
+    the rows each file already has, wanted the rows to take per class and
+    per_draw the most rows this draw takes from one file.
     """
     by_key = {f"{r['file']}:{r['line']}": r for r in rows}
     per_file = dict(per_file or {})
     wanted = wanted or {"control": PER_CLASS, "datapath": PER_CLASS}
+    drawn = {}
     chosen = []
     for klass in ("control", "datapath"):
         keys = sorted((k for k, r in by_key.items() if r["class"] == klass),
                       key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
         taken = 0
-        for key in shuffled(keys):
+        for key in shuffled(keys, source):
             if taken == wanted.get(klass, 0):
                 break
             row = by_key[key]
             if key in taken_keys or per_file.get(row["file"], 0) >= PER_FILE:
                 continue
+            if per_draw is not None and drawn.get(row["file"], 0) >= per_draw:
+                continue
             per_file[row["file"]] = per_file.get(row["file"], 0) + 1
+            drawn[row["file"]] = drawn.get(row["file"], 0) + 1
             chosen.append(row)
             taken += 1
     return chosen
@@ -553,16 +576,36 @@ def write_table(chosen, handle, first_id=1):
         writer.writerow(dict(row, id=f"m{number:02d}"))
 
 
+def record_draw(note):
+    """Add a line that records a later draw to the comments above the table."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    count = 0
+    while count < len(lines) and lines[count].startswith("#"):
+        count += 1
+    lines.insert(count, f"# {note}\n")
+    TABLE.write_text("".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--write", action="store_true", help="write mutants.csv")
-    parser.add_argument("--add", nargs=2, metavar=("COUNT", "CLASS"),
-                        help="a later draw: append COUNT rows of CLASS to mutants.csv")
+    parser.add_argument("--add", nargs=2, action="append", metavar=("COUNT", "CLASS"),
+                        help="a later draw: append COUNT rows of CLASS to mutants.csv "
+                             "(may be given once per class)")
+    parser.add_argument("--seed", type=int,
+                        help="draw from digests chained from this seed instead of "
+                             "the committed random source")
+    parser.add_argument("--files", default="",
+                        help="space- or comma-separated file stem patterns (lhs_dma_*) "
+                             "that limit the candidates")
+    parser.add_argument("--per-file", type=int,
+                        help="most rows this draw takes from one file")
     parser.add_argument("--candidates", help="folder for the candidate lists")
     args = parser.parse_args()
 
-    rows = candidates()
+    patterns = [p for p in re.split(r"[,\s]+", args.files.strip()) if p]
+    rows = candidates(patterns)
     if args.candidates:
         folder = Path(args.candidates)
         folder.mkdir(parents=True, exist_ok=True)
@@ -576,21 +619,37 @@ def main():
     print(f"candidates: {counts['control']} control, {counts['datapath']} datapath",
           file=sys.stderr)
 
-    if args.add:
-        # Lines in the table or in the rows that left it are never drawn again
-        table = read_rows(TABLE)
-        gone = read_rows(LEFT)
-        per_file = {}
-        for row in table:
-            per_file[row["file"]] = per_file.get(row["file"], 0) + 1
-        taken_keys = {f"{r['file']}:{r['line']}" for r in table + gone}
-        last = max(int(r["id"][1:]) for r in table + gone)
-        chosen = draw(rows, taken_keys, per_file, {args.add[1]: int(args.add[0])})
-        with open(TABLE, "a") as handle:
-            write_table(chosen, handle, last + 1)
-        return 0
+    with tempfile.TemporaryDirectory() as scratch:
+        source = RANDOM_SOURCE if args.seed is None else seeded_source(args.seed, scratch)
 
-    chosen = draw(rows)
+        if args.add:
+            # Lines in the table or in the rows that left it are never drawn again
+            table = read_rows(TABLE)
+            gone = read_rows(LEFT)
+            per_file = {}
+            for row in table:
+                per_file[row["file"]] = per_file.get(row["file"], 0) + 1
+            taken_keys = {f"{r['file']}:{r['line']}" for r in table + gone}
+            last = max(int(r["id"][1:]) for r in table + gone)
+            wanted = {klass: int(count) for count, klass in args.add}
+            chosen = draw(rows, taken_keys, per_file, wanted, source, args.per_file)
+            if not chosen:
+                sys.exit("no line left to draw")
+            if args.seed is not None or patterns or args.per_file is not None:
+                options = [f"--add {count} {klass}" for count, klass in args.add]
+                if args.seed is not None:
+                    options.append(f"--seed {args.seed}")
+                if args.per_file is not None:
+                    options.append(f"--per-file {args.per_file}")
+                if patterns:
+                    options.append(f"--files '{' '.join(patterns)}'")
+                record_draw(f"m{last + 1:02d} to m{last + len(chosen):02d}: draw.py "
+                            + " ".join(options))
+            with open(TABLE, "a") as handle:
+                write_table(chosen, handle, last + 1)
+            return 0
+
+        chosen = draw(rows, source=source)
     if args.write:
         if TABLE.exists():
             sys.exit(f"{TABLE.relative_to(ROOT)} exists: the draw is done once")
