@@ -8,6 +8,7 @@
 ../../../rtl/core/lhs_pwr_sess.sv
 ../../../rtl/core/lhs_pwr_commit.sv
 ../../../rtl/core/lhs_pwr.sv
++incdir+.
 tb_pwr.sv
 ../../formal/lhs_pwr_props.sv
 ../../formal/lhs_pwr_props_bind.sv

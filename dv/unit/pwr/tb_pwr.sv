@@ -1421,6 +1421,8 @@ module tb_pwr;
     end
   endtask
 
+  `include "tb_pwr_paused_age.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1518,6 +1520,11 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_commit_write();
+      end
+      "paused_age": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_paused_age();
       end
       "cut_edge": begin
         p_stall = 0;
