@@ -7,4 +7,5 @@
 ../../../rtl/core/lhs_dma.sv
 ../../common/axi_mem/axi_mem_pkg.sv
 ../../common/axi_mem/axi_mem.sv
++incdir+.
 tb_lhs_dma.sv

@@ -392,6 +392,7 @@ module tb_lhs_dma;
 
   function automatic void new_session(input int p);
     current[p] = new(p, started[p], rng, rng.chance(error_pct));
+    order_shape(p);
     started[p]++;
     if (current[p].err_kind != 0) begin
       logic [31:0] addr;
@@ -818,6 +819,8 @@ module tb_lhs_dma;
     end
   end
 
+  `include "tb_lhs_dma_order.svh"
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -885,12 +888,18 @@ module tb_lhs_dma;
         error_pct = 10;
         stop_pct  = 20;
       end
+      "order": begin
+        full_rate  = 1'b1;
+        sessions   = 1;
+        order_test = 1'b1;
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
 
     reset_model();
+    order_setup();
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -966,6 +975,7 @@ module tb_lhs_dma;
       end
     end
 
+    order_finish();
     $display("R channel busy %0d of %0d cycles with four or more sessions streaming", busy_beats, busy_cycles);
     $display("%s: %0d sessions, %0d words checked, %0d writes, most reads %0d, read errors %0d, desc errors %0d, write errors %0d, early stops %0d",
              test_name, sessions_done, checks, writes_checked, u_mem.most_reads, read_errors_seen,
