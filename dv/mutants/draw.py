@@ -643,8 +643,9 @@ def main():
                     options.append(f"--per-file {args.per_file}")
                 if patterns:
                     options.append(f"--files '{' '.join(patterns)}'")
-                record_draw(f"m{last + 1:02d} to m{last + len(chosen):02d}: draw.py "
-                            + " ".join(options))
+                ids = f"m{last + 1:02d}" if len(chosen) == 1 else \
+                    f"m{last + 1:02d} to m{last + len(chosen):02d}"
+                record_draw(f"{ids}: draw.py " + " ".join(options))
             with open(TABLE, "a") as handle:
                 write_table(chosen, handle, last + 1)
             return 0
