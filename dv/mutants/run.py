@@ -88,15 +88,20 @@ def run_one(row, out_dir, timeout):
     (folder / "summary.log").write_text(summary)
     elapsed = time.monotonic() - start
 
-    logs = list((folder / "out").rglob("run.log"))
+    # The run's own log, not the build log that sits beside it
+    logs = [l for l in (folder / "out").rglob("run.log")
+            if l.parent.name == f"{row['test']}.s{row['seed']}"]
     log = logs[0].read_text(errors="replace") if logs else ""
     if PASS_ROW.search(summary):
         return row, "SURVIVED", "", elapsed
     if TIME_OUT.search(log):
         return row, "TIME-OUT", f"no end after {timeout} s", elapsed
-    error = COMPILE_ERROR.search(log)
+    # A build ahead of the run leaves its compile errors in the build log
+    every_log = log + "".join(l.read_text(errors="replace")
+                              for l in (folder / "out").rglob("run.log") if l not in logs)
+    error = COMPILE_ERROR.search(every_log)
     if error:
-        first = log[error.start():].splitlines()[0]
+        first = every_log[error.start():].splitlines()[0]
         return row, "NO BUILD", first[:120], elapsed
     failed = FAIL_ROW.search(summary)
     if failed:
