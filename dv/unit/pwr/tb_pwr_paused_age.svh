@@ -4,20 +4,6 @@
 // =============================================================================
 
   // ===========================================================================
-  // Pause and resume times
-  // ===========================================================================
-
-  int pause_msg_at[NUM_PART];
-
-  always @(posedge clk) begin
-    for (int p = 0; p < NUM_PART; p++) begin
-      if (rst_n && rate_req[p] && !rate_msg[p].start && rate_msg[p].rate.pause) begin
-        pause_msg_at[p] = cycle;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Scenario
   // ===========================================================================
 
@@ -33,8 +19,9 @@
     int parts[3];
     int last;
     int pauses;
+    int pause_at;
     int resume_at;
-    int start;
+    bit watching;
 
     tables = '0;
     bases  = '{100, 80, 60};
@@ -71,7 +58,21 @@
       end
     end
 
-    // Cut: the newest pauses, the older two drop to divider 16
+    // Cut: the newest pauses, the older two drop to divider 16. The watcher
+    // is started here, not as a static process, so that the other scenarios
+    // keep their random streams.
+    pause_at = -1;
+    watching = 1'b1;
+    fork
+      begin
+        while (watching) begin
+          @(posedge clk);
+          if (rate_req[last] && rate_msg[last].rate.pause) begin
+            pause_at = cycle;
+          end
+        end
+      end
+    join_none
     pwr_request(1);
     pauses = n_pause;
     if (!eng_paused[last] && !slowing[last]) begin
@@ -85,10 +86,15 @@
 
     // Rise once the older two have raised into the headroom
     repeat (300) @(posedge clk);
+    watching = 1'b0;
+    if (pause_at < 0) begin
+      fail($sformatf("no pause message to partition %0d", last));
+      return;
+    end
     pwr_request(2);
     if (!paused[last]) begin
       fail($sformatf("partition %0d came back %0d cycles after its pause, before the rise",
-                     last, cycle - pause_msg_at[last]));
+                     last, cycle - pause_at));
     end
     if (budget_of(tables, 2) - hold_sum >= sess_price(last, DIV_MAX)) begin
       fail($sformatf("headroom %0d after the rise fits the resume price %0d",
@@ -96,9 +102,8 @@
     end
 
     // The resume comes through the reservation, after the wait bound
-    start = cycle;
     resume_at = -1;
-    while (cycle - pause_msg_at[last] < Bound + 4000) begin
+    while (cycle - pause_at < Bound + 4000) begin
       @(posedge clk);
       if (!paused[last]) begin
         resume_at = cycle;
@@ -107,13 +112,13 @@
     end
     if (resume_at < 0) begin
       fail($sformatf("partition %0d not resumed %0d cycles after its pause", last,
-                     cycle - pause_msg_at[last]));
+                     cycle - pause_at));
     end else begin
       $display("partition %0d paused at cycle %0d, resumed %0d cycles later", last,
-               pause_msg_at[last], resume_at - pause_msg_at[last]);
-      if (resume_at - pause_msg_at[last] < Bound) begin
+               pause_at, resume_at - pause_at);
+      if (resume_at - pause_at < Bound) begin
         fail($sformatf("partition %0d resumed %0d cycles after its pause, wait bound %0d", last,
-                       resume_at - pause_msg_at[last], Bound));
+                       resume_at - pause_at, Bound));
       end
     end
     if (n_pause != pauses) begin
