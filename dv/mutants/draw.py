@@ -6,7 +6,8 @@
 """Draw one-line RTL faults for dv/mutants/mutants.csv.
 
 Candidate lines of each class are ordered by shuf from a committed random
-source, and the first lines within the per-file limit are taken.
+source, or from digests chained from --seed, and the first lines within the
+per-file limits are taken.
 """
 
 import argparse
