@@ -144,6 +144,8 @@ begin
     -- serve the peer's requests, once the synchronizers hold fresh values
     if s.phase != SETTLE then
       if s.stop_s2 != s.echo_stop then
+        assert s.phase != UP "stop served while up";
+        assert s.ptr = 0 "stop served with the pointer not clear";
         s.echo_stop := s.stop_s2;
         s.stopped := true;
         s.ptr := 0; cleared := true;
