@@ -51,7 +51,15 @@ lines, in shuf order, skipping any line whose file already has 4 rows, until
 each class has 15. ``draw.py --write`` writes the table once and refuses to
 overwrite it. ``draw.py --add N CLASS`` is a later draw: it walks the same order
 on the RTL of that day, skips every line that is in the table or in
-``left.csv``, and appends N rows.
+``left.csv``, and appends N rows. ``--add`` may be given once for each class.
+
+A later draw can also take its own random source and limits. With ``--seed S``
+the lines are ordered by shuf with a source of SHA-256 digests chained from the
+seed instead of the committed file. ``--files`` keeps only the files whose stem
+matches one of the given patterns (``lhs_dma_*``), and ``--per-file N`` takes at
+most N rows of that draw from one file, on top of the limit of 4 rows per file in
+the table. Such a draw records its command line as a comment above the table, so
+it repeats exactly on the RTL of that day.
 
 Each row names one test and one seed from a ``tests.list``. It is the unit's
 random test where the unit has one (``regs_random``, ``pwr_random``,
@@ -107,8 +115,7 @@ line gone   the old text is no longer on its line                listed apart
 The script prints one line per mutant, the rows listed apart with their reason,
 the survivors and the line ``N passed, N failed``. ``make mutants`` runs the rows
 of the units in ``MUTANT_UNITS``, which lists the units whose own unit tests all
-pass: dma, eng, log, pwr, regs, resp, sched, sess, stim and tap. The common unit
-is not in the list because ``link_fifo`` fails on seeds 1 to 4.
+pass: common, dma, eng, log, pwr, regs, resp, sched, sess, stim and tap.
 
 5 Results
 =========
@@ -483,3 +490,163 @@ copies was later moved into one module, ``lhs_link_resync.sv``. The rows m02,
 m15, m33 and m34 named lines of that logic in the two halves. Their text is
 unchanged, so they now name the same lines in ``lhs_link_resync.sv``, where a
 fault reaches both halves. All four were run again there and killed.
+
+9 Second draw
+=============
+
+The first table held no row in the units that were rebuilt after it was drawn.
+A second draw took 40 rows from these units alone, 20 of each class and at most
+two from one file, with the following command. It is recorded above the table.
+
+.. code-block:: none
+
+   draw.py --add 20 control --add 20 datapath --seed 1 --per-file 2 --files
+     'lhs_pwr_budget lhs_pwr_grant lhs_pwr_pricer lhs_pwr_ramp lhs_pwr_sess
+      lhs_pwr_commit lhs_pwr_solve lhs_sched lhs_regs_irq lhs_regs_tables
+      lhs_tap lhs_tap_ctrl lhs_dma_* lhs_link_* lhs_hs_sync_* lhs_occ lhs_stim
+      lhs_resp_mask'
+
+The 24 files gave 516 control and 744 datapath candidates. Every file but
+``lhs_link_fifo_rd.sv`` got at least one row. The table was committed as m39 to
+m78 before any of them ran. m57 assigned ``'0`` to the enum-typed state of the
+TAP controller and did not build, so it moved to ``left.csv``. m79 replaced it,
+drawn with ``draw.py --add 1 control --seed 1 --files lhs_tap_ctrl`` to keep the
+TAP controller's share.
+
+Each row first named its unit's test from the ``UNITS`` list. The first run
+(``run.py -j 4`` on m39 to m78) killed 34 of the 39 rows that built, and m79
+was killed on its own run. The five survivors were then run against every
+other test of their unit on its listed seeds (section 10). The following table
+gives the result of ``make mutants JOBS=4`` on the final table, with the test
+that each row now names.
+
+===  ======  ========  ===========================  ============  =================  ==========
+Id   Unit    Class     File and line                Operator      Test               Result
+===  ======  ========  ===========================  ============  =================  ==========
+m39  eng     control   ``lhs_occ.sv`` 255           cond_invert   eng_basic.s1       killed
+m40  pwr     control   ``lhs_pwr_sess.sv`` 232      logic_swap    pwr_paused_age.s1  killed
+m41  pwr     control   ``lhs_pwr_sess.sv`` 344      cond_invert   pwr_random.s1      killed
+m42  common  control   ``lhs_link_resync.sv`` 140   const_bit     link_fifo.s5       equivalent
+m43  stim    control   ``lhs_stim.sv`` 102          cond_invert   stim.s1            killed
+m44  pwr     control   ``lhs_pwr_commit.sv`` 62     eq_flip       pwr_random.s1      killed
+m45  sched   control   ``lhs_sched.sv`` 559         cond_invert   sched_groups.s1    killed
+m46  dma     control   ``lhs_dma_buf.sv`` 325       eq_flip       dma_basic.s1       killed
+m47  sched   control   ``lhs_sched.sv`` 596         eq_flip       sched_groups.s1    killed
+m48  dma     control   ``lhs_dma_buf.sv`` 218       ternary_swap  dma_basic.s1       survived
+m49  tap     control   ``lhs_tap.sv`` 278           eq_flip       tap_reg_access.s1  killed
+m50  eng     control   ``lhs_occ.sv`` 307           eq_flip       eng_basic.s1       killed
+m51  dma     control   ``lhs_dma_rd.sv`` 196        stuck_zero    dma_order.s1       killed
+m52  dma     control   ``lhs_dma_rd.sv`` 253        cond_invert   dma_basic.s1       killed
+m53  regs    control   ``lhs_regs_tables.sv`` 100   stuck_zero    regs_random.s1     killed
+m54  common  control   ``lhs_hs_sync_dst.sv`` 97    cond_invert   hs_sync.s1         killed
+m55  tap     control   ``lhs_tap.sv`` 117           cond_invert   tap_reg_access.s1  killed
+m56  pwr     control   ``lhs_pwr_commit.sv`` 89     eq_flip       pwr_random.s1      killed
+m58  tap     control   ``lhs_tap_ctrl.sv`` 29       ternary_swap  tap_pause.s1       killed
+m59  pwr     datapath  ``lhs_pwr_pricer.sv`` 278    eq_flip       pwr_random.s1      killed
+m60  dma     datapath  ``lhs_dma_stream.sv`` 168    arith_swap    dma_basic.s1       killed
+m61  stim    datapath  ``lhs_stim.sv`` 39           logic_swap    stim.s1            killed
+m62  pwr     datapath  ``lhs_pwr_ramp.sv`` 51       ternary_swap  pwr_random.s1      killed
+m63  dma     datapath  ``lhs_dma_stream.sv`` 209    stuck_zero    dma_basic.s1       killed
+m64  pwr     datapath  ``lhs_pwr_pricer.sv`` 167    stuck_zero    pwr_random.s1      killed
+m65  pwr     datapath  ``lhs_pwr_budget.sv`` 102    const_bit     pwr_random.s1      killed
+m66  pwr     datapath  ``lhs_pwr_ramp.sv`` 94       arith_swap    pwr_random.s1      killed
+m67  pwr     datapath  ``lhs_pwr_grant.sv`` 60      logic_swap    pwr_random.s1      killed
+m68  pwr     datapath  ``lhs_pwr_solve.sv`` 67      eq_flip       pwr_random.s1      killed
+m69  regs    datapath  ``lhs_regs_irq.sv`` 72       bit_swap      regs_random.s1     killed
+m70  pwr     datapath  ``lhs_pwr_solve.sv`` 120     arith_swap    pwr_random.s1      killed
+m71  pwr     datapath  ``lhs_pwr_budget.sv`` 87     stuck_zero    pwr_random.s1      killed
+m72  regs    datapath  ``lhs_regs_tables.sv`` 86    stuck_zero    regs_random.s1     killed
+m73  resp    datapath  ``lhs_resp_mask.sv`` 126     const_bit     resp.s1            killed
+m74  common  datapath  ``lhs_hs_sync_src.sv`` 111   stuck_zero    hs_sync.s1         killed
+m75  common  datapath  ``lhs_hs_sync_dst.sv`` 82    const_bit     hs_sync.s1         killed
+m76  common  datapath  ``lhs_link_fifo_wr.sv`` 111  stuck_zero    link_fifo.s5       killed
+m77  dma     datapath  ``lhs_dma_wr.sv`` 112        eq_flip       dma_basic.s1       killed
+m78  regs    datapath  ``lhs_regs_irq.sv`` 50       stuck_zero    regs_random.s1     killed
+m79  tap     control   ``lhs_tap_ctrl.sv`` 30       ternary_swap  tap_reg_access.s1  killed
+===  ======  ========  ===========================  ============  =================  ==========
+
+Of the 40 rows, 38 are killed, m42 is equivalent (section 10) and m48
+survives. m40, m51 and m58 name
+the test that kills them in place of their first test.
+
+10 Survivors of the second draw
+===============================
+
+The following table gives each survivor of the first run and what was done with
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 73
+
+   * - Id
+     - File and line
+     - Reason and disposition
+   * - m40
+     - ``rtl/core/lhs_pwr_sess.sv`` 232
+     - The pause count of a session runs while the session is live and not
+       only while it is paused, so a session paused after a long run reserves
+       at once instead of after WAIT_BOUND cycles (TOK-16). No test of the
+       token manager paused a session that could come back only through its
+       own reservation. The new scenario ``pwr_paused_age`` does: a cut to 200
+       pauses the newest of three sessions, the two older ones raise into the
+       headroom, and a rise to 250 leaves less headroom than the resume price.
+       The resume must come no earlier than WAIT_BOUND cycles after the pause
+       message and within 4,000 cycles of it. It passes on the product
+       (resumed 1,538 and 1,559 cycles after the pause, with a bound of 1,500)
+       and kills m40.
+   * - m42
+     - ``rtl/common/lhs_link_resync.sv`` 140
+     - Equivalent. The clear that comes with serving a new peer stop is
+       dropped. Every pointer is cleared in the hold that starts each
+       resynchronization, and it moves only in UP. A peer asks for a stop
+       only when it leaves SETTLE, which follows a hold that this half takes
+       part in, and its echo of this half's stop reaches this half no earlier
+       than the stop itself. So this half serves every new stop before it
+       leaves ASK_STOP, never in UP, and always with its pointer clear, and the
+       dropped clear changes no state. Every link test passes on all eight
+       seeds, as do ``top_reset_engine``, ``top_reset_central``,
+       ``eng_engine_reset`` and ``eng_central_reset``. The link reset model
+       (``make model``) now asserts both facts when a stop is served, and they
+       hold over every interleaving of the two clocks with up to two resets
+       (24,189 states, FIFO depth 2). The same property on the RTL of both
+       halves (``dv/mutants/proofs``, two free clocks, abc pdr) gave no answer
+       within 40 minutes, and bounded model checking to 40 steps, which does
+       not reach a link that is up, found no counterexample. eqy was not run,
+       because the clear is seen at the ports of ``lhs_link_resync`` itself.
+   * - m48
+     - ``rtl/core/lhs_dma_buf.sv`` 218
+     - A data slot picked again while its presented word is being taken gets
+       the index of that word instead of the next one. The word is withdrawn in
+       the next cycle and picked again, so no word is lost, repeated or
+       reordered, but a partition that is alone in the buffer gets a word only
+       every second cycle. Every DMA test passes with it, on all listed seeds,
+       and so does ``dma_order``. The specification gives no rate at which the
+       read buffer hands words to one partition, so no test written from it can
+       catch this row. It stays a survivor.
+   * - m51
+     - ``rtl/core/lhs_dma_rd.sv`` 196
+     - The round-robin pointer of the stream reads is held at partition 0, so
+       the lowest-numbered ready partition above 0 always wins and partition 0
+       waits until no other partition is ready. MEM-9 asks for round robin.
+       ``dma_basic`` passes with it. ``dma_error`` seeds 1 and 3, ``dma_stop``
+       seed 1 and ``dma_reset`` seed 2 kill it only through their stall limit,
+       once partition 0 has waited 200,000 cycles, and no test checked the
+       order itself. The new test ``dma_order`` streams the
+       whole mask memory on partitions 0, 7, 15 and 23 at once and checks that,
+       while all four have words left, no member gets more than two stream
+       reads ahead of another. It passes on the product (53 and 57 reads, a
+       widest spread of 1) and kills m51.
+   * - m58
+     - ``rtl/core/lhs_tap_ctrl.sv`` 29
+     - Exit2-DR goes to Shift-DR on TMS high and to Update-DR on TMS low.
+       ``tap_reg_access`` never passes through Pause-DR. ``tap_pause`` does and
+       kills it (IDCODE read through Pause-DR), so the row now names
+       ``tap_pause``.
+
+``make mutants JOBS=4`` ran every row of the table in 7 minutes 2 seconds of
+wall time, on a machine that other jobs kept at a load of 50 to 60. The runs of
+the 70 rows took 1,321 seconds in all, the longest 100 seconds, which puts
+``JOBS=8`` at about three minutes. That setting was not run.
+The run ended with ``65 passed, 1 failed``: m13 and m42 are listed apart as
+equivalent, m22 and m25 as waived, and m48 survived.
