@@ -1439,6 +1439,8 @@ module tb_pwr;
     end
   endtask
 
+  `include "tb_pwr_paused_age.svh"
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1537,6 +1539,11 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_commit_write();
+      end
+      "paused_age": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_paused_age();
       end
       "cut_edge": begin
         p_stall = 0;
