@@ -290,7 +290,10 @@ Session end                                     0
 TOK-23
   A confirmation (RATE_DONE) counts only if its seq equals the seq of the newest
   SET_RATE sent to the session, that SET_RATE is still unconfirmed, and no_effect
-  is 0. Confirmations of older SET_RATE messages change nothing.
+  is 0. Confirmations of older SET_RATE messages change nothing. A SET_RATE
+  issued in the cycle in which a confirmation reaches the token manager is not
+  yet sent, because the RATE_DONE left the link before it, so a throttle
+  confirmation that meets a pause of its session still counts.
 
 TOK-24
   Every SET_RATE of a session carries seq, which is 0 for its first message and
