@@ -207,6 +207,7 @@ module tb_pwr;
   int n_resume;
   int n_stall;
   int n_commit;
+  int n_done_with_send [NUM_PART];
   int n_reset;
   bit quiet;
   bit resets;
@@ -399,6 +400,8 @@ module tb_pwr;
       automatic int          acked_budget;
       automatic bit          commit_now;
       automatic bit          other_event [NUM_PART];
+      automatic int          done_seq    [NUM_PART];
+      automatic int          done_kind   [NUM_PART];
 
       cycle <= cycle + 1;
 
@@ -504,8 +507,12 @@ module tb_pwr;
         end
       end
 
+      // A confirmation taken in the cycle that a newer SET_RATE is issued was
+      // sent ahead of it, so it is matched against the messages of earlier cycles
       for (int p = 0; p < NUM_PART; p++) begin
         other_event[p] = rate_done[p] || stall[p] || sess_end[p] || loaded[p];
+        done_seq[p]    = last_seq[p];
+        done_kind[p]   = newest_kind[p];
       end
 
       // Admission
@@ -661,23 +668,25 @@ module tb_pwr;
           expect_held[p]  = 1'b1;
           expect_value[p] = 0;
         end
-        if (rate_done[p] && int'(rate_done_msg[p].seq) == last_seq[p] && !rate_req[p]) begin
+        if (rate_done[p] && int'(rate_done_msg[p].seq) == done_seq[p] && done_kind[p] != KIND_NONE) begin
+          if (rate_req[p]) begin
+            n_done_with_send[p]++;
+          end
           if (!rate_done_msg[p].no_effect) begin
-            if (newest_kind[p] == KIND_THROTTLE) begin
+            if (done_kind[p] == KIND_THROTTLE) begin
               cov_div[p] = DIV_MAX;
-              slowing[p] = 1'b0;
             end
-            if (newest_kind[p] == KIND_PAUSE) begin
+            if (done_kind[p] == KIND_PAUSE) begin
               cov_div[p]      = DIV_MAX;
               paused[p]       = 1'b1;
-              slowing[p]      = 1'b0;
               expect_held[p]  = !stall[p];
               expect_value[p] = 0;
             end
-          end else begin
-            slowing[p] = 1'b0;
           end
-          newest_kind[p] = KIND_NONE;
+          if (!rate_req[p]) begin
+            slowing[p]     = 1'b0;
+            newest_kind[p] = KIND_NONE;
+          end
         end
         if (sess_end[p]) begin
           live[p]         = 1'b0;
@@ -1439,6 +1448,124 @@ module tb_pwr;
     end
   endtask
 
+  // TOK-23: a throttle confirmation taken in the cycle that a pause of the
+  // same session is issued confirms the newest SET_RATE sent, so it lowers
+  // the holding and the covered divider. Partition 0 (base 100) and
+  // partition 1 (base 8) run at divider 4 and hold 400 and 32 tokens. The cut
+  // to 200 throttles both and fits once partition 0 confirms, while the
+  // engine of partition 1 holds its throttle back. The cut to 104 pauses
+  // partition 1, whose throttle is released so that its confirmation reaches
+  // the token manager with the pause. Partition 0 then ends, the cut fits,
+  // and a commit reprices partition 1 at its covered divider.
+  task automatic run_throttle_pause();
+    int slow_price;
+    int fast_price;
+    int done_count;
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.base[0]         = 10'd100;
+    tables.base[1]         = 10'd8;
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd200;
+    tables.level_budget[2] = 10'd104;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    slow_price             = price(8, 8, DIV_MAX);
+    fast_price             = price(8, 8, DIV_MIN);
+    reset_dut();
+
+    for (int i = 0; i < 2; i++) begin
+      forced_part   = i;
+      forced_mode   = TOGGLE_PLAIN;
+      forced_target = DIV_MIN;
+      wait_live(i);
+      forced_part = -1;
+      repeat (20) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    if (eng_div[0] != DIV_MIN || eng_div[1] != DIV_MIN || int'(held[1]) != fast_price) begin
+      fail($sformatf("dividers %0d and %0d holding %0d before the cuts, model 4, 4 and %0d",
+                     eng_div[0], eng_div[1], held[1], fast_price));
+    end
+
+    // Cut to 200, throttle of partition 1 held in its engine
+    @(posedge clk);
+    #1;
+    eng_hold[1] = 1'b1;
+    pwr_request(1);
+    if (!(slowing[1] && newest_kind[1] == KIND_THROTTLE) || eng_div[0] != DIV_MAX) begin
+      fail("cut to 200 did not leave a throttle of partition 1 unconfirmed");
+    end
+    repeat (20) @(posedge clk);
+
+    // Cut to 104. The pause is sampled at edge 8 (TOK-26), so the throttle is
+    // released for the engine model to confirm at edge 7.
+    done_count = n_done_with_send[1];
+    fork
+      pwr_request(2);
+      begin
+        wait (pwr_req === 1'b1);
+        for (int e = 0; e < 9; e++) begin
+          @(posedge clk);
+          #1;
+          if (e == 6) begin
+            eng_hold[1] = 1'b0;
+          end
+          if (e == 7) begin
+            eng_hold[1] = 1'b1;
+          end
+        end
+        if (n_done_with_send[1] != done_count + 1 || newest_kind[1] != KIND_PAUSE) begin
+          fail("throttle confirmation of partition 1 did not meet its pause");
+        end
+        repeat (10) @(posedge clk);
+        #1;
+        if (int'(held[1]) != slow_price) begin
+          fail($sformatf("partition 1 holds %0d after its throttle confirmation, model %0d",
+                         held[1], slow_price));
+        end
+        end_at[0] = cycle;
+      end
+    join
+
+    // Repricing at the covered divider of partition 1, whose pause is still
+    // unconfirmed
+    begin
+      automatic lhs_tables_t next = tables;
+      automatic int          commits = n_commit;
+      next.base[5] = 10'd61;
+      commit(next);
+      if (n_commit != commits + 1 || int'(held[1]) != slow_price) begin
+        fail($sformatf("partition 1 holds %0d after the commit, model %0d", held[1], slow_price));
+      end
+    end
+
+    // The pause is confirmed and, since 8 tokens fit 104, resumed
+    begin
+      automatic int resumes = n_resume;
+      automatic int start   = cycle;
+      eng_hold[1] = 1'b0;
+      while (n_resume == resumes && cycle - start < 500) begin
+        @(posedge clk);
+      end
+      if (n_resume == resumes) begin
+        fail("partition 1 not resumed after its pause");
+      end
+    end
+    pwr_request(0);
+    repeat (2000) @(posedge clk);
+    if (eng_paused[1] || eng_div[1] != DIV_MIN) begin
+      fail($sformatf("partition 1 paused %0d at divider %0d after the cut ended, model divider 4",
+                     eng_paused[1], eng_div[1]));
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1462,6 +1589,7 @@ module tb_pwr;
     max_window_charge = 0;
     {n_admit, n_start, n_raise, n_throttle, n_pause, n_resume} = '0;
     {n_stall, n_commit, n_cut, n_rise, n_reset} = '0;
+    n_done_with_send = '{default: 0};
     quiet          = 1'b0;
     in_reset_check = 1'b0;
     resets         = $test$plusargs("resets");
@@ -1544,6 +1672,12 @@ module tb_pwr;
         p_ready = 100;
         run_cut_edge();
       end
+      "throttle_pause": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        run_throttle_pause();
+      end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end
@@ -1553,6 +1687,7 @@ module tb_pwr;
              n_admit, n_start, n_raise, n_throttle, n_pause, n_resume, n_stall);
     $display("commit %0d cut %0d rise %0d reset %0d longest cut %0d cycles, largest window charge %0d",
              n_commit, n_cut, n_rise, n_reset, max_cut_latency, max_window_charge);
+    $display("confirmations taken with a newer SET_RATE %0d", n_done_with_send.sum());
     if (resets && n_reset == 0) begin
       fail("no reset was applied");
     end
