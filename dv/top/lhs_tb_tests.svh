@@ -87,7 +87,7 @@ class lhs_test_base;
       "tap_error",
       "debug_prpg",
       "reset_pwr_req":  begin t_corner = new(env, name); return t_corner; end
-      default:          return lhs_cover_test(name, env);
+      default:          return lhs_more_test(name, env);
     endcase
   endfunction
 
