@@ -295,6 +295,23 @@ top_reset_pwr_req       Central resets with the budget request held: before its 
                         acknowledge low at every edge of the reset and high within 12
                         edges after it, BUDGET.LEVEL the held level, partition held, a new
                         session afterwards
+top_por_quiesce         Partition 5's power-on reset pulsed alone in QUIESCE with no         RST-4, PAR-6, PAR-9,
+                        acknowledge, in CLAMP, in READY before the first shift and while     PAR-28, SES-11, SES-17,
+                        shifting, with a session of partition 9 shifting meanwhile. Every    SES-23, REG-8, section
+                        sequencing output and enable low in every cycle of the pulse, HELD   6.6
+                        within 16 partition cycles after it (a bound of the test), record
+                        INVALID_STATE with zero engine fields, SESSION_DONE and
+                        SESSION_FAIL, FAULT_STATUS with INVALID_STATE alone, ``irq_o`` and
+                        ``fault_o``, PART_STATUS and HELD, the release order, partition
+                        9's record, then a new session on partition 5
+top_budget_level        Three sessions at divider 4 whose divider-16 prices exceed level     TOK-5 to TOK-7, REG-1,
+                        1. A level on ``pwr_level_i`` with no request, then cuts to levels   section 4.3.16
+                        1 and 0, a rise to 3, a cut to 1 and a rise to 7, each raised as
+                        soon as the handshake allows. BUDGET and STATUS read back to back
+                        through each request, with edges counted as in TOK-6. LEVEL and
+                        IN_FORCE read new when executed at edge 4 or later, ACKED from the
+                        first edge that samples ``pwr_ack_o`` high, CUT_ACTIVE set while
+                        the cut is pending, and reads required while each cut is pending
 ======================  ===================================================================  ==========================
 
 4 Cover points

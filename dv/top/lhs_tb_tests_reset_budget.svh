@@ -197,6 +197,7 @@ class lhs_test_reset_budget extends lhs_test_base;
     tb_check(vif.quiesce_req === 1'b1 && vif.clamp === 1'b1 && vif.part_reset === 1'b1,
              $sformatf("PAR-9: partition %0d not HELD %0d cycles after its power-on reset in %s (req %b clamp %b reset %b)",
                        p, max_cycles, where, vif.quiesce_req, vif.clamp, vif.part_reset));
+    tb_info($sformatf("por_quiesce: HELD %0d cycles after the power-on reset in %s ended", n, where));
     repeat (200) begin
       @(posedge vif.clk_i);
       if (vif.quiesce_req !== 1'b1 || vif.clamp !== 1'b1 || vif.part_reset !== 1'b1 || vif.scan_en !== 1'b0
@@ -387,6 +388,7 @@ class lhs_test_reset_budget extends lhs_test_base;
     int unsigned        reads;
     int unsigned        pending_reads;
     int unsigned        early_reads;
+    string              edges;
 
     if (is_cut) begin
       env.read_held_total(held);
@@ -416,6 +418,10 @@ class lhs_test_reset_budget extends lhs_test_base;
       begin
         int unsigned after = 0;
         wait (env.pwr.in_request);
+
+        // Random alignment, so that the seeds place reads on both sides of
+        // edge 4
+        repeat (tb_range(0, 2)) @(posedge env.sys.clk_i);
         while (after < 3) begin
           logic [31:0] v;
           bit          status_read;
@@ -442,6 +448,7 @@ class lhs_test_reset_budget extends lhs_test_base;
             end
             continue;
           end
+          edges = $sformatf("%s %0d", edges, e);
           if (e <= 3) begin
             early_reads++;
           end
@@ -465,9 +472,9 @@ class lhs_test_reset_budget extends lhs_test_base;
       end
     join
 
-    tb_info($sformatf("budget_level: %s from level %0d to %0d, acknowledge first sampled high at edge %0d, %0d reads, %0d before edge 4, %0d while pending",
+    tb_info($sformatf("budget_level: %s from level %0d to %0d, acknowledge first sampled high at edge %0d, %0d reads, %0d before edge 4, %0d while pending, BUDGET at edges%s",
                       is_cut ? "cut" : "rise", old_level, level,
-                      int'((t_ack - t_edge0) / CLK_PERIOD_PS), reads, early_reads, pending_reads));
+                      int'((t_ack - t_edge0) / CLK_PERIOD_PS), reads, early_reads, pending_reads, edges));
     if (is_cut) begin
       tb_check(pending_reads > 0,
                $sformatf("no BUDGET read landed while the cut to level %0d was pending, test set-up", level));
