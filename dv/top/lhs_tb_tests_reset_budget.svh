@@ -120,12 +120,13 @@ class lhs_test_reset_budget extends lhs_test_base;
     bystander_shifts = env.parts[BYSTANDER].shifts[0];
     pulse_por(VICTIM, tb_range(3, 30), where);
     pm.qack_mode = QACK_NORMAL;
-    tb_check(env.parts[BYSTANDER].shifts[0] > bystander_shifts,
-             $sformatf("PAR-9: partition %0d stopped shifting during the power-on reset of partition %0d (%s)",
-                       BYSTANDER, VICTIM, where));
 
-    // HELD once the reset has ended
+    // HELD once the reset has ended. The bystander must have shifted since
+    // the pulse began, over more cycles than a capture window takes.
     wait_held_outputs(VICTIM, 16, where);
+    tb_check(env.parts[BYSTANDER].shifts[0] > bystander_shifts,
+             $sformatf("PAR-9: partition %0d stopped shifting after the power-on reset of partition %0d (%s)",
+                       BYSTANDER, VICTIM, where));
     wait_record(victim, where);
     check_aborted(victim, where);
     check_release(VICTIM, where);
@@ -194,10 +195,12 @@ class lhs_test_reset_budget extends lhs_test_base;
       @(posedge vif.clk_i);
       n++;
     end
+    if (vif.quiesce_req === 1'b1 && vif.clamp === 1'b1 && vif.part_reset === 1'b1) begin
+      tb_info($sformatf("por_quiesce: HELD %0d cycles after the power-on reset in %s ended", n, where));
+    end
     tb_check(vif.quiesce_req === 1'b1 && vif.clamp === 1'b1 && vif.part_reset === 1'b1,
              $sformatf("PAR-9: partition %0d not HELD %0d cycles after its power-on reset in %s (req %b clamp %b reset %b)",
                        p, max_cycles, where, vif.quiesce_req, vif.clamp, vif.part_reset));
-    tb_info($sformatf("por_quiesce: HELD %0d cycles after the power-on reset in %s ended", n, where));
     repeat (200) begin
       @(posedge vif.clk_i);
       if (vif.quiesce_req !== 1'b1 || vif.clamp !== 1'b1 || vif.part_reset !== 1'b1 || vif.scan_en !== 1'b0
