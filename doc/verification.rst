@@ -163,8 +163,8 @@ MEM-2, MEM-3                      Every word of the program read exactly once
 Section 6.6, MEM-16, MEM-22       One RAS_SESSION report with the severity of its status for every
                                   record that did not pass, one RAS_RECORD_LOST report for every lost
                                   record
-SES-18                            Zero engine fields in a record whose status is neither PASS, FAIL
-                                  nor INVALID_STATE
+SES-18, section 7.6               Zero engine fields in a record whose status is neither PASS nor
+                                  FAIL
 ================================  ===================================================================
 
 3 Tests

@@ -135,7 +135,7 @@ class lhs_scoreboard;
     tb_check(rec.tag == last_tag[rec.part] + 4'd1,
              $sformatf("%s: SES-2 tag %0d, expected %0d", who, rec.tag, last_tag[rec.part] + 4'd1));
     last_tag[rec.part] = rec.tag;
-    if (!(rec.status inside {STATUS_PASS, STATUS_FAIL, STATUS_INVALID_STATE})) begin
+    if (!(rec.status inside {STATUS_PASS, STATUS_FAIL})) begin
       lhs_record_t z = rec;
       z.part   = '0;
       z.status = STATUS_PASS;
