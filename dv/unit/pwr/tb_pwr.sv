@@ -214,6 +214,8 @@ module tb_pwr;
   bit in_reset_check;
   int n_cut;
   int n_rise;
+  int n_late_cut;
+  int n_late_rise;
   int max_cut_latency;
   int max_window_charge;
 
@@ -225,73 +227,53 @@ module tb_pwr;
   int shown_level;
   int req_edges;
   int req_level;
-  int req_cycle;
+  int req_at;
+  int decide_at;
+  int fall_at;
+  int commit_at;
+  bit req_open;
+  bit req_decided;
+  bit req_commit;
   bit cut_window;
   bit pwr_busy;
+  bit commit_busy;
 
+  // Request and acknowledge are checked by the monitor from the pins
   task automatic pwr_request(int level);
     int start;
-    int edges;
-    int commits;
+    pwr_busy = 1'b1;
     wait (pwr_ack == 1'b0);
-    @(posedge clk);
+    tick();
     pwr_level <= LEVEL_W'(level);
-    @(posedge clk);
-    pwr_req   <= 1'b1;
-    req_level  = level;
-    req_cycle  = cycle;
-    pwr_busy   = 1'b1;
-    start      = cycle;
-    cut_window = budget_of(tables, level) < budget_of(tables, acked_level);
-    for (int p = 0; p < NUM_PART; p++) begin
-      cut_throttled[p] = 1'b0;
-    end
-    if (verbose) begin
-      $display("cycle %0d request level %0d cut %0d", cycle, level, cut_window);
-    end
-    if (cut_window) begin
-      n_cut++;
-    end else begin
-      n_rise++;
-    end
-    commits = n_commit;
-    edges   = 0;
+    tick();
+    pwr_req <= 1'b1;
+    start = cycle;
     while (pwr_ack !== 1'b1) begin
-      @(posedge clk);
-      edges++;
+      tick();
       if (cycle - start > 20000) begin
         fail($sformatf("no acknowledge for level %0d", level));
         break;
       end
     end
-    if (cut_window && (cycle - start) > max_cut_latency) begin
-      max_cut_latency = cycle - start;
-    end
-    // A rise is acknowledged at edge 3, counting the first edge that samples the request as 0
-    if (!cut_window && !commit_pending && commits == n_commit && edges != 5) begin
-      fail($sformatf("rise acknowledged after %0d edges", edges));
-    end
-    @(posedge clk);
+    tick();
     pwr_req <= 1'b0;
-    edges = 0;
     while (pwr_ack !== 1'b0) begin
-      @(posedge clk);
-      edges++;
-    end
-    if (edges != 4) begin
-      fail($sformatf("acknowledge fell after %0d edges", edges));
+      tick();
     end
     pwr_busy = 1'b0;
   endtask
 
-  // Acknowledge edge updates the acknowledged level
+  // Handshake of the previous edge
   logic ack_q;
+  logic req_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_q <= 1'b0;
+      req_q <= 1'b0;
     end else begin
       ack_q <= pwr_ack;
+      req_q <= pwr_req;
     end
   end
 
@@ -301,14 +283,15 @@ module tb_pwr;
 
   task automatic commit(lhs_tables_t next);
     int start;
+    commit_busy = 1'b1;
     wait (commit_pending == 1'b0);
-    @(posedge clk);
+    tick();
     shadow <= next;
-    @(posedge clk);
+    tick();
     commit_pending <= 1'b1;
     start = cycle;
     while (1) begin
-      @(posedge clk);
+      tick();
       if (!commit_pending) begin
         break;
       end
@@ -317,6 +300,7 @@ module tb_pwr;
         break;
       end
     end
+    commit_busy = 1'b0;
   endtask
 
   // ===========================================================================
@@ -371,7 +355,7 @@ module tb_pwr;
     return order[a] > order[b];
   endfunction
 
-  always @(posedge clk) begin
+  task automatic monitor_step();
     if (!rst_n) begin
       cycle         <= 0;
       ramp_at.delete();
@@ -379,6 +363,9 @@ module tb_pwr;
       acked_level    = 0;
       shown_level    = 0;
       req_edges      = 0;
+      req_open       = 1'b0;
+      req_decided    = 1'b0;
+      commit_at      = -100;
       cut_window     = 1'b0;
       admit_last     = 1'b0;
       fit_cycles     = 0;
@@ -417,14 +404,69 @@ module tb_pwr;
         expect_raise[p] = 1'b0;
       end
 
-      // Acknowledged level, engine states seen at the acknowledge
+      // Budget request, with edge 0 the first edge that samples it high
+      if (pwr_req && !req_q) begin
+        req_open    = 1'b1;
+        req_decided = 1'b0;
+        req_commit  = 1'b0;
+        req_at      = cycle;
+        req_level   = int'(pwr_level);
+        for (int p = 0; p < NUM_PART; p++) begin
+          cut_throttled[p] = 1'b0;
+        end
+      end
+      if (req_open && commit_apply) begin
+        req_commit = 1'b1;
+      end
+
+      // A request is decided at edge 3 (TOK-6, TOK-7), but not in the cycle a
+      // commit is applied or the 5 cycles after it (TOK-8)
+      if (req_open && !req_decided && cycle >= req_at + 3 && int'(cycle) >= commit_at + 6 &&
+          !commit_apply) begin
+        req_decided = 1'b1;
+        decide_at   = cycle;
+        cut_window  = budget_of(tables, req_level) < budget_of(tables, acked_level);
+        if (cut_window) begin
+          n_cut++;
+          n_late_cut += (decide_at > req_at + 3);
+        end else begin
+          n_rise++;
+          n_late_rise += (decide_at > req_at + 3);
+        end
+        if (verbose) begin
+          $display("cycle %0d request level %0d from cycle %0d decided, cut %0d", cycle,
+                   req_level, req_at, cut_window);
+        end
+      end
+
+      // Acknowledge rise. A rise is acknowledged at edge 3, so the monitor
+      // first sees it at edge 4 (TOK-6).
       if (pwr_ack && !ack_q) begin
+        if (!req_open || !req_decided) begin
+          fail("acknowledge before the request was decided");
+        end
+        if (!cut_window && !req_commit && !commit_pending && decide_at == req_at + 3 &&
+            cycle != req_at + 4) begin
+          fail($sformatf("rise acknowledged at edge %0d", cycle - req_at - 1));
+        end
+        if (cut_window && cycle - req_at > max_cut_latency) begin
+          max_cut_latency = cycle - req_at;
+        end
         acked_level = req_level;
+        req_open    = 1'b0;
         cut_window  = 1'b0;
         for (int p = 0; p < NUM_PART; p++) begin
           ack_div[p]    = eng_div[p];
           ack_paused[p] = eng_paused[p];
         end
+      end
+
+      // Acknowledge fall at edge 2 of the dropped request, first seen at edge 3 (TOK-8)
+      if (!pwr_req && req_q) begin
+        fall_at = cycle;
+      end
+      if (!pwr_ack && ack_q && cycle != fall_at + 3) begin
+        fail($sformatf("acknowledge fell at edge %0d", cycle - fall_at - 1));
       end
 
       // Status and headroom agree with the model. The requested level shows
@@ -477,8 +519,9 @@ module tb_pwr;
                        budget_in_force, sum_held));
       end
 
-      // A cut is acknowledged within 3 cycles of the held total fitting
-      if (cut_window && pwr_busy && cycle > req_cycle + 6 && !pwr_ack &&
+      // A cut is acknowledged within 3 cycles of the held total fitting,
+      // counted from 3 cycles after its decision
+      if (cut_window && cycle >= decide_at + 3 && !pwr_ack &&
           sum_held <= budget_of(tables, req_level)) begin
         fit_cycles++;
         if (fit_cycles > 3) begin
@@ -493,7 +536,7 @@ module tb_pwr;
       end
 
       // Grants stop during a cut, once the request has crossed
-      if (cut_window && cycle > req_cycle + 6) begin
+      if (cut_window && cycle >= req_at + 6) begin
         if (offer_take) begin
           fail("admission during a cut");
         end
@@ -653,6 +696,7 @@ module tb_pwr;
                          budget_of(shadow, acked_level)));
         end
         n_commit++;
+        commit_at = cycle;
       end
 
       // Session-table inputs of the previous cycle took effect in the DUT
@@ -700,17 +744,17 @@ module tb_pwr;
         commit_pending <= 1'b0;
       end
     end
-  end
+  endtask
 
   function automatic int budget_in_force_model();
     int acked_budget;
     int cut_budget;
     acked_budget = budget_of(tables, acked_level);
-    if (!pwr_busy) begin
+    if (!req_open || !req_decided) begin
       return acked_budget;
     end
     cut_budget = budget_of(tables, req_level);
-    return (cut_budget < acked_budget) && (cycle > req_cycle + 6) ? cut_budget : acked_budget;
+    return (cut_budget < acked_budget) && (cycle >= req_at + 6) ? cut_budget : acked_budget;
   endfunction
 
   // Throttles and pauses go to the newest sessions first
@@ -745,7 +789,7 @@ module tb_pwr;
   // Session table and engine drivers
   // ===========================================================================
 
-  always @(posedge clk) begin
+  task automatic engine_step();
     if (!rst_n) begin
       rate_ready    <= '0;
       iso_ready     <= '0;
@@ -835,7 +879,7 @@ module tb_pwr;
         end
       end
     end
-  end
+  endtask
 
   function automatic bit offer_take_for(int p);
     return offer_take && int'(offer_cmd.part) == p;
@@ -845,7 +889,7 @@ module tb_pwr;
   // Offers
   // ===========================================================================
 
-  always @(posedge clk) begin
+  task automatic offer_step();
     if (!rst_n) begin
       offer_valid    <= 1'b0;
       offer_cmd      <= '0;
@@ -879,7 +923,28 @@ module tb_pwr;
         end
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Testbench process
+  // ===========================================================================
+
+  // The monitor, the engine models and the offers share their state, so they
+  // run in one process and in this order. The engines and the offers then act
+  // on the monitor's view of the same edge (a session that has just ended
+  // stays ended), and the monitor checks the engines as they were before it.
+  always @(posedge clk) begin
+    monitor_step();
+    engine_step();
+    offer_step();
   end
+
+  // Scenario code wakes here, after every process of the edge has run, so
+  // that what it reads and writes never depends on process order
+  task automatic tick(int count = 1);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
 
   // ===========================================================================
   // Table helpers
@@ -912,7 +977,7 @@ module tb_pwr;
     int start;
     start = cycle;
     while (!live[p]) begin
-      @(posedge clk);
+      tick();
       if (cycle - start > 5000) begin
         fail($sformatf("partition %0d never admitted", p));
         break;
@@ -922,23 +987,30 @@ module tb_pwr;
 
   task automatic reset_dut();
     rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
+    tick(4);
     rst_n <= 1'b1;
-    @(posedge clk);
+    tick();
   endtask
 
-  // Central reset in mid-traffic, with the power controller and commits idle
+  // Central reset in mid-traffic, with the power controller and commits
+  // idle. This thread acts 1 ns after the request and commit threads of the
+  // same edge, so a request or commit that starts at that edge is always
+  // waited for and one that would start is always held back.
   task automatic reset_in_traffic();
     forever begin
-      repeat ($urandom_range(4000, 12000)) @(posedge clk);
+      tick($urandom_range(4000, 12000));
+      #1;
       quiet = 1'b1;
-      while (pwr_busy || commit_pending) begin
-        @(posedge clk);
+      while (pwr_busy || commit_busy || commit_pending) begin
+        tick();
+        #1;
       end
       rst_n <= 1'b0;
-      repeat (2) @(posedge clk);
+      tick(2);
+      #1;
       in_reset_check = 1'b1;
-      repeat ($urandom_range(1, 4)) @(posedge clk);
+      tick($urandom_range(1, 4));
+      #1;
       in_reset_check = 1'b0;
       rst_n <= 1'b1;
       n_reset++;
@@ -957,11 +1029,11 @@ module tb_pwr;
     reset_dut();
     fork
       begin
-        repeat (cycles) @(posedge clk);
+        tick(cycles);
       end
       begin
         forever begin
-          repeat ($urandom_range(300, 2500)) @(posedge clk);
+          tick($urandom_range(300, 2500));
           if (!quiet) begin
             pwr_request($urandom_range(0, NUM_LEVELS - 1));
           end
@@ -974,7 +1046,7 @@ module tb_pwr;
       begin
         forever begin
           automatic lhs_tables_t next;
-          repeat ($urandom_range(1000, 5000)) @(posedge clk);
+          tick($urandom_range(1000, 5000));
           next = tables;
           // Lower budgets and raise base costs as often as the reverse
           for (int p = 0; p < NUM_PART; p++) begin
@@ -1025,7 +1097,7 @@ module tb_pwr;
     forced_part   = 1;
     forced_mode   = TOGGLE_EIGHT;
     forced_target = 4;
-    repeat (200) @(posedge clk);
+    tick(200);
     if (live[1]) begin
       fail("a command priced above the budget was admitted");
     end
@@ -1034,7 +1106,7 @@ module tb_pwr;
     forced_part   = 0;
     forced_mode   = TOGGLE_PLAIN;
     forced_target = 4;
-    repeat (3000) @(posedge clk);
+    tick(3000);
     forced_part = -1;
     if (eng_div[0] != 7 || int'(held[0]) != price(400, 8, 7) || eng_min_div[0] != 7) begin
       fail($sformatf("divider %0d (fastest %0d) holding %0d, model divider 7 holding %0d",
@@ -1079,9 +1151,9 @@ module tb_pwr;
       forced_target = 8;
       wait_live(parts[i]);
       forced_part = -1;
-      repeat (100) @(posedge clk);
+      tick(100);
     end
-    repeat (2000) @(posedge clk);
+    tick(2000);
 
     // Level 1: 200 tokens fit only the two oldest sessions at divider 16
     pwr_request(1);
@@ -1110,7 +1182,7 @@ module tb_pwr;
 
     // Back to full budget: paused sessions resume and raise again
     pwr_request(7);
-    repeat (3000) @(posedge clk);
+    tick(3000);
     for (int i = 0; i < 4; i++) begin
       if (eng_paused[parts[i]]) begin
         fail($sformatf("partition %0d never resumed", parts[i]));
@@ -1133,7 +1205,7 @@ module tb_pwr;
         fail($sformatf("partition %0d not throttled by the cut to 500", p));
       end
     end
-    repeat (500) @(posedge clk);
+    tick(500);
   endtask
 
   // Start grants against the rolling ramp window. Six sessions wait together
@@ -1170,7 +1242,7 @@ module tb_pwr;
     begin
       automatic int start = cycle;
       while (!eng_started[5] && cycle - start < 3000) begin
-        @(posedge clk);
+        tick();
       end
     end
     for (int i = 0; i < 6; i++) begin
@@ -1193,7 +1265,7 @@ module tb_pwr;
         fail($sformatf("partition %0d started %0d cycles after the grant it waited for", i, gap));
       end
     end
-    repeat (200) @(posedge clk);
+    tick(200);
   endtask
 
   // A reservation throttles newest first and never pauses
@@ -1216,18 +1288,18 @@ module tb_pwr;
       forced_target = 4;
       wait_live(i);
       forced_part = -1;
-      repeat (50) @(posedge clk);
+      tick(50);
     end
-    repeat (3000) @(posedge clk);
+    tick(3000);
 
     // 4 sessions at divider 4 hold 4 x 240 = 960 > 700, so they stop short
     reserve_valid <= 1'b1;
     reserve_cost  <= COST_W'(start_cost(tables, 10, TOGGLE_PLAIN) + 200);
-    repeat (10) @(posedge clk);
+    tick(10);
     begin
       automatic int start = cycle;
       while (hold_sum + int'(reserve_cost) > budget_of(tables, acked_level)) begin
-        @(posedge clk);
+        tick();
         if (cycle - start > 5000) begin
           fail("reservation never fits");
           break;
@@ -1243,7 +1315,7 @@ module tb_pwr;
     // No raise is granted while the reservation stands
     begin
       automatic int raises = n_raise;
-      repeat (500) @(posedge clk);
+      tick(500);
       if (n_raise != raises) begin
         fail("raise granted during a reservation");
       end
@@ -1251,13 +1323,13 @@ module tb_pwr;
     forced_part    = 10;
     forced_mode    = TOGGLE_PLAIN;
     forced_target  = 16;
-    repeat (20) @(posedge clk);
+    tick(20);
     if (!live[10]) begin
       fail("reserved command not admitted once it fit");
     end
     forced_part   = -1;
     reserve_valid <= 1'b0;
-    repeat (200) @(posedge clk);
+    tick(200);
   endtask
 
   // Confirmations that overtake or refuse a rate change. Partition 0 is
@@ -1289,15 +1361,15 @@ module tb_pwr;
     wait_live(0);
     forced_part = -1;
     while (!started[0]) begin
-      @(posedge clk);
+      tick();
     end
     fork
       pwr_request(1);
       begin
         while (n_pause == 0) begin
-          @(posedge clk);
+          tick();
         end
-        repeat (5) @(posedge clk);
+        tick(5);
         eng_hold[0] = 1'b0;
       end
     join
@@ -1305,7 +1377,7 @@ module tb_pwr;
       fail("partition 0 not paused by the cut to 40");
     end
     pwr_request(0);
-    repeat (3000) @(posedge clk);
+    tick(3000);
     if (n_resume == 0 || eng_paused[0] || eng_div[0] != 4) begin
       fail($sformatf("partition 0 paused %0d at divider %0d after its resume, model divider 4",
                      eng_paused[0], eng_div[0]));
@@ -1318,12 +1390,12 @@ module tb_pwr;
     forced_part = -1;
     raises = n_raise;
     while (eng_refuse[1]) begin
-      @(posedge clk);
+      tick();
       if (n_raise > raises + 1) begin
         break;
       end
     end
-    repeat (1000) @(posedge clk);
+    tick(1000);
     if (n_raise != raises + 1 || eng_div[1] != DIV_MAX) begin
       fail($sformatf("partition 1 got %0d raises after a refused one, divider %0d",
                      n_raise - raises - 1, eng_div[1]));
@@ -1343,8 +1415,7 @@ module tb_pwr;
         wait (pwr_req === 1'b1);
         throttles = n_throttle;
         for (int e = 0; e < 40; e++) begin
-          @(posedge clk);
-          #1;
+          tick();
           if (e == 0 && load) begin
             for (int p = 0; p < 4; p++) begin
               eng_load[p] = 1'b1;
@@ -1386,12 +1457,12 @@ module tb_pwr;
       forced_target = 8;
       wait_live(i);
       forced_part = -1;
-      repeat (20) @(posedge clk);
+      tick(20);
     end
-    repeat (2000) @(posedge clk);
+    tick(2000);
     cut_edge(1, 1'b0, plain_edge);
     pwr_request(0);
-    repeat (2000) @(posedge clk);
+    tick(2000);
     for (int i = 0; i < 4; i++) begin
       if (eng_div[i] != 8) begin
         fail($sformatf("partition %0d at divider %0d before the second cut", i, eng_div[i]));
@@ -1402,7 +1473,7 @@ module tb_pwr;
     if (plain_edge != 8 || load_edge != 8) begin
       fail($sformatf("first throttle at edges %0d and %0d, specified 8", plain_edge, load_edge));
     end
-    repeat (200) @(posedge clk);
+    tick(200);
   endtask
 
   // Shadow tables written while a commit is pending, from the cycle after
@@ -1426,7 +1497,7 @@ module tb_pwr;
     forced_target = 8;
     wait_live(0);
     forced_part = -1;
-    repeat (500) @(posedge clk);
+    tick(500);
     for (int delay = 1; delay <= 12; delay++) begin
       automatic lhs_tables_t next = tables;
       automatic int          commits = n_commit;
@@ -1435,7 +1506,7 @@ module tb_pwr;
         commit(next);
         begin
           wait (commit_pending === 1'b1);
-          repeat (delay) @(posedge clk);
+          tick(delay);
           if (commit_pending) begin
             shadow.level_budget[7] <= shadow.level_budget[7] ^ 10'd1;
           end
@@ -1444,7 +1515,7 @@ module tb_pwr;
       if (n_commit != commits + 1) begin
         fail($sformatf("commit with a write after %0d cycles not applied", delay));
       end
-      repeat (20) @(posedge clk);
+      tick(20);
     end
   endtask
 
@@ -1486,23 +1557,22 @@ module tb_pwr;
       forced_target = DIV_MIN;
       wait_live(i);
       forced_part = -1;
-      repeat (20) @(posedge clk);
+      tick(20);
     end
-    repeat (2000) @(posedge clk);
+    tick(2000);
     if (eng_div[0] != DIV_MIN || eng_div[1] != DIV_MIN || int'(held[1]) != fast_price) begin
       fail($sformatf("dividers %0d and %0d holding %0d before the cuts, model 4, 4 and %0d",
                      eng_div[0], eng_div[1], held[1], fast_price));
     end
 
     // Cut to 200, throttle of partition 1 held in its engine
-    @(posedge clk);
-    #1;
+    tick();
     eng_hold[1] = 1'b1;
     pwr_request(1);
     if (!(slowing[1] && newest_kind[1] == KIND_THROTTLE) || eng_div[0] != DIV_MAX) begin
       fail("cut to 200 did not leave a throttle of partition 1 unconfirmed");
     end
-    repeat (20) @(posedge clk);
+    tick(20);
 
     // Cut to 104. The pause is sampled at edge 8 (TOK-26), so the throttle is
     // released for the engine model to confirm at edge 7.
@@ -1512,8 +1582,7 @@ module tb_pwr;
       begin
         wait (pwr_req === 1'b1);
         for (int e = 0; e < 9; e++) begin
-          @(posedge clk);
-          #1;
+          tick();
           if (e == 6) begin
             eng_hold[1] = 1'b0;
           end
@@ -1524,8 +1593,7 @@ module tb_pwr;
         if (n_done_with_send[1] != done_count + 1 || newest_kind[1] != KIND_PAUSE) begin
           fail("throttle confirmation of partition 1 did not meet its pause");
         end
-        repeat (10) @(posedge clk);
-        #1;
+        tick(10);
         if (int'(held[1]) != slow_price) begin
           fail($sformatf("partition 1 holds %0d after its throttle confirmation, model %0d",
                          held[1], slow_price));
@@ -1552,14 +1620,14 @@ module tb_pwr;
       automatic int start   = cycle;
       eng_hold[1] = 1'b0;
       while (n_resume == resumes && cycle - start < 500) begin
-        @(posedge clk);
+        tick();
       end
       if (n_resume == resumes) begin
         fail("partition 1 not resumed after its pause");
       end
     end
     pwr_request(0);
-    repeat (2000) @(posedge clk);
+    tick(2000);
     if (eng_paused[1] || eng_div[1] != DIV_MIN) begin
       fail($sformatf("partition 1 paused %0d at divider %0d after the cut ended, model divider 4",
                      eng_paused[1], eng_div[1]));
@@ -1579,8 +1647,12 @@ module tb_pwr;
     shown_level       = 0;
     req_edges         = 0;
     req_level         = 0;
+    req_open          = 1'b0;
+    req_decided       = 1'b0;
+    commit_at         = -100;
     cut_window        = 1'b0;
     pwr_busy          = 1'b0;
+    commit_busy       = 1'b0;
     admissions        = 0;
     fit_cycles        = 0;
     forced_part       = -1;
@@ -1590,7 +1662,7 @@ module tb_pwr;
     max_cut_latency   = 0;
     max_window_charge = 0;
     {n_admit, n_start, n_raise, n_throttle, n_pause, n_resume} = '0;
-    {n_stall, n_commit, n_cut, n_rise, n_reset} = '0;
+    {n_stall, n_commit, n_cut, n_rise, n_reset, n_late_cut, n_late_rise} = '0;
     n_done_with_send = '{default: 0};
     quiet          = 1'b0;
     in_reset_check = 1'b0;
@@ -1695,6 +1767,7 @@ module tb_pwr;
     $display("commit %0d cut %0d rise %0d reset %0d longest cut %0d cycles, largest window charge %0d",
              n_commit, n_cut, n_rise, n_reset, max_cut_latency, max_window_charge);
     $display("confirmations taken with a newer SET_RATE %0d", n_done_with_send.sum());
+    $display("cuts and rises decided late after a commit %0d %0d", n_late_cut, n_late_rise);
     if (resets && n_reset == 0) begin
       fail("no reset was applied");
     end

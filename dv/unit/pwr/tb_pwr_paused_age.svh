@@ -48,9 +48,9 @@
       forced_target = 8;
       wait_live(parts[i]);
       forced_part = -1;
-      repeat (100) @(posedge clk);
+      tick(100);
     end
-    repeat (Bound + 1000) @(posedge clk);
+    tick(Bound + 1000);
     last = parts[2];
     for (int i = 0; i < 3; i++) begin
       if (ack_paused[parts[i]] || eng_div[parts[i]] != 8) begin
@@ -85,7 +85,7 @@
     end
 
     // Rise once the older two have raised into the headroom
-    repeat (300) @(posedge clk);
+    tick(300);
     watching = 1'b0;
     if (pause_at < 0) begin
       fail($sformatf("no pause message to partition %0d", last));
@@ -124,5 +124,5 @@
     if (n_pause != pauses) begin
       fail("a session was paused after the cut");
     end
-    repeat (500) @(posedge clk);
+    tick(500);
   endtask
