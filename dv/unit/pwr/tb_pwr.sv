@@ -1519,6 +1519,58 @@ module tb_pwr;
     end
   endtask
 
+  // TOK-8: a cut request raised around a commit is decided no earlier than
+  // the sixth cycle after the commit is applied, and is then acknowledged as
+  // soon as its held total fits. One session holds 120 tokens, so the cut to
+  // 600 fits from its request. The request follows the rise of COMMIT_PENDING
+  // by 0 to 10 cycles, so that the commit is applied before, inside and after
+  // the decision window of the request.
+  task automatic run_cut_commit();
+    tables = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      tables.base[p] = 10'd60;
+    end
+    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.level_budget    = '{default: 10'd1023};
+    tables.level_budget[1] = 10'd600;
+    tables.cap             = 10'd1023;
+    tables.ramp_step       = 10'd1023;
+    shadow                 = tables;
+    run_min                = 200000;
+    run_max                = 200000;
+    reset_dut();
+    forced_part   = 0;
+    forced_mode   = TOGGLE_PLAIN;
+    forced_target = 8;
+    wait_live(0);
+    forced_part = -1;
+    tick(500);
+    for (int delay = 0; delay <= 10; delay++) begin
+      automatic lhs_tables_t next = tables;
+      automatic int          commits = n_commit;
+      automatic int          cuts = n_cut;
+      next.cap = (tables.cap == 10'd1023) ? 10'd1000 : 10'd1023;
+      fork
+        commit(next);
+        begin
+          wait (commit_pending === 1'b1);
+          tick(delay);
+          pwr_request(1);
+        end
+      join
+      if (n_commit != commits + 1 || n_cut != cuts + 1) begin
+        fail($sformatf("request %0d cycles after the commit: %0d commits and %0d cuts, model 1 and 1",
+                       delay, n_commit - commits, n_cut - cuts));
+      end
+      pwr_request(0);
+      tick(20);
+    end
+    $display("cuts decided late after a commit %0d of 11", n_late_cut);
+    if (n_late_cut == 0) begin
+      fail("no cut was decided late after a commit");
+    end
+  endtask
+
   // TOK-23: a throttle confirmation taken in the cycle that a pause of the
   // same session is issued confirms the newest SET_RATE sent, so it lowers
   // the holding and the covered divider. Partition 0 (base 100) and
@@ -1739,6 +1791,11 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_commit_write();
+      end
+      "cut_commit": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_cut_commit();
       end
       "paused_age": begin
         p_stall = 0;
