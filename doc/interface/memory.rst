@@ -136,6 +136,19 @@ MEM-9
   expected signatures, credit left. A partition issues at most one read every
   second cycle.
 
+MEM-9a
+  The read buffer offers at most one stream word per cycle on ``data_valid``. A
+  word can be offered from the third cycle after its R beat is accepted. The first
+  word of a read can also be offered no earlier than the third cycle after the
+  last word of the partition's previous read was taken. A partition is ready in a
+  cycle when its next word can be offered and ``data_room`` of the partition is
+  high in that cycle and in the cycle before. In every cycle in which a partition
+  is ready, a stream word is offered, unless a descriptor word is given on
+  ``desc_valid`` in that cycle. While a partition stays ready and is not served,
+  no other partition is served twice. A partition alone in the buffer therefore
+  receives a word in every cycle within a read, and each of ``k`` ready
+  partitions receives one in every ``k`` cycles.
+
 6.4 Result records
 ------------------
 

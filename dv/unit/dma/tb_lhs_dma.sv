@@ -396,6 +396,7 @@ module tb_lhs_dma;
   function automatic void new_session(input int p);
     current[p] = new(p, started[p], rng, rng.chance(error_pct));
     order_shape(p);
+    forward_shape(p);
     started[p]++;
     if (current[p].err_kind != 0) begin
       logic [31:0] addr;
@@ -823,6 +824,7 @@ module tb_lhs_dma;
   end
 
   `include "tb_lhs_dma_order.svh"
+  `include "tb_lhs_dma_forward.svh"
 
   // ===========================================================================
   // Sequence
@@ -896,6 +898,13 @@ module tb_lhs_dma;
         sessions   = 1;
         order_test = 1'b1;
       end
+      "forward": begin
+        full_rate          = 1'b1;
+        credit_pct         = 100;
+        sessions           = 1;
+        u_mem.r_valid_pct  = 100;
+        forward_test       = 1'b1;
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -903,6 +912,7 @@ module tb_lhs_dma;
 
     reset_model();
     order_setup();
+    forward_setup();
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -979,6 +989,7 @@ module tb_lhs_dma;
     end
 
     order_finish();
+    forward_finish();
     $display("R channel busy %0d of %0d cycles with four or more sessions streaming", busy_beats, busy_cycles);
     $display("%s: %0d sessions, %0d words checked, %0d writes, most reads %0d, read errors %0d, desc errors %0d, write errors %0d, early stops %0d",
              test_name, sessions_done, checks, writes_checked, u_mem.most_reads, read_errors_seen,
