@@ -5,14 +5,20 @@
 
 [options]
 mode prove
-multiclock on
-timeout 2400
+timeout 600
 
 [engines]
 abc pdr
 
 [script]
 read_slang -DSYNTHESIS lhs_pkg.sv lhs_sync.sv lhs_link_resync.sv lhs_link_fifo_wr.sv lhs_link_fifo_rd.sv fv_link_serve_stop.sv --top fv_link_serve_stop
+hierarchy -top fv_link_serve_stop
+proc
+flatten
+memory_map
+opt_clean
+techmap -map fv_tick_map.v
+select -assert-none t:$*dff* t:$dlatch* t:$mem*
 prep -top fv_link_serve_stop
 
 [files]
@@ -23,3 +29,4 @@ prep -top fv_link_serve_stop
 ../../../rtl/common/lhs_link_fifo_wr.sv
 ../../../rtl/common/lhs_link_fifo_rd.sv
 fv_link_serve_stop.sv
+fv_tick_map.v
