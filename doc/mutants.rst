@@ -532,7 +532,7 @@ m44  pwr     control   ``lhs_pwr_commit.sv`` 62     eq_flip       pwr_random.s1 
 m45  sched   control   ``lhs_sched.sv`` 559         cond_invert   sched_groups.s1    killed
 m46  dma     control   ``lhs_dma_buf.sv`` 325       eq_flip       dma_basic.s1       killed
 m47  sched   control   ``lhs_sched.sv`` 596         eq_flip       sched_groups.s1    killed
-m48  dma     control   ``lhs_dma_buf.sv`` 218       ternary_swap  dma_basic.s1       survived
+m48  dma     control   ``lhs_dma_buf.sv`` 218       ternary_swap  dma_forward.s1     killed  
 m49  tap     control   ``lhs_tap.sv`` 278           eq_flip       tap_reg_access.s1  killed
 m50  eng     control   ``lhs_occ.sv`` 307           eq_flip       eng_basic.s1       killed
 m51  dma     control   ``lhs_dma_rd.sv`` 196        stuck_zero    dma_order.s1       killed
@@ -552,7 +552,7 @@ m65  pwr     datapath  ``lhs_pwr_budget.sv`` 102    const_bit     pwr_random.s1 
 m66  pwr     datapath  ``lhs_pwr_ramp.sv`` 94       arith_swap    pwr_random.s1      killed
 m67  pwr     datapath  ``lhs_pwr_grant.sv`` 60      logic_swap    pwr_random.s1      killed
 m68  pwr     datapath  ``lhs_pwr_solve.sv`` 67      eq_flip       pwr_random.s1      killed
-m69  regs    datapath  ``lhs_regs_irq.sv`` 72       bit_swap      regs_random.s1     killed
+m69  regs    datapath  ``lhs_regs_irq.sv`` 72       bit_swap      regs_w1c.s1        killed
 m70  pwr     datapath  ``lhs_pwr_solve.sv`` 120     arith_swap    pwr_random.s1      killed
 m71  pwr     datapath  ``lhs_pwr_budget.sv`` 87     stuck_zero    pwr_random.s1      killed
 m72  regs    datapath  ``lhs_regs_tables.sv`` 86    stuck_zero    regs_random.s1     killed
@@ -561,13 +561,20 @@ m74  common  datapath  ``lhs_hs_sync_src.sv`` 111   stuck_zero    hs_sync.s1    
 m75  common  datapath  ``lhs_hs_sync_dst.sv`` 82    const_bit     hs_sync.s1         killed
 m76  common  datapath  ``lhs_link_fifo_wr.sv`` 111  stuck_zero    link_fifo.s5       killed
 m77  dma     datapath  ``lhs_dma_wr.sv`` 112        eq_flip       dma_basic.s1       killed
-m78  regs    datapath  ``lhs_regs_irq.sv`` 50       stuck_zero    regs_random.s1     killed
+m78  regs    datapath  ``lhs_regs_irq.sv`` 50       stuck_zero    regs_w1c.s1        killed
 m79  tap     control   ``lhs_tap_ctrl.sv`` 30       ternary_swap  tap_reg_access.s1  killed
 ===  ======  ========  ===========================  ============  =================  ==========
 
-Of the 40 rows, 38 are killed, m42 is equivalent (section 10) and m48
-survives. m40, m51 and m58 name
-the test that kills them in place of their first test.
+Of the 40 rows, 39 are killed and m42 is equivalent (sections 10 and 11).
+m40, m48, m51, m58, m69 and m78 name the test that kills them in place of their
+first test.
+
+The first run recorded m69 and m78 as killed by ``regs_random`` seed 1, and that
+seed still kills both on the tree before the register testbench began to assert
+its reset at time zero. Since that change the same seed passes with
+either row in place. Seeds 2, 3 and 4 of ``regs_random`` kill m69, and seed 2
+kills m78. Both rows now name ``regs_w1c``, whose directed checks of the
+interrupt and fault outputs kill them on both of its seeds.
 
 10 Survivors of the second draw
 ===============================
@@ -607,23 +614,29 @@ it.
        dropped clear changes no state. Every link test passes on all eight
        seeds, as do ``top_reset_engine``, ``top_reset_central``,
        ``eng_engine_reset`` and ``eng_central_reset``. The link reset model
-       (``make model``) now asserts both facts when a stop is served, and they
-       hold over every interleaving of the two clocks with up to two resets
-       (24,189 states, FIFO depth 2). The same property on the RTL of both
-       halves (``dv/mutants/proofs``, two free clocks, abc pdr) gave no answer
-       within 40 minutes, and bounded model checking to 40 steps, which does
-       not reach a link that is up, found no counterexample. eqy was not run,
-       because the clear is seen at the ports of ``lhs_link_resync`` itself.
+       (``make model``) asserts both facts when a stop is served, over every
+       interleaving of the two clocks with up to two resets (24,189 states,
+       FIFO depth 2). The equivalence is proved on the RTL of both halves at
+       the product depth of 4, with any number of resets (section 11).
    * - m48
      - ``rtl/core/lhs_dma_buf.sv`` 218
      - A data slot picked again while its presented word is being taken gets
        the index of that word instead of the next one. The word is withdrawn in
        the next cycle and picked again, so no word is lost, repeated or
        reordered, but a partition that is alone in the buffer gets a word only
-       every second cycle. Every DMA test passes with it, on all listed seeds,
-       and so does ``dma_order``. The specification gives no rate at which the
-       read buffer hands words to one partition, so no test written from it can
-       catch this row. It stays a survivor.
+       every second cycle. Every DMA test of the first run passed with it, on
+       all listed seeds. The buffer is built to hand over one word in every
+       cycle in which a partition can take one, round robin among the ready
+       partitions, and the memory interface specification now states this as
+       MEM-9a. The new test ``dma_forward`` streams on partition 0 alone and
+       then on partitions 7, 15 and 23 together. From its own view of AR, R,
+       ``data_valid``, ``data_room`` and ``desc_valid`` it checks that no cycle
+       is left idle while a partition is ready and that no partition is served
+       twice while another waits. It passes on the product (seed 1: 2,720
+       words, 1,709 cycles with one partition ready and 1,007 with several)
+       and kills m48 at the first idle cycle of partition 0. A trial fault
+       that held the buffer's round-robin pointer at slot 0 was caught by the
+       second check on both seeds.
    * - m51
      - ``rtl/core/lhs_dma_rd.sv`` 196
      - The round-robin pointer of the stream reads is held at partition 0, so
@@ -644,9 +657,57 @@ it.
        kills it (IDCODE read through Pause-DR), so the row now names
        ``tap_pause``.
 
-``make mutants JOBS=4`` ran every row of the table in 7 minutes 2 seconds of
-wall time, on a machine that other jobs kept at a load of 50 to 60. The runs of
-the 70 rows took 1,321 seconds in all, the longest 100 seconds, which puts
-``JOBS=8`` at about three minutes. That setting was not run.
-The run ended with ``65 passed, 1 failed``: m13 and m42 are listed apart as
-equivalent, m22 and m25 as waived, and m48 survived.
+``make mutants JOBS=4`` ran every row of the final table in 3 minutes 18
+seconds of wall time. The runs of the 70 rows took 677 seconds in all, the
+longest 48 seconds. The run ended with ``66 passed, 0 failed``: m13 and m42 are
+listed apart as equivalent and m22 and m25 as waived, and no row survived.
+
+11 Equivalence proofs
+=====================
+
+The proofs of ``dv/mutants/proofs`` run on the RTL of both link halves together,
+with both clocks and both resets free. Each clock is modelled as a free tick: in
+every step a register takes its next value only if its clock has a rising edge
+in that step, and edges of both clocks in one step sample the values from before
+it. A register with an asynchronous reset shows its reset value in every step in
+which the reset is asserted. ``fv_tick_map.v`` maps every register to this form,
+and the script refuses a design in which a clocked register or a latch is left.
+Each half is held in reset until its first clock edge, and after that either
+reset can rise or fall in any step. The FIFO depth is the package constant
+``LINK_DEPTH`` and not a parameter, so the proofs run at the product depth of 4
+with the full 72-bit message.
+
+The following table gives the proofs, run with the commands below from
+``dv/mutants/proofs``.
+
+==================  ===============  ============================================  ========
+Proof               Engine           Property                                      Result
+==================  ===============  ============================================  ========
+fv_link_serve_stop  abc pdr          A half serves a new peer stop only with its   proved
+                                     pointer clear and not moving
+fv_link_m42         smtbmc, k = 2    The link with m42 equals the original at      proved
+                                     every port, read data while valid
+fv_link_m42 cover   smtbmc, 32       Each half serves a peer stop, and a word      reached
+                    steps            passes through the link
+==================  ===============  ============================================  ========
+
+.. code-block:: none
+
+   sby -f fv_link_serve_stop.sby -d ../../../build/proofs/fv_link_serve_stop
+   sby -f fv_link_m42.sby --prefix ../../../build/proofs/fv_link_m42
+
+``fv_link_m42`` takes the original link and a copy in which ``mutant_copy.py``
+has applied row m42 of the table and renamed every link module. The registers
+without a reset start from the same free value in both copies. The miter asserts
+that every port and every register of the two copies are equal, and it assumes
+the property of ``fv_link_serve_stop`` on the original, which is proved there
+for every reachable state. With these, one induction step closes. Without the
+assumption the induction fails, and so it does for the rows m02, m34 and m76
+in the same miter, which change the link's behaviour.
+
+On a machine at a load of about 30, ``fv_link_serve_stop`` took 1 minute 46
+seconds and ``fv_link_m42`` 44 seconds, its cover task included. The cover task
+reached a served peer stop in each half at step 11 and a word through the link
+at step 27. The earlier form of ``fv_link_serve_stop``, on two clocks modelled
+by SymbiYosys's own multiclock mode, had given no answer within 40 minutes.
+
