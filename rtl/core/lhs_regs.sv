@@ -88,6 +88,8 @@ module lhs_regs
 
   logic                    apb_setup;
   logic                    apb_slot_q;
+  logic                    apb_first_q;
+  logic                    apb_psel_q;
   logic [  APB_ADDR_W-1:2] apb_addr_q;
   logic                    apb_write_q;
   logic [            31:0] apb_wdata_q;
@@ -96,16 +98,20 @@ module lhs_regs
   logic                    acc_valid;
   logic                    acc_write;
   logic [  APB_ADDR_W-1:0] acc_addr;
-  logic [  APB_ADDR_W-1:0] dec_addr;
   logic [            31:0] acc_wdata;
   logic [            31:0] acc_mask;
   logic [            31:0] acc_wbits;
   logic [             9:0] acc_word;
-  logic [             9:0] dec_word;
 
   // Every APB transfer takes one wait state and executes in its first access
   // cycle. A TAP request waits for a cycle in which no APB transfer executes.
-  assign apb_exec  = psel_i && penable_i && !pready_q;
+  //
+  // The execution is known from flops, because the cycle after a setup cycle
+  // is always the first access cycle. Taking it from PENABLE would put the
+  // late APB inputs in front of the queue push and every register write.
+  // In the first cycle after reset a transfer executes if PSEL was high in
+  // the last cycle of reset (REG-2), which apb_psel_q holds.
+  assign apb_exec  = apb_slot_q && (!apb_first_q || apb_psel_q);
   assign tap_exec  = tap_pend_q && !apb_exec && !apb_slot_q;
 
   // The setup cycle stages the address, write flag, data and strobes, which
@@ -116,6 +122,7 @@ module lhs_regs
   assign apb_setup = psel_i && !penable_i;
 
   always_ff @(posedge clk_i) begin
+    apb_psel_q <= psel_i;
     if (apb_setup) begin
       apb_addr_q  <= paddr_i[APB_ADDR_W-1:2];
       apb_write_q <= pwrite_i;
@@ -126,23 +133,23 @@ module lhs_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apb_slot_q <= 1'b1;
+      apb_slot_q  <= 1'b1;
+      apb_first_q <= 1'b1;
     end else begin
-      apb_slot_q <= apb_setup;
+      apb_slot_q  <= apb_setup;
+      apb_first_q <= 1'b0;
     end
   end
 
   // Only the execute enable comes from the APB inputs in the same cycle. The
-  // read data takes the live address; decode, checks and writes take the
-  // staged one.
+  // read mux, the checks and the writes all take the staged address, so no
+  // APB input reaches the 32-bit read select.
   assign acc_valid = (apb_exec && !tap_lock_i) || tap_exec;
   assign acc_write = apb_slot_q ? apb_write_q : tap_write_q;
   // Byte address bits 1:0 are ignored
-  assign acc_addr  = {apb_exec ? paddr_i[APB_ADDR_W-1:2] : tap_addr_q[APB_ADDR_W-1:2], 2'b00};
-  assign dec_addr  = {apb_slot_q ? apb_addr_q : tap_addr_q[APB_ADDR_W-1:2], 2'b00};
+  assign acc_addr  = {apb_slot_q ? apb_addr_q : tap_addr_q[APB_ADDR_W-1:2], 2'b00};
   assign acc_wdata = apb_slot_q ? apb_wdata_q : tap_wdata_q;
   assign acc_word  = acc_addr[APB_ADDR_W-1:2];
-  assign dec_word  = dec_addr[APB_ADDR_W-1:2];
 
   always_comb begin
     for (int b = 0; b < APB_DATA_W / 8; b++) begin
@@ -224,7 +231,7 @@ module lhs_regs
 
   assign part_index              = acc_word[4:0];
   assign part_index_ok           = part_index < 5'(NUM_PART);
-  assign {dec_hit, dec_writable} = map_flags(dec_addr);
+  assign {dec_hit, dec_writable} = map_flags(acc_addr);
 
   // Per-partition read selects, written out so no index passes entry 23
   logic [31:0] template_cmd_read;
@@ -398,12 +405,12 @@ module lhs_regs
   always_comb begin
     wr_err = !dec_hit || (acc_write && !dec_writable);
     if (acc_write && dec_hit) begin
-      unique case (dec_addr)
+      unique case (acc_addr)
         ADDR_CMD_PUSH:            wr_err = push_bad;
         ADDR_CMD_CANCEL:          wr_err = cancel_bad;
         ADDR_ABORT, ADDR_RELEASE: wr_err = part_bad;
         default: begin
-          if (dec_word[9:5] == BLOCK_TEMPLATE_CMD) begin
+          if (acc_word[9:5] == BLOCK_TEMPLATE_CMD) begin
             wr_err = template_bad;
           end
         end
@@ -414,8 +421,8 @@ module lhs_regs
   assign wr_hit = acc_valid && acc_write;
   assign wr_ok  = wr_hit && !wr_err;
 
-  assign push   = wr_ok && (dec_addr == ADDR_CMD_PUSH);
-  assign cancel = wr_ok && (dec_addr == ADDR_CMD_CANCEL);
+  assign push   = wr_ok && (acc_addr == ADDR_CMD_PUSH);
+  assign cancel = wr_ok && (acc_addr == ADDR_CMD_CANCEL);
 
   always_comb begin
     push_cmd.desc_addr  = {cmd_addr_q, 6'd0};
@@ -437,8 +444,8 @@ module lhs_regs
 
   assign ctrl_merged = lane_merge(32'(cfg_q.enable), acc_wdata, acc_mask);
 
-  assign push_refused = wr_hit && dec_hit && (dec_addr == ADDR_CMD_PUSH) && push_bad;
-  assign commit_write = wr_ok && (dec_addr == ADDR_COMMIT) && acc_wbits[0];
+  assign push_refused = wr_hit && dec_hit && (acc_addr == ADDR_CMD_PUSH) && push_bad;
+  assign commit_write = wr_ok && (acc_addr == ADDR_COMMIT) && acc_wbits[0];
 
   assign irq_set = {
     trig_drop,
@@ -458,11 +465,11 @@ module lhs_regs
     cfg_d = cfg_q;
     if (wr_ok) begin
       for (int g = 0; g < NUM_CGROUPS; g++) begin
-        if (dec_word == WORD_CGROUP + 10'(g)) begin
+        if (acc_word == WORD_CGROUP + 10'(g)) begin
           cfg_d.cgroup[g] = NUM_PART'(lane_merge(32'(cfg_q.cgroup[g]), acc_wdata, acc_mask));
         end
       end
-      unique case (dec_addr)
+      unique case (acc_addr)
         ADDR_CTRL: cfg_d.enable = ctrl_merged[0];
         ADDR_WAIT_BOUND:
         cfg_d.wait_bound = WAIT_BOUND_W'(lane_merge(32'(cfg_q.wait_bound), acc_wdata, acc_mask));
@@ -485,7 +492,7 @@ module lhs_regs
       cmd_addr_q       <= '0;
     end else begin
       cfg_q <= cfg_d;
-      if (wr_ok && (dec_addr == ADDR_CMD_ADDR)) begin
+      if (wr_ok && (acc_addr == ADDR_CMD_ADDR)) begin
         cmd_addr_q <= 26'(lane_merge({cmd_addr_q, 6'd0}, acc_wdata, acc_mask) >> 6);
       end
     end
@@ -496,7 +503,7 @@ module lhs_regs
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .wr_i            (wr_ok),
-    .wr_word_i       (dec_word),
+    .wr_word_i       (acc_word),
     .wr_data_i       (acc_wdata),
     .wr_mask_i       (acc_mask),
     .commit_write_i  (commit_write),
@@ -515,10 +522,10 @@ module lhs_regs
     .rst_ni           (rst_ni),
     .irq_set_i        (irq_set),
     .fault_set_i      (fault_set),
-    .irq_status_wr_i  (wr_ok && (dec_addr == ADDR_IRQ_STATUS)),
-    .irq_enable_wr_i  (wr_ok && (dec_addr == ADDR_IRQ_ENABLE)),
-    .fault_status_wr_i(wr_ok && (dec_addr == ADDR_FAULT_STATUS)),
-    .fault_enable_wr_i(wr_ok && (dec_addr == ADDR_FAULT_ENABLE)),
+    .irq_status_wr_i  (wr_ok && (acc_addr == ADDR_IRQ_STATUS)),
+    .irq_enable_wr_i  (wr_ok && (acc_addr == ADDR_IRQ_ENABLE)),
+    .fault_status_wr_i(wr_ok && (acc_addr == ADDR_FAULT_STATUS)),
+    .fault_enable_wr_i(wr_ok && (acc_addr == ADDR_FAULT_ENABLE)),
     .wr_data_i        (acc_wdata),
     .wr_mask_i        (acc_mask),
     .irq_status_o     (irq_status),
@@ -534,7 +541,7 @@ module lhs_regs
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .wr_i                (wr_ok),
-    .wr_word_i           (dec_word),
+    .wr_word_i           (acc_word),
     .wr_data_i           (acc_wdata),
     .wr_mask_i           (acc_mask),
     .template_bad_o      (template_bad),
@@ -591,12 +598,12 @@ module lhs_regs
         tap_err_q   <= acc_err;
       end
 
-      sw_abort_q   <= wr_ok && (dec_addr == ADDR_ABORT);
-      sw_release_q <= wr_ok && (dec_addr == ADDR_RELEASE);
-      if (wr_ok && (dec_addr == ADDR_ABORT)) begin
+      sw_abort_q   <= wr_ok && (acc_addr == ADDR_ABORT);
+      sw_release_q <= wr_ok && (acc_addr == ADDR_RELEASE);
+      if (wr_ok && (acc_addr == ADDR_ABORT)) begin
         sw_abort_part_q <= acc_wbits[PART_W-1:0];
       end
-      if (wr_ok && (dec_addr == ADDR_RELEASE)) begin
+      if (wr_ok && (acc_addr == ADDR_RELEASE)) begin
         sw_release_part_q <= acc_wbits[PART_W-1:0];
       end
     end
@@ -627,7 +634,10 @@ module lhs_regs
   `LHS_ASSERT(a_apb_stable, !(psel_i && penable_i && !pready_q) || ($stable(paddr_i) && $stable
               (pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i)), clk_i, rst_ni)
   `LHS_ASSERT(a_apb_slot, !apb_exec || apb_slot_q, clk_i, rst_ni)
-  `LHS_ASSERT(a_staged_addr, !(apb_exec || tap_exec) || (dec_addr == acc_addr), clk_i, rst_ni)
+  `LHS_ASSERT(a_apb_exec, apb_exec == (psel_i && penable_i && !pready_q), clk_i, rst_ni)
+  `LHS_ASSERT(a_staged_addr,
+              !apb_exec || ({apb_addr_q, apb_write_q} == {paddr_i[APB_ADDR_W-1:2], pwrite_i}),
+              clk_i, rst_ni)
   `LHS_ASSERT(a_decode_match,
               !(apb_exec || tap_exec) || ({dec_hit, dec_writable} == {rd_hit, rd_writable}), clk_i,
               rst_ni)
