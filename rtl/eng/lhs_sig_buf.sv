@@ -40,11 +40,13 @@ module lhs_sig_buf
   // Entries hold either snapshots waiting for their expected values or
   // expected values waiting for their snapshots, never both, because a pair
   // is compared as soon as both halves exist.
-  logic [    MISR_W-1:0] entry_q     [SIG_DEPTH];
+  logic [    MISR_W-1:0] entry_q        [SIG_DEPTH];
   logic [SIG_ADDR_W-1:0] head_q;
   logic [SIG_ADDR_W-1:0] tail_q;
   logic [   COUNT_W-1:0] count_q;
   logic                  holds_exp_q;
+  logic                  snap_waiting_q;
+  logic                  exp_waiting_q;
   logic [    MISR_W-1:0] head_data;
 
   assign head_data = entry_q[head_q];
@@ -61,25 +63,27 @@ module lhs_sig_buf
   logic [MISR_W-1:0] store_data;
   logic              store_exp;
 
-  assign snap_waiting = !holds_exp_q && (count_q != '0);
-  assign exp_waiting  = holds_exp_q && (count_q != '0);
+  // The waiting flags are registered from the next count, so the 2,048
+  // entry enables and the store data select start from flops and not from
+  // a decode of the count.
+  assign snap_waiting = snap_waiting_q;
+  assign exp_waiting  = exp_waiting_q;
+
+  // A stored word is an expected value exactly when one arrives and no
+  // snapshot waits for it
+  assign store_data   = (exp_valid_i && !snap_waiting) ? exp_data_i : push_data_i;
 
   always_comb begin
-    compare    = 1'b0;
-    pop        = 1'b0;
-    store      = 1'b0;
-    store_data = push_data_i;
-    store_exp  = holds_exp_q;
+    compare   = 1'b0;
+    pop       = 1'b0;
+    store     = 1'b0;
+    store_exp = holds_exp_q;
 
     if (push_i && exp_valid_i) begin
       compare = 1'b1;
-      if (snap_waiting) begin
+      if (snap_waiting || exp_waiting) begin
         pop   = 1'b1;
         store = 1'b1;
-      end else if (exp_waiting) begin
-        pop        = 1'b1;
-        store      = 1'b1;
-        store_data = exp_data_i;
       end
     end else if (push_i) begin
       if (exp_waiting) begin
@@ -94,9 +98,8 @@ module lhs_sig_buf
         compare = 1'b1;
         pop     = 1'b1;
       end else begin
-        store      = 1'b1;
-        store_data = exp_data_i;
-        store_exp  = 1'b1;
+        store     = 1'b1;
+        store_exp = 1'b1;
       end
     end
   end
@@ -222,16 +225,22 @@ module lhs_sig_buf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= 1'b0;
-      final_q    <= 1'b0;
-      full_q     <= 1'b0;
-      done_q     <= 1'b0;
+      snap_waiting_q <= 1'b0;
+      exp_waiting_q  <= 1'b0;
+      reserved_q     <= 1'b0;
+      final_q        <= 1'b0;
+      full_q         <= 1'b0;
+      done_q         <= 1'b0;
     end else if (clear_i) begin
-      reserved_q <= 1'b0;
-      final_q    <= 1'b0;
-      full_q     <= 1'b0;
-      done_q     <= 1'b0;
+      snap_waiting_q <= 1'b0;
+      exp_waiting_q  <= 1'b0;
+      reserved_q     <= 1'b0;
+      final_q        <= 1'b0;
+      full_q         <= 1'b0;
+      done_q         <= 1'b0;
     end else begin
+      snap_waiting_q <= !holds_exp_next && (count_next != '0);
+      exp_waiting_q  <= holds_exp_next && (count_next != '0);
       if (reserve_i) begin
         reserved_q <= 1'b1;
       end else if (push_i) begin
@@ -261,6 +270,8 @@ module lhs_sig_buf
               clk_i, rst_ni)
   `LHS_ASSERT(a_no_exp_overflow, exp_valid_i && !compare |-> count_q < COUNT_W'(SIG_DEPTH) || pop,
               clk_i, rst_ni)
+  `LHS_ASSERT(a_snap_waiting, snap_waiting_q == (!holds_exp_q && (count_q != '0)), clk_i, rst_ni)
+  `LHS_ASSERT(a_exp_waiting, exp_waiting_q == (holds_exp_q && (count_q != '0)), clk_i, rst_ni)
   `LHS_ASSERT(a_push_reserved, push_i |-> reserved_q, clk_i, rst_ni)
   `LHS_ASSERT(a_one_reservation, reserve_i |-> !reserved_q, clk_i, rst_ni)
   `LHS_ASSERT_KNOWN(a_status_known, {full_q, fail_q, done_q, credit_q}, clk_i, rst_ni)
