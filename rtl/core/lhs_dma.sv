@@ -119,6 +119,7 @@ module lhs_dma
   logic      [   PART_W-1:0] desc_pending_part;
   logic      [ NUM_PART-1:0] stream_active;
   logic      [ NUM_PART-1:0] mask_open;
+  logic      [ NUM_PART-1:0] read_err_hot;
 
   lhs_dma_rd u_rd (
     .clk_i              (clk_i),
@@ -142,8 +143,7 @@ module lhs_dma
     .exp_credit_i       (exp_credit_i),
     .credit_part_i      (credit_part_i),
     .credit_count_i     (credit_count_i),
-    .fail_i             (read_err_o),
-    .fail_part_i        (read_err_part_o),
+    .fail_i             (read_err_hot),
     .slot_free_i        (~slot_valid),
     .alloc_o            (alloc),
     .alloc_slot_o       (alloc_slot),
@@ -193,7 +193,8 @@ module lhs_dma
     .data_msg_o        (data_msg_o),
     .data_room_i       (data_room_i),
     .read_err_o        (read_err_o),
-    .read_err_part_o   (read_err_part_o)
+    .read_err_part_o   (read_err_part_o),
+    .read_err_hot_o    (read_err_hot)
   );
 
   // ===========================================================================

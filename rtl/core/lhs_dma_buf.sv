@@ -45,8 +45,9 @@ module lhs_dma_buf
   input  logic     [NUM_PART-1:0] data_room_i,
 
   // Read errors
-  output logic              read_err_o,
-  output logic [PART_W-1:0] read_err_part_o
+  output logic                read_err_o,
+  output logic [  PART_W-1:0] read_err_part_o,
+  output logic [NUM_PART-1:0] read_err_hot_o
 );
 
   localparam int unsigned SLOT_BEATS = AXI_MAX_BURST;
@@ -140,9 +141,13 @@ module lhs_dma_buf
     if (!rst_ni) begin
       read_err_o      <= 1'b0;
       read_err_part_o <= '0;
+      read_err_hot_o  <= '0;
     end else begin
       read_err_o      <= err_evt;
       read_err_part_o <= err_part;
+      for (int p = 0; p < NUM_PART; p++) begin
+        read_err_hot_o[p] <= err_evt && (err_part == PART_W'(p));
+      end
     end
   end
 

@@ -37,9 +37,8 @@ module lhs_dma_rd
   input logic [PART_W-1:0] credit_part_i,
   input logic [      15:0] credit_count_i,
 
-  // Read errors from the buffer
-  input logic              fail_i,
-  input logic [PART_W-1:0] fail_part_i,
+  // Read errors from the buffer, one bit per partition
+  input logic [NUM_PART-1:0] fail_i,
 
   // Slot allocation
   input  logic      [NUM_SLOTS-1:0] slot_free_i,
@@ -122,7 +121,7 @@ module lhs_dma_rd
       .exp_addr_i    (stream_exp_addr_i),
       .exp_words_i   (stream_exp_words_i),
       .stop_i        (stream_stop_i && (stream_stop_part_i == PART_W'(p))),
-      .fail_i        (fail_i && (fail_part_i == PART_W'(p))),
+      .fail_i        (fail_i[p]),
       .seed_credit_i (seed_credit_i && (credit_part_i == PART_W'(p))),
       .exp_credit_i  (exp_credit_i && (credit_part_i == PART_W'(p))),
       .credit_count_i(credit_count_i),
