@@ -49,7 +49,15 @@ module lhs_sig_buf
   logic                  exp_waiting_q;
   logic [    MISR_W-1:0] head_data;
 
-  assign head_data = entry_q[head_q];
+  // A stored word is written into its entry one cycle later from the write
+  // stage, so the link decode and the pairing never reach the 2,048 entry
+  // flops. A head read in that cycle takes the word from the write stage.
+  logic                  write_q;
+  logic [SIG_ADDR_W-1:0] write_index_q;
+  logic [    MISR_W-1:0] write_data_q;
+  logic                  bypass_q;
+
+  assign head_data = bypass_q ? write_data_q : entry_q[head_q];
 
   // ===========================================================================
   // Pairing
@@ -63,9 +71,8 @@ module lhs_sig_buf
   logic [MISR_W-1:0] store_data;
   logic              store_exp;
 
-  // The waiting flags are registered from the next count, so the 2,048
-  // entry enables and the store data select start from flops and not from
-  // a decode of the count.
+  // The waiting flags are registered from the next count, so the store
+  // data select starts from flops and not from a decode of the count.
   assign snap_waiting = snap_waiting_q;
   assign exp_waiting  = exp_waiting_q;
 
@@ -104,21 +111,29 @@ module lhs_sig_buf
     end
   end
 
+  logic [SIG_ADDR_W-1:0] head_next;
+
+  assign head_next = pop ? head_q + 1'b1 : head_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q      <= '0;
       tail_q      <= '0;
       count_q     <= '0;
       holds_exp_q <= 1'b0;
+      write_q     <= 1'b0;
+      bypass_q    <= 1'b0;
     end else if (clear_i) begin
       head_q      <= '0;
       tail_q      <= '0;
       count_q     <= '0;
       holds_exp_q <= 1'b0;
+      write_q     <= 1'b0;
+      bypass_q    <= 1'b0;
     end else begin
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
+      write_q  <= store;
+      bypass_q <= store && (tail_q == head_next);
+      head_q   <= head_next;
       if (store) begin
         tail_q      <= tail_q + 1'b1;
         holds_exp_q <= store_exp;
@@ -134,7 +149,11 @@ module lhs_sig_buf
   // Storage is data only and needs no reset
   always_ff @(posedge clk_i) begin
     if (store) begin
-      entry_q[tail_q] <= store_data;
+      write_index_q <= tail_q;
+      write_data_q  <= store_data;
+    end
+    if (write_q) begin
+      entry_q[write_index_q] <= write_data_q;
     end
   end
 
