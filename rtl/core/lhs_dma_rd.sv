@@ -153,8 +153,8 @@ module lhs_dma_rd
   end
 
   logic                ar_valid_q;
-  logic [  PART_W-1:0] last_grant_q;
-  logic [NUM_PART-1:0] after_last;
+  logic [NUM_PART-1:0] after_last_q;
+  logic [NUM_PART-1:0] after_grant;
   logic [NUM_PART-1:0] req_high;
   logic [NUM_PART-1:0] req_pick;
   logic [NUM_PART-1:0] grant_onehot;
@@ -168,12 +168,11 @@ module lhs_dma_rd
   // the buffer, which allocates the slot already dropped.
   assign issue_desc = can_issue && desc_valid_q;
 
-  // Requests after the last grant win, then wrap to the lowest index
+  // Requests after the last grant win, then wrap to the lowest index. The
+  // partitions after the last grant are kept as a registered mask, so the
+  // arbitration does not start behind a compare with the last grant.
   always_comb begin
-    for (int p = 0; p < NUM_PART; p++) begin
-      after_last[p] = (PART_W'(p) > last_grant_q);
-    end
-    req_high     = stream_ready & after_last;
+    req_high     = stream_ready & after_last_q;
     req_pick     = (req_high != '0) ? req_high : stream_ready;
     grant_onehot = req_pick & (~req_pick + NUM_PART'(1));
     grant_any    = (stream_ready != '0);
@@ -188,11 +187,20 @@ module lhs_dma_rd
   assign issue_stream = can_issue && !desc_valid_q && grant_any;
   assign stream_issue = issue_stream ? grant_onehot : '0;
 
+  // Partitions above the one granted
+  always_comb begin
+    after_grant[0] = 1'b0;
+    for (int p = 1; p < NUM_PART; p++) begin
+      after_grant[p] = after_grant[p-1] || grant_onehot[p-1];
+    end
+  end
+
+  // After reset the last grant counts as the highest partition, so none is after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_grant_q <= PART_W'(NUM_PART - 1);
+      after_last_q <= '0;
     end else if (issue_stream) begin
-      last_grant_q <= grant_part;
+      after_last_q <= after_grant;
     end
   end
 
