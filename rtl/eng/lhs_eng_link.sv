@@ -117,12 +117,16 @@ module lhs_eng_link
   // ===========================================================================
 
   logic     msg_valid_q;
+  logic     msg_valid_d;
   lhs_msg_t msg_q;
   logic     msg_live;
+  logic     msg_live_q;
   logic     dispatch;
   logic     load_q;
+  logic     load_d;
 
-  assign down_ready = !msg_valid_q || dispatch;
+  assign down_ready  = !msg_valid_q || dispatch;
+  assign msg_valid_d = down_ready ? (down_valid && link_up) : msg_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,10 +134,10 @@ module lhs_eng_link
       msg_q       <= '0;
       link_up_q   <= 1'b0;
     end else begin
-      link_up_q <= link_up;
+      link_up_q   <= link_up;
+      msg_valid_q <= msg_valid_d;
       if (down_ready) begin
-        msg_valid_q <= down_valid && link_up;
-        msg_q       <= down_data;
+        msg_q <= down_data;
       end
     end
   end
@@ -157,8 +161,10 @@ module lhs_eng_link
   logic                    abort_hit;
 
   // The message after the last CONFIG word waits one cycle, so that the
-  // datapath load never meets a data write of the new session.
-  assign msg_live   = msg_valid_q && !load_q;
+  // datapath load never meets a data write of the new session. The live flag
+  // is registered from the next state, because every strobe to the engine
+  // starts from it and the load pulse already drives the whole datapath.
+  assign msg_live   = msg_live_q;
   assign kind       = dn_kind_e'(msg_q.kind);
   assign set_rate   = rate_msg_t'(msg_q.payload);
   assign is_config  = msg_live && (kind == DN_CONFIG);
@@ -213,14 +219,19 @@ module lhs_eng_link
   assign cfg_write = is_config && !live_i && !link_fall;
   assign cfg_clear = link_fall || session_end_i || (abort_config && dispatch);
 
+  assign load_d = cfg_write && !cfg_clear && !config_new
+                  && (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_tag_q    <= '0;
       cfg_words_q  <= '0;
       cfg_active_q <= 1'b0;
       load_q       <= 1'b0;
+      msg_live_q   <= 1'b0;
     end else begin
-      load_q <= 1'b0;
+      load_q     <= load_d;
+      msg_live_q <= msg_valid_d && !load_d;
       if (cfg_clear) begin
         cfg_active_q <= 1'b0;
         cfg_words_q  <= '0;
@@ -231,7 +242,6 @@ module lhs_eng_link
           cfg_words_q  <= WORD_W'(1);
         end else begin
           cfg_words_q <= cfg_words_q + 1'b1;
-          load_q      <= (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
         end
       end
     end
@@ -596,6 +606,7 @@ module lhs_eng_link
   `LHS_ASSERT(a_iso_no_overflow, !(iso_full && iso_push && !iso_pop), clk_i, rst_ni)
   `LHS_ASSERT(a_up_only_when_up, up_valid |-> link_up, clk_i, rst_ni)
   `LHS_ASSERT(a_one_report, !(aborted_req_i && report_req_i), clk_i, rst_ni)
+  `LHS_ASSERT(a_msg_live, msg_live_q == (msg_valid_q && !load_q), clk_i, rst_ni)
   `LHS_ASSERT(a_data_hold_bounded, msg_valid_q && !dispatch |=> ##[0:63] dispatch, clk_i, rst_ni)
 
 endmodule
