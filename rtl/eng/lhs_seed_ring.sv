@@ -50,20 +50,48 @@ module lhs_seed_ring
   // ===========================================================================
 
   // fill_q counts words read for the next pattern, including one in flight.
-  logic [ 1:0] fill_q;
-  logic [ 1:0] need;
-  logic        pending_q;
-  logic        slot_q;
-  logic [63:0] rdata;
-  logic [63:0] seed_q;
-  logic [63:0] mask_next_q;
-  logic [63:0] mask_seed_q;
-  logic        credit_q;
+  logic [        1:0] fill_q;
+  logic [        1:0] need;
+  logic               pending_q;
+  logic               slot_q;
+  logic [       63:0] rdata;
+  logic [       63:0] seed_q;
+  logic [       63:0] mask_next_q;
+  logic [       63:0] mask_seed_q;
+  logic               credit_q;
+
+  // The read request is registered from the next fill and count for either
+  // prefetch depth, and the depth of the session only selects. The request
+  // gates the write ready, which the link's dispatch waits for.
+  logic               short1_q;
+  logic               short2_q;
+  logic [COUNT_W-1:0] count_d;
+  logic [        1:0] fill_d;
 
   assign need  = two_words_i ? 2'd2 : 2'd1;
   // A take only comes with a full prefetch register, so it never meets a read
-  assign read  = !clear_i && (fill_q < need) && (count_q != '0);
+  assign read  = !clear_i && (two_words_i ? short2_q : short1_q);
   assign write = wr_valid_i && wr_ready_o;
+
+  always_comb begin
+    count_d = count_q;
+    fill_d  = fill_q;
+    if (clear_i) begin
+      count_d = '0;
+      fill_d  = '0;
+    end else begin
+      if (write && !read) begin
+        count_d = count_q + 1'b1;
+      end else if (read && !write) begin
+        count_d = count_q - 1'b1;
+      end
+      if (read) begin
+        fill_d = fill_q + 1'b1;
+      end else if (take_i) begin
+        fill_d = '0;
+      end
+    end
+  end
 
   // The read takes the port, so a write waits one cycle
   logic active_q;
@@ -77,6 +105,8 @@ module lhs_seed_ring
       rd_ptr_q  <= '0;
       count_q   <= '0;
       fill_q    <= '0;
+      short1_q  <= 1'b0;
+      short2_q  <= 1'b0;
       pending_q <= 1'b0;
       slot_q    <= 1'b0;
       credit_q  <= 1'b0;
@@ -84,27 +114,21 @@ module lhs_seed_ring
       active_q  <= 1'b1;
       credit_q  <= pending_q && !clear_i;
       pending_q <= read;
+      count_q   <= count_d;
+      fill_q    <= fill_d;
+      short1_q  <= (fill_d < 2'd1) && (count_d != '0);
+      short2_q  <= (fill_d < 2'd2) && (count_d != '0);
 
       if (clear_i) begin
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
-        count_q  <= '0;
-        fill_q   <= '0;
       end else begin
         if (write) begin
           wr_ptr_q <= wr_ptr_q + 1'b1;
         end
-        if (write && !read) begin
-          count_q <= count_q + 1'b1;
-        end else if (read && !write) begin
-          count_q <= count_q - 1'b1;
-        end
         if (read) begin
           rd_ptr_q <= rd_ptr_q + 1'b1;
           slot_q   <= fill_q[0];
-          fill_q   <= fill_q + 1'b1;
-        end else if (take_i) begin
-          fill_q <= '0;
         end
       end
     end
@@ -157,6 +181,8 @@ module lhs_seed_ring
   // Assertions
   // ===========================================================================
 
+  `LHS_ASSERT(a_read_request, read == (!clear_i && (fill_q < need) && (count_q != '0)), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_take_when_ready, take_i |-> ready_o && !read, clk_i, rst_ni)
   `LHS_ASSERT(a_no_overflow, wr_valid_i |-> !full, clk_i, rst_ni)
   `LHS_ASSERT(a_count_range, count_q <= COUNT_W'(SEED_DEPTH), clk_i, rst_ni)
