@@ -189,9 +189,11 @@ module lhs_dma_rd
 
   // Partitions above the one granted
   always_comb begin
-    after_grant[0] = 1'b0;
-    for (int p = 1; p < NUM_PART; p++) begin
-      after_grant[p] = after_grant[p-1] || grant_onehot[p-1];
+    logic below;
+    below = 1'b0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      after_grant[p] = below;
+      below          = below || grant_onehot[p];
     end
   end
 
