@@ -168,6 +168,8 @@ module tb_lhs_eng;
   logic [7:0]      stall_epoch;
   int unsigned     seed_cred_sum;
   int unsigned     exp_cred_sum;
+  int unsigned     tag_seed_cred[16];
+  int unsigned     tag_seed_sent[16];
   logic [63:0]     result_beat[$];
   int unsigned     done_count;
   int unsigned     aborted_count;
@@ -204,7 +206,10 @@ module tb_lhs_eng;
           stall_epoch = up_data.payload[7:0];
           paused_seen = 1'b1;
         end
-        UP_SEED_CRED: seed_cred_sum += int'(up_data.payload[15:0]);
+        UP_SEED_CRED: begin
+          seed_cred_sum += int'(up_data.payload[15:0]);
+          tag_seed_cred[up_data.tag] += int'(up_data.payload[15:0]);
+        end
         UP_EXP_CRED:  exp_cred_sum += int'(up_data.payload[15:0]);
         UP_RESULT: begin
           if (result_beat.size() >= RESULT_WORDS) begin
@@ -663,6 +668,9 @@ module tb_lhs_eng;
     m.tag     = t;
     m.payload = payload;
     down_q.push_back(m);
+    if (kind == DN_SEED) begin
+      tag_seed_sent[t]++;
+    end
   endfunction
 
   function automatic void send_config(input int unsigned len, input int unsigned patterns,
@@ -1222,6 +1230,71 @@ module tb_lhs_eng;
     check(!clamp && !part_reset && !quiesce_req, "partition returned");
   endtask
 
+  // A SEED word lands k cycles after an ABORT, so the seed read can start on
+  // any of the last datapath edges before the clock gate shuts. The next
+  // session, under a fresh tag, is sent configuration words only.
+  task automatic test_credit_gate();
+    logic        [3:0] fresh;
+    desc_w0_t          w0;
+    int unsigned       stray;
+    int unsigned       excess;
+    stray  = 0;
+    excess = 0;
+    for (int unsigned k = 0; k < 48; k++) begin
+      tag   = 4'((2 * k) % 16);
+      fresh = 4'((2 * k + 1) % 16);
+      tag_seed_cred[tag]   = 0;
+      tag_seed_sent[tag]   = 0;
+      tag_seed_cred[fresh] = 0;
+      tag_seed_sent[fresh] = 0;
+
+      // Reseeded session aborted at READY, one SEED word behind the ABORT
+      send_config(8, 600, 1'b0, 1'b1, 3, CAPTURE_FULL, 0, 0);
+      aborted_count = 0;
+      iso_hist.delete();
+      send(DN_START, tag, 64'(TOGGLE_PLAIN));
+      wait_iso(ISO_READY, 400);
+      eng_cycles(20);
+      send(DN_ABORT, tag, '0);
+      repeat (k / 4) @(posedge cclk);
+      repeat (k % 4) @(posedge clk);
+      send(DN_SEED, tag, seed_of(0));
+      wait_end(1000);
+      eng_cycles(40);
+      send(DN_RELEASE, tag, '0);
+      wait_iso(ISO_IDLE, 400);
+      eng_cycles(20);
+
+      // First configuration word of the next session
+      w0               = '0;
+      w0.magic         = DESC_MAGIC;
+      w0.chain_len     = CHAIN_LEN_W'(8);
+      w0.pattern_count = PATTERN_W'(600);
+      w0.reseed        = 1'b1;
+      send(DN_CONFIG, fresh, w0);
+      eng_cycles(60);
+
+      if (tag_seed_cred[fresh] != 0) begin
+        stray++;
+        $display("k=%0d: %0d seed credits under tag %0d, which was sent no SEED word", k,
+                 tag_seed_cred[fresh], fresh);
+      end
+      if (tag_seed_cred[tag] > tag_seed_sent[tag]) begin
+        excess++;
+        $display("k=%0d: %0d seed credits under tag %0d for %0d SEED words", k,
+                 tag_seed_cred[tag], tag, tag_seed_sent[tag]);
+      end
+
+      // Drop the partial configuration
+      send(DN_ABORT, fresh, '0);
+      eng_cycles(100);
+      aborted_count = 0;
+    end
+    check(stray == 0, "no seed credit under a tag that was sent no SEED word");
+    check(excess == 0, "seed credits of a session never exceed its SEED words");
+    check(!clamp && !part_reset && !quiesce_req, "partition returned");
+  endtask
+
   // Quiesce acknowledge never comes; a late one is ignored
   task automatic test_timeout();
     session_t s;
@@ -1688,6 +1761,7 @@ module tb_lhs_eng;
       "pause_capture": test_pause_capture();
       "abort":         test_abort();
       "abort_late":    test_abort_late();
+      "credit_gate":   test_credit_gate();
       "timeout":       test_timeout();
       "stall":         test_stall();
       "stall_window":  test_stall_window();
