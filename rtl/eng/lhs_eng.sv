@@ -101,6 +101,7 @@ module lhs_eng
   logic                          exp_wr_valid;
   logic         [          63:0] exp_wr_data;
   logic                          seed_credit;
+  logic                          seed_busy;
   logic                          exp_credit;
 
   logic                          loaded;
@@ -369,17 +370,23 @@ module lhs_eng
   // ===========================================================================
 
   logic dp_en_q;
+  logic dp_open;
   logic dp_clk;
 
   // The gate is open during the engine reset, so that the datapath flops also
-  // see their reset at a clock edge (a reset held from time zero has no edge)
+  // see their reset at a clock edge (a reset held from time zero has no edge).
+  // It stays open while a seed read or its credit is in flight, because a
+  // pulse frozen by the gate would reach the link after the next session's
+  // configuration has taken the tag.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       dp_en_q <= 1'b1;
     end else begin
-      dp_en_q <= cfg_active || live;
+      dp_en_q <= cfg_active || live || seed_busy;
     end
   end
+
+  assign dp_open = dp_en_q || test_en_i;
 
   lhs_clk_gate u_dp_gate (
     .clk_i    (clk_i),
@@ -431,7 +438,8 @@ module lhs_eng
     .seed_wr_ready_o(seed_wr_ready),
     .seed_ready_o   (seed_ready),
     .mask_seed_o    (mask_seed),
-    .seed_credit_o  (seed_credit)
+    .seed_credit_o  (seed_credit),
+    .seed_busy_o    (seed_busy)
   );
 
   lhs_resp u_resp (
@@ -511,6 +519,14 @@ module lhs_eng
               por_n)
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
   `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o) |-> scan_en_o, clk_i, por_n)
+
+  // Gated pulses read by the link and the sequencer are all low while the
+  // datapath clock is stopped, so none is held over to the next session. The
+  // clock controller's rate point is left out, because it is high in every
+  // idle cycle and only the link's confirmation queue reads it.
+  `LHS_ASSERT(a_gate_stops_quiet,
+              !dp_open |-> !seed_busy && !exp_credit && !occ_busy && !take && !period_end, clk_i,
+              rst_n)
 
   // Sequencer view, as a torn sample would break it
   `LHS_ASSERT(a_iso_view_code, iso_view[3:0] <= 4'(ISO_ACK_WAIT), clk_i, rst_n)

@@ -459,6 +459,20 @@ module lhs_eng_link
   assign noeff_push = msg_live && (kind == DN_ABORT) && !abort_hit && !noeff_full;
   assign noeff_d    = noeff_q + NOEFF_W'(noeff_push) - NOEFF_W'(noeff_pop);
 
+  // Credits are counted only for a loaded configuration, and a new one drops
+  // what is left, because the credits leave under the configuration's tag.
+  // A credit seen while words are loaded or in the load cycle is from the
+  // previous contents of the seed ring or signature buffer.
+  logic credit_open;
+  logic credit_drop;
+  logic seed_credit;
+  logic exp_credit;
+
+  assign credit_open = cfg_done && !load_q;
+  assign credit_drop = cfg_write && config_new;
+  assign seed_credit = seed_credit_i && credit_open;
+  assign exp_credit  = exp_credit_i && credit_open;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       noeff_q     <= '0;
@@ -482,12 +496,16 @@ module lhs_eng_link
       end
       loaded_q    <= (loaded_q && !loaded_pop) || loaded_i;
       stall_q     <= (stall_q && !stall_pop) || stall_i;
-      seed_cred_q <= seed_pop ? CRED_W'(seed_credit_i) : seed_cred_q + CRED_W'(seed_credit_i);
-      exp_cred_q  <= exp_pop ? CRED_W'(exp_credit_i) : exp_cred_q + CRED_W'(exp_credit_i);
+      seed_cred_q <= seed_pop ? CRED_W'(seed_credit) : seed_cred_q + CRED_W'(seed_credit);
+      exp_cred_q  <= exp_pop ? CRED_W'(exp_credit) : exp_cred_q + CRED_W'(exp_credit);
       if (done_sent) begin
         beat_q <= '0;
       end else if (beat_pop) begin
         beat_q <= beat_q + 1'b1;
+      end
+      if (credit_drop) begin
+        seed_cred_q <= '0;
+        exp_cred_q  <= '0;
       end
     end
   end

@@ -24,7 +24,8 @@ module lhs_seed_ring
   output logic              ready_o,
   output logic [PRPG_W-1:0] seed_o,
   output logic [PRPG_W-1:0] mask_seed_o,
-  output logic              credit_o
+  output logic              credit_o,
+  output logic              busy_o
 );
 
   localparam int unsigned PTR_W = SEED_ADDR_W + 1;
@@ -176,6 +177,7 @@ module lhs_seed_ring
   assign seed_o      = seed_q;
   assign mask_seed_o = mask_seed_q;
   assign credit_o    = credit_q;
+  assign busy_o      = read || pending_q || credit_q;
 
   // ===========================================================================
   // Assertions

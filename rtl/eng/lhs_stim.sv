@@ -25,7 +25,8 @@ module lhs_stim
   output logic              seed_wr_ready_o,
   output logic              seed_ready_o,
   output logic [PRPG_W-1:0] mask_seed_o,
-  output logic              seed_credit_o
+  output logic              seed_credit_o,
+  output logic              seed_busy_o
 );
 
   // ===========================================================================
@@ -51,7 +52,8 @@ module lhs_stim
     .ready_o    (seed_ready_o),
     .seed_o     (ring_seed),
     .mask_seed_o(mask_seed_o),
-    .credit_o   (seed_credit_o)
+    .credit_o   (seed_credit_o),
+    .busy_o     (seed_busy_o)
   );
 
   // ===========================================================================

@@ -1290,6 +1290,48 @@ module tb_lhs_eng;
       eng_cycles(100);
       aborted_count = 0;
     end
+
+    // A configured session with seeds in its ring is aborted before START,
+    // and the next configuration follows the ABORT at once
+    for (int unsigned k = 0; k < 24; k++) begin
+      tag   = 4'((2 * k) % 16);
+      fresh = 4'((2 * k + 1) % 16);
+      tag_seed_cred[tag]   = 0;
+      tag_seed_sent[tag]   = 0;
+      tag_seed_cred[fresh] = 0;
+      tag_seed_sent[fresh] = 0;
+
+      send_config(8, 600, 1'b0, 1'b1, 3, CAPTURE_FULL, 0, 0);
+      for (int unsigned n = 0; n < 1 + k % 4; n++) begin
+        send(DN_SEED, tag, seed_of(n));
+      end
+      repeat (k / 4) @(posedge cclk);
+      repeat (k % 4) @(posedge clk);
+      send(DN_ABORT, tag, '0);
+      w0               = '0;
+      w0.magic         = DESC_MAGIC;
+      w0.chain_len     = CHAIN_LEN_W'(8);
+      w0.pattern_count = PATTERN_W'(600);
+      w0.reseed        = 1'b1;
+      send(DN_CONFIG, fresh, w0);
+      eng_cycles(200);
+
+      if (tag_seed_cred[fresh] != 0) begin
+        stray++;
+        $display("abort before START, k=%0d: %0d seed credits under tag %0d", k,
+                 tag_seed_cred[fresh], fresh);
+      end
+      if (tag_seed_cred[tag] > tag_seed_sent[tag]) begin
+        excess++;
+        $display("abort before START, k=%0d: %0d seed credits under tag %0d for %0d SEED words",
+                 k, tag_seed_cred[tag], tag, tag_seed_sent[tag]);
+      end
+
+      send(DN_ABORT, fresh, '0);
+      eng_cycles(100);
+      aborted_count = 0;
+    end
+
     check(stray == 0, "no seed credit under a tag that was sent no SEED word");
     check(excess == 0, "seed credits of a session never exceed its SEED words");
     check(!clamp && !part_reset && !quiesce_req, "partition returned");
