@@ -148,4 +148,8 @@ able to meet at any point.
 The seed memory is two 256 x 64 macros and the mask memory one 64 x 256 macro,
 both behind ``lhs_ram_sp``. The signature buffer and the link FIFOs are flops.
 The datapath of an idle engine is clock-gated by ``lhs_clk_gate``, while the
-link ends, ``lhs_iso`` and the debug segment stay clocked.
+link ends, ``lhs_iso`` and the debug segment stay clocked. The gate closes only
+once no seed read or seed credit is in flight, because the link, which stays
+clocked, would otherwise read a credit pulse held by the stopped clock. The
+assertion ``a_gate_stops_quiet`` checks that every such pulse of the datapath is
+low while the gate is closed.

@@ -136,7 +136,11 @@ seed, then its mask PRPG seed).
 DP-9
   The words of the next pattern are read from the ring into a prefetch register
   as soon as they have arrived. Each word read returns one seed credit, so the
-  512 credits of a session (MEM-5) never overfill the ring.
+  512 credits of a session (MEM-5) never overfill the ring. A credit is sent
+  under the tag of the session whose word was read. A credit for a word read
+  after its session has ended, or after the first CONFIG word of the next
+  session, is not sent. A session is therefore never sent more seed credits than
+  it sent SEED words.
 
 DP-10
   The engine starts a reseeded pattern load only when the prefetch register holds
@@ -217,7 +221,7 @@ DP-19
   The snapshot of window ``w`` is compared with the ``w``-th EXPECTED word of the
   session. Snapshots and expected words are paired in order, whichever arrives
   first, and wait in one buffer of 32 entries. Each comparison returns one
-  expected credit.
+  expected credit, under the same rule of tags as the seed credits (DP-9).
 
 DP-20
   The engine does not start a load whose unload closes a window while 32
