@@ -523,7 +523,7 @@ module lhs_eng
   // Gated pulses read by the link and the sequencer are all low while the
   // datapath clock is stopped, so none is held over to the next session. The
   // clock controller's rate point is left out, because it is high in every
-  // idle cycle and only the link's confirmation queue reads it.
+  // idle cycle and its readers act on it only while a session runs.
   `LHS_ASSERT(a_gate_stops_quiet,
               !dp_open |-> !seed_busy && !exp_credit && !occ_busy && !take && !period_end, clk_i,
               rst_n)
