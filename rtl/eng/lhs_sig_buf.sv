@@ -40,14 +40,24 @@ module lhs_sig_buf
   // Entries hold either snapshots waiting for their expected values or
   // expected values waiting for their snapshots, never both, because a pair
   // is compared as soon as both halves exist.
-  logic [    MISR_W-1:0] entry_q     [SIG_DEPTH];
+  logic [    MISR_W-1:0] entry_q        [SIG_DEPTH];
   logic [SIG_ADDR_W-1:0] head_q;
   logic [SIG_ADDR_W-1:0] tail_q;
   logic [   COUNT_W-1:0] count_q;
   logic                  holds_exp_q;
+  logic                  snap_waiting_q;
+  logic                  exp_waiting_q;
   logic [    MISR_W-1:0] head_data;
 
-  assign head_data = entry_q[head_q];
+  // A stored word is written into its entry one cycle later from the write
+  // stage, so the link decode and the pairing never reach the 2,048 entry
+  // flops. A head read in that cycle takes the word from the write stage.
+  logic                  write_q;
+  logic [SIG_ADDR_W-1:0] write_index_q;
+  logic [    MISR_W-1:0] write_data_q;
+  logic                  bypass_q;
+
+  assign head_data = bypass_q ? write_data_q : entry_q[head_q];
 
   // ===========================================================================
   // Pairing
@@ -61,25 +71,26 @@ module lhs_sig_buf
   logic [MISR_W-1:0] store_data;
   logic              store_exp;
 
-  assign snap_waiting = !holds_exp_q && (count_q != '0);
-  assign exp_waiting  = holds_exp_q && (count_q != '0);
+  // The waiting flags are registered from the next count, so the store
+  // data select starts from flops and not from a decode of the count.
+  assign snap_waiting = snap_waiting_q;
+  assign exp_waiting  = exp_waiting_q;
+
+  // A stored word is an expected value exactly when one arrives and no
+  // snapshot waits for it
+  assign store_data   = (exp_valid_i && !snap_waiting) ? exp_data_i : push_data_i;
 
   always_comb begin
-    compare    = 1'b0;
-    pop        = 1'b0;
-    store      = 1'b0;
-    store_data = push_data_i;
-    store_exp  = holds_exp_q;
+    compare   = 1'b0;
+    pop       = 1'b0;
+    store     = 1'b0;
+    store_exp = holds_exp_q;
 
     if (push_i && exp_valid_i) begin
       compare = 1'b1;
-      if (snap_waiting) begin
+      if (snap_waiting || exp_waiting) begin
         pop   = 1'b1;
         store = 1'b1;
-      end else if (exp_waiting) begin
-        pop        = 1'b1;
-        store      = 1'b1;
-        store_data = exp_data_i;
       end
     end else if (push_i) begin
       if (exp_waiting) begin
@@ -94,12 +105,15 @@ module lhs_sig_buf
         compare = 1'b1;
         pop     = 1'b1;
       end else begin
-        store      = 1'b1;
-        store_data = exp_data_i;
-        store_exp  = 1'b1;
+        store     = 1'b1;
+        store_exp = 1'b1;
       end
     end
   end
+
+  logic [SIG_ADDR_W-1:0] head_next;
+
+  assign head_next = pop ? head_q + 1'b1 : head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,15 +121,19 @@ module lhs_sig_buf
       tail_q      <= '0;
       count_q     <= '0;
       holds_exp_q <= 1'b0;
+      write_q     <= 1'b0;
+      bypass_q    <= 1'b0;
     end else if (clear_i) begin
       head_q      <= '0;
       tail_q      <= '0;
       count_q     <= '0;
       holds_exp_q <= 1'b0;
+      write_q     <= 1'b0;
+      bypass_q    <= 1'b0;
     end else begin
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
+      write_q  <= store;
+      bypass_q <= store && (tail_q == head_next);
+      head_q   <= head_next;
       if (store) begin
         tail_q      <= tail_q + 1'b1;
         holds_exp_q <= store_exp;
@@ -131,7 +149,11 @@ module lhs_sig_buf
   // Storage is data only and needs no reset
   always_ff @(posedge clk_i) begin
     if (store) begin
-      entry_q[tail_q] <= store_data;
+      write_index_q <= tail_q;
+      write_data_q  <= store_data;
+    end
+    if (write_q) begin
+      entry_q[write_index_q] <= write_data_q;
     end
   end
 
@@ -222,16 +244,22 @@ module lhs_sig_buf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= 1'b0;
-      final_q    <= 1'b0;
-      full_q     <= 1'b0;
-      done_q     <= 1'b0;
+      snap_waiting_q <= 1'b0;
+      exp_waiting_q  <= 1'b0;
+      reserved_q     <= 1'b0;
+      final_q        <= 1'b0;
+      full_q         <= 1'b0;
+      done_q         <= 1'b0;
     end else if (clear_i) begin
-      reserved_q <= 1'b0;
-      final_q    <= 1'b0;
-      full_q     <= 1'b0;
-      done_q     <= 1'b0;
+      snap_waiting_q <= 1'b0;
+      exp_waiting_q  <= 1'b0;
+      reserved_q     <= 1'b0;
+      final_q        <= 1'b0;
+      full_q         <= 1'b0;
+      done_q         <= 1'b0;
     end else begin
+      snap_waiting_q <= !holds_exp_next && (count_next != '0);
+      exp_waiting_q  <= holds_exp_next && (count_next != '0);
       if (reserve_i) begin
         reserved_q <= 1'b1;
       end else if (push_i) begin
@@ -261,6 +289,8 @@ module lhs_sig_buf
               clk_i, rst_ni)
   `LHS_ASSERT(a_no_exp_overflow, exp_valid_i && !compare |-> count_q < COUNT_W'(SIG_DEPTH) || pop,
               clk_i, rst_ni)
+  `LHS_ASSERT(a_snap_waiting, snap_waiting_q == (!holds_exp_q && (count_q != '0)), clk_i, rst_ni)
+  `LHS_ASSERT(a_exp_waiting, exp_waiting_q == (holds_exp_q && (count_q != '0)), clk_i, rst_ni)
   `LHS_ASSERT(a_push_reserved, push_i |-> reserved_q, clk_i, rst_ni)
   `LHS_ASSERT(a_one_reservation, reserve_i |-> !reserved_q, clk_i, rst_ni)
   `LHS_ASSERT_KNOWN(a_status_known, {full_q, fail_q, done_q, credit_q}, clk_i, rst_ni)
