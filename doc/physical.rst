@@ -148,144 +148,326 @@ logs are written to ``build/syn/<block>`` and are not kept in the repository.
 Each block can also be run alone as ``make synth-<block>``.
 
 Slacks are given in two forms. The worst slack per clock is timed with ideal
-clocks and wires estimated by fan-out, before any repair. The layout estimate
-adds estimated wires, a clock tree and port buffers to the same netlist and
-gives one figure for the block. Engine paths came out 150 to 250 ps worse in
-the ``lhs_top`` runs than the same paths in the ``lhs_eng`` runs of the same
-RTL (for example the signature compare operands at +189.5 ps alone and
--50.5 ps in ``lhs_top``), so a block run alone does not show that a path
-meets its clock in ``lhs_top``.
+clocks and wires estimated from fan-out and the area of the design, before
+any repair. Nets with many sinks have no buffers at this point, because
+layout builds their trees. The layout estimate adds estimated wires, a clock
+tree and port buffers to the same netlist and gives one figure for the block.
+
+The same engine path comes out slower in ``lhs_top`` than in the block run of
+``lhs_eng``. Both runs use the same script, libraries, cells, effort and port
+environment, and each engine of ``lhs_top`` is a netlist of the same size as
+the block run (22,970 cells alone, about 22,830 per engine in ``lhs_top``),
+with no buffers on its wide nets in either run. The difference is the wire
+estimate. Synthesis estimates each wire from its fan-out and the area of the
+whole design, which is 30 times larger for ``lhs_top`` (196,207 um2 against
+6,558 um2), so each sink carries about 1.45 times the wire load. The
+following table shows this on the signature-buffer path ``count_q`` to
+``entry_q[1][16]`` of the RTL before the changes of section 7 (engine 13 in
+``lhs_top``), timed once with wires and once with the pin loads alone.
+
+================================  ==============  ==============
+Figure                            ``lhs_eng``     ``lhs_top``
+================================  ==============  ==============
+Arrival, pin loads alone          1,007.5 ps      1,073.0 ps
+Arrival with wires                1,482.8 ps      1,786.8 ps
+Slack                             +154.4 ps       -149.6 ps
+Net of 66 sinks: pins, wire       26.5, 20.1 fF   31.3, 29.2 fF
+Net of one sink: pins, wire       0.52, 0.30 fF   0.52, 0.44 fF
+================================  ==============  ==============
+
+Of the 304 ps between the two runs, 238 ps come from the wires and 66 ps
+from the cells chosen. The path crosses five nets of 33 to 128 sinks, and
+every path through such nets loses in the same way, by 150 to 300 ps in
+``lhs_top``. A block run alone therefore does not show that a path meets
+its clock in ``lhs_top``. The synthesis settings are correct for all three
+runs and were not changed. The changes of section 7 take the wide nets off
+the late paths instead.
 
 6 Results
 =========
 
-The following table gives the results of ``make synth`` on the RTL before
-the token manager was rebuilt around shared pricing units and a rolling ramp
-window, and before the link clears were moved onto each side's own clock.
-The run times were taken on a shared machine with 4 threads.
+The following table gives the results of ``make synth`` before and after
+the changes of section 7. The RTL before is the one on which the earlier
+figures of this document were taken, and the RTL after is that of this
+release with every change of section 7. The run times were taken on a
+shared machine with 4 threads.
 
-=========================  ===========  ============  ==============
-Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
-=========================  ===========  ============  ==============
-Cells                      22,939       265,050       815,545
-Registers                  6,122        51,023        197,935
-SRAM macros                3            0             72
-Area (um2)                 6,551.5      40,838.1      198,608.7
-Worst slack ``clk`` (ps)   +164.4       +25.2         -151.3
-Worst slack partition      (``clk``)    none          -89.6 to
-clocks (ps)                                           +183.6
-Worst slack ``tck`` (ps)   11,060.7     1,875.1       9,445.7
-Total negative slack (ps)  0            0             -128,025.5
-Failing endpoints          0            0             4,630
-Layout estimate            met by 53    met by 9 ps   met by 3 ps
-                           ps
-Run time                   7 s          129 s         544 s
-=========================  ===========  ============  ==============
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 12 13 13 12 13
 
-The engine and the central controller meet their clocks in their block
-runs. In ``lhs_top`` 5 of the 24 partition clocks have negative slack, with
-the worst at ``part_clk_0``, and the central clock has negative slack on
-APB read paths of ``lhs_regs``. The engines share their RTL and differ only
-in ``PART``, so the spread between the partition clocks comes from the
-synthesis of each copy. No path between the central clock and a partition
-clock is under 0 ps. ``lhs_top`` is therefore not signed off at synthesis.
+   * - Result
+     - ``lhs_eng`` before
+     - ``lhs_eng`` after
+     - ``lhs_core`` before
+     - ``lhs_core`` after
+     - ``lhs_top`` before
+     - ``lhs_top`` after
+   * - Cells
+     - 22,970
+     - 23,241
+     - 248,962
+     - 248,317
+     - 796,889
+     - 804,446
+   * - Registers
+     - 6,136
+     - 6,212
+     - 50,355
+     - 50,399
+     - 197,603
+     - 199,466
+   * - Area (um2)
+     - 6,557.7
+     - 6,594.7
+     - 38,578.2
+     - 38,531.6
+     - 196,207.0
+     - 197,258.2
+   * - Worst slack ``clk`` (ps)
+     - +154.4
+     - +109.9
+     - +47.5
+     - +341.5
+     - -152.2
+     - +60.8
+   * - Worst slack of the partition clocks (ps)
+     - (``clk``)
+     - (``clk``)
+     - none
+     - none
+     - -149.6 to +238.0
+     - +52.8 to +309.2
+   * - Partition clocks below 0 ps
+     - \-
+     - \-
+     - \-
+     - \-
+     - 8 of 24
+     - 0 of 24
+   * - Worst slack ``tck`` (ps)
+     - +11,255.8
+     - +11,111.3
+     - +1,875.2
+     - +1,875.2
+     - +9,470.6
+     - +9,272.7
+   * - Total negative slack (ps)
+     - 0
+     - 0
+     - 0
+     - 0
+     - -885,993.0
+     - 0
+   * - Failing endpoints
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5,000 or more
+     - 0
+   * - Layout estimate
+     - met by 45 ps
+     - met by 78 ps
+     - met by 78 ps
+     - met by 27 ps
+     - met by 14 ps
+     - met by 31 ps
+   * - Run time
+     - 5 s
+     - 8 s
+     - 117 s
+     - 122 s
+     - 421 s
+     - 291 s
 
-The final RTL was synthesized again with ``make synth-lhs_eng synth-lhs_core``
-and ``make synth-lhs_top``. The following table gives those results.
-
-=========================  ===========  ============  ==============
-Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
-=========================  ===========  ============  ==============
-Cells                      22,970       248,962       796,889
-Registers                  6,136        50,355        197,603
-Worst slack ``clk`` (ps)   +154.4       +47.5         -152.2
-Worst slack partition      (``clk``)    none          -149.6 to
-clocks (ps)                                           +238.0
-Worst slack ``tck`` (ps)   11,255.8     1,875.2       9,470.6
-Layout estimate            met by 45    met by 78 ps  met by 14 ps
-                           ps
-=========================  ===========  ============  ==============
-
-In the final ``lhs_top`` run 8 of the 24 partition clocks and the central
-clock have negative slack, so ``lhs_top`` is not signed off at synthesis.
-The paths of section 7 were taken from the earlier runs.
+Every clock of every block now has positive slack, so ``lhs_top`` is
+signed off at synthesis. The smallest margin is 52.8 ps, at ``part_clk_18``.
+The spread between the partition clocks of ``lhs_top`` comes from the
+synthesis of each copy, because the engines share their RTL and differ only
+in ``PART``. The report of ``lhs_top`` lists only its 5,000 worst endpoints,
+so the failing endpoints before the changes are given as a lower bound.
 
 7 Failing and near-failing paths
 ================================
 
 The following table lists every group of endpoints with less than 100 ps of
-slack in the block runs, and with less than 0 ps in the ``lhs_top`` run,
-worst first. A dash means that the group was not under that limit in that
-run. Names in ``lhs_top`` carry the prefix ``u_core.`` or
-``g_eng[p].u_eng.``.
+slack in the runs of section 6, worst first. A dash means that the group was
+not under that limit in that run, and "not listed" that the group was not
+among the 5,000 endpoints that the ``lhs_top`` report lists. Names in
+``lhs_top`` carry the prefix ``u_core.`` or ``g_eng[p].u_eng.``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 34 14 13 13
+   :widths: 22 26 10 10 10 10 12
 
    * - Start
      - End
+     - Block before (ps)
+     - ``lhs_top`` before (ps)
+     - Block after (ps)
+     - ``lhs_top`` after (ps)
      - Unit
-     - Block run (ps)
-     - ``lhs_top`` (ps)
-   * - ``penable_i``
-     - ``u_regs.tap_rdata_q``
-     - ``lhs_regs``
-     - \-
-     - -151.3
    * - ``penable_i``
      - ``u_regs.prdata_q``
-     - ``lhs_regs``
+     - +47.5
+     - not listed
      - \-
-     - -122.5
+     - \-
+     - ``lhs_regs``
    * - ``penable_i``
-     - ``u_regs.u_cmd_queue.cmd_q``
+     - ``u_regs.tap_rdata_q``
+     - +72.1
+     - not listed
+     - \-
+     - \-
      - ``lhs_regs``
+   * - ``u_dma.u_buf.read_err_part_o``
+     - ``u_dma.u_rd.g_stream[p].u_stream.seed_credit_q``
      - \-
-     - -6.2
-   * - ``u_pwr.u_budget.level_q``
-     - ``u_pwr.held_q``
-     - ``lhs_pwr``
-     - +25.2
+     - -152.2
      - \-
-   * - ``u_pwr.g_price[*].u_next.cost_o``
-     - ``u_pwr.allow_q``
-     - ``lhs_pwr``
-     - +37.4
      - \-
-   * - ``u_pwr.window_q``
-     - ``u_pwr.allow_q``
-     - ``lhs_pwr``
-     - \-
-     - -47.6
+     - ``lhs_dma``
    * - ``u_resp.u_sig_buf.count_q``
      - ``u_resp.u_sig_buf.entry_q``
-     - ``lhs_resp``
      - \-
-     - -89.6
+     - -149.6
+     - \-
+     - \-
+     - ``lhs_resp``
+   * - ``penable_i``
+     - ``u_regs.u_cmd_queue.cmd_q``
+     - \-
+     - -122.4
+     - \-
+     - \-
+     - ``lhs_regs``
+   * - ``penable_i``
+     - ``u_regs.u_cmd_queue.older_q``
+     - \-
+     - -122.3
+     - \-
+     - \-
+     - ``lhs_regs``
+   * - ``u_resp.u_sig_buf.count_q``
+     - ``u_resp.u_sig_buf.tail_q``
+     - \-
+     - -95.0
+     - \-
+     - \-
+     - ``lhs_resp``
    * - ``u_resp.u_sig_buf.count_q``
      - ``u_resp.u_sig_buf.full_q``
-     - ``lhs_resp``
      - \-
-     - -25.6
+     - -80.3
+     - \-
+     - \-
+     - ``lhs_resp``
+   * - ``u_link.msg_q``
+     - ``u_resp.u_sig_buf.full_q``
+     - \-
+     - not listed
+     - \-
+     - +52.8
+     - ``lhs_eng``, ``lhs_resp``
    * - ``u_occ.mode_q``
      - ``u_stim.prpg_q``
-     - ``lhs_occ``, ``lhs_stim``
      - \-
-     - -19.6
+     - not listed
+     - \-
+     - +53.3
+     - ``lhs_occ``, ``lhs_stim``
+   * - ``u_link.conf_head_q``
+     - ``u_link.u_up.mem_q``
+     - \-
+     - not listed
+     - \-
+     - +55.1
+     - ``lhs_eng``
+   * - ``u_regs.apb_slot_q``
+     - ``u_regs.u_cmd_queue.merged_q``
+     - \-
+     - \-
+     - \-
+     - +60.8
+     - ``lhs_regs``
 
-The block run of ``lhs_eng`` has no endpoint under 100 ps. The
-``lhs_sig_buf`` paths write the 32 x 64 signature buffer, whose 2,048 flops
-take their enable from the pairing decode of the buffer count. They were at
-+37.8 ps and +18.4 ps in the two earlier ``lhs_top`` runs and are the
-largest engine miss left. The fix must take the pairing decode off these
-enables, for example by writing the tail entry in every cycle in which the
-buffer has a free entry and treating a store into a full buffer, which comes
-only with a pop, apart. It is not made yet.
+The four groups left under 100 ps all keep more than 50 ps. The clock
+controller's mode into the PRPG (``u_occ.mode_q`` to ``u_stim.prpg_q``) was
+not changed. It passes the take and the select nets of the PRPG registers,
+and it kept positive slack in every run.
 
-The engine and central paths of the earlier runs were removed in the RTL, by
-registering a decode one cycle earlier or by moving a late select behind an
-adder. The following table lists each change.
+The changes below removed the failing paths. Each row gives the path as it
+first failed in ``make synth``, including those that showed only after an
+earlier change of the table had removed the path in front of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Path
+     - Cause
+     - Change
+   * - ``penable_i`` to ``u_regs.u_cmd_queue.cmd_q`` and ``older_q``
+       (``lhs_top`` -122.4 ps)
+     - The execution enable came from ``penable_i``, which arrives at 40% of
+       the period, and drove the read select, the write checks, the queue
+       push and every register write.
+     - The execution is known from flops, because the cycle after a setup
+       cycle is always the first access cycle (``apb_slot_q``). After reset
+       a registered copy of ``psel_i`` from the last cycle of reset marks a
+       held transfer (REG-2). The read mux takes the staged address.
+       Assertion ``a_apb_exec`` checks the execution against the APB inputs.
+   * - ``u_resp.u_sig_buf.count_q`` to ``entry_q``, ``tail_q``, ``full_q``
+       and ``done_q`` (``lhs_top`` -149.6 ps)
+     - The pairing decoded the buffer count, and its store enable and data
+       select fanned out to the 2,048 entry flops.
+     - The snapshot and expected waiting flags are registered from the next
+       count (assertions ``a_snap_waiting`` and ``a_exp_waiting``).
+   * - ``u_link.load_q`` and ``u_resp.u_sig_buf.snap_waiting_q`` to
+       ``entry_q`` (``lhs_top`` -82.3 ps after the change above)
+     - The EXPECTED strobe from the link decode and the store data select
+       still reached the entry flops.
+     - A stored word is written into its entry one cycle later from a write
+       stage of 71 flops. A head read in that cycle takes the word from the
+       write stage (``bypass_q``). Unit test ``sig_buf`` covers that read.
+   * - ``u_dma.u_buf.read_err_part_o`` to
+       ``u_dma.u_rd.g_stream[p].u_stream.seed_credit_q`` (``lhs_top``
+       -152.2 ps)
+     - Each of the 24 streams compared the failing partition number in front
+       of the round-robin arbitration, whose issue then selects the credit
+       update.
+     - The read buffer registers the read error as one bit per partition
+       (``read_err_hot_o``).
+   * - ``u_dma.u_rd.last_grant_q`` to the same (``lhs_top`` -43.5 ps after
+       the change above)
+     - The arbitration started with a compare of every partition with the
+       last grant.
+     - The partitions after the last grant are kept as a registered mask
+       (``after_last_q``).
+   * - ``u_link.load_q`` to ``u_ctrl.cycles_q`` (``lhs_eng`` +76.3 ps
+       after the changes above)
+     - Every strobe from the link to the engine was gated by the inverted
+       load pulse, a net of 49 sinks that also drives the datapath load.
+     - The live flag of the receive register is registered from the next
+       state (``msg_live_q``, assertion ``a_msg_live``).
+   * - ``u_link.cfg_q`` and ``u_stim.u_ring.count_q`` to ``u_link.msg_q``
+       (``lhs_top`` -61.4 ps after the change above)
+     - The seed ring decoded its fill, its count and the prefetch depth into
+       the read request, which gates the write ready that the link dispatch
+       waits for. The dispatch loads the 83-bit receive register.
+     - The read request is registered from the next fill and count for both
+       prefetch depths, and the depth of the session only selects
+       (assertion ``a_read_request``).
+
+None of these changes moves a transfer at a port. APB transfers keep
+exactly one wait state, the signature buffer reports full and compares in
+the same cycles as before, and the DMA grants the same partition in the
+same cycle.
+
+The engine and central paths of earlier runs were removed in the RTL by the
+changes below.
 
 .. list-table::
    :header-rows: 1
@@ -349,34 +531,40 @@ adder. The following table lists each change.
 ``make synth-units`` synthesizes ``lhs_core`` with its units kept apart and
 counts the cells and registers of each. The netlist of this run is for the
 count alone, and the totals are a little above those of the flat run. The
-following table gives the counts before the changes of section 7 and the
-result trimming below, and after them. A unit with 24 places has one
-instance per partition, and its figures are the sum of all 24.
+following table gives the counts on the RTL before and after the changes of
+section 7. A unit with 24 places has one instance per partition, and its
+figures are the sum of all 24.
 
 ===================  ======  ========  =========  ========  =========
 Unit                 Places  Cells     Registers  Cells     Registers
                              before    before     after     after
 ===================  ======  ========  =========  ========  =========
-``lhs_pwr``          1       101,438   13,642     101,623   13,642
-``lhs_sess_row``     24      41,681    10,104     40,114    9,552
-``lhs_sess_link``    24      34,154    8,688      34,106    8,688
-``lhs_dma_stream``   24      23,730    4,824      23,548    4,824
-``lhs_sched``        1       17,289    1,489      17,041    1,489
-``lhs_dma_buf``      1       16,910    4,522      16,946    4,522
-``lhs_regs``         1       14,072    2,772      14,127    2,772
-``lhs_sess_check``   1       8,866     2,105      8,865     2,105
-``lhs_cmd_queue``    1       7,914     1,731      7,896     1,731
-``lhs_sess``         1       5,111     357        4,496     316
-``lhs_log``          1       2,401     707        2,283     666
-``lhs_tap``          1       1,130     314        1,136     314
-``lhs_dma_rd``       1       1,024     77         1,060     77
-``lhs_dma_wr``       1       881       290        879       290
-``lhs_dma``          1       506       48         504       48
-``lhs_core`` glue    1       287       4          288       4
-Total                        277,394   51,674     274,912   51,040
+``lhs_pwr``          1       85,009    12,762     84,957    12,762
+``lhs_sess_row``     24      40,357    9,552      39,940    9,552
+``lhs_sess_link``    24      35,030    8,976      35,040    8,976
+``lhs_dma_stream``   24      23,155    4,824      23,131    4,824
+``lhs_dma_buf``      1       16,922    4,522      16,983    4,546
+``lhs_sched``        1       14,977    1,411      14,935    1,411
+``lhs_regs``         1       14,216    2,773      13,582    2,775
+``lhs_sess_check``   1       8,916     2,105      8,975     2,105
+``lhs_cmd_queue``    1       7,913     1,731      8,051     1,731
+``lhs_sess``         1       4,500     316        4,503     316
+``lhs_log``          1       2,272     666        2,279     666
+``lhs_tap``          1       1,175     317        1,153     317
+``lhs_dma_rd``       1       1,056     77         1,032     95
+``lhs_dma_wr``       1       880       290        881       290
+``lhs_dma``          1       475       48         452       48
+``lhs_core`` glue    1       188       4          182       4
+Total                        257,041   50,374     256,076   50,418
 ===================  ======  ========  =========  ========  =========
 
-The token manager holds 37% of the cells and 27% of the registers, most of
+The changes of section 7 add 24 registers to ``lhs_dma_buf`` for the one-hot
+read error, 18 to ``lhs_dma_rd`` for the grant mask and 2 to ``lhs_regs``
+for the execution flags. ``lhs_regs`` lost 634 cells, because the read mux
+and the write checks now decode one address. The other units changed only
+by the spread of synthesis.
+
+The token manager holds 33% of the cells and 25% of the registers, most of
 them in its pricing pipelines (``lhs_pwr_price``) and in the pipeline of its
 cut solver (``lhs_pwr_solve``). The per-partition state that the
 architecture places in the central controller makes up most of the rest:
@@ -386,13 +574,7 @@ stream states with their three address pointers and counts.
 
 No register array of the units above is larger than 4,096 bits, so none maps
 to an SRAM macro. The largest is the read buffer of ``lhs_dma_buf`` at
-exactly 4,096 bits. The session rows kept the 41 reserved bits of each
-engine's result words, which the record defines as 0, and now store only the
-fields that the record takes from the engine (the tag and partition bits were
-already unread). This removes 984 registers from the rows and 41 from each
-later copy of the record in ``lhs_sess`` and ``lhs_log``. The rows now also
-register the engine's credit count before adding it (18 flops per row, 432 in
-all), so the rows fell by 552 registers.
+exactly 4,096 bits.
 
 9 Layout
 ========
