@@ -150,7 +150,6 @@ class lhs_env;
     apb.idle();
     pwr.idle();
     tap.idle();
-    sys.test_en     = 1'b0;
     sys.part_clk_en = '1;
     fork
       axi.run();
@@ -211,19 +210,25 @@ class lhs_env;
   // Resets
   // ===========================================================================
 
-  // Every reset input falls from 1, so an asynchronous reset also acts on a
-  // design that starts from a random two-state value.
+  // The resets are asserted from time zero in scan mode (lhs_sys_if). Each
+  // then rises for a few picoseconds and falls again, so a simulator that
+  // makes no edge at time zero still sees every asynchronous reset fall. Scan
+  // mode ends with the resets asserted, at least 900 ps before the first
+  // rising edge of any clock.
   task power_on_reset();
     sys.rst_n      = 1'b1;
+    sys.trst_n     = 1'b1;
+    tap.vif.trst_n = 1'b1;
     sys.part_rst_n = '1;
     sys.part_por_n = '1;
-    tap.vif.trst_n = 1'b1;
-    #(5);
+    #(4);
     sys.rst_n      = 1'b0;
     sys.trst_n     = 1'b0;
     tap.vif.trst_n = 1'b0;
     sys.part_rst_n = '0;
     sys.part_por_n = '0;
+    #(4);
+    sys.test_en = 1'b0;
     repeat (10) @(posedge sys.clk_i);
     #(211);
     tap.vif.trst_n <= 1'b1;

@@ -18,12 +18,18 @@ interface lhs_sys_if
   timeunit 1ps;
   timeprecision 1ps;
 
-  logic                rst_n;
-  logic                trst_n;
-  logic                test_en;
-  logic [NUM_PART-1:0] part_rst_n;
-  logic [NUM_PART-1:0] part_por_n;
-  logic [NUM_PART-1:0] part_clk_en;
+  // Every reset is asserted from time zero, in scan mode. A simulator that
+  // starts from a random state gives every clock a rising edge at time zero,
+  // before any reset has acted. Scan mode takes the reset pins straight past
+  // the reset synchronizers, so the design's assertions see their resets
+  // asserted at that edge. The environment leaves scan mode before the first
+  // real clock edge.
+  logic                rst_n       = 1'b0;
+  logic                trst_n      = 1'b0;
+  logic                test_en     = 1'b1;
+  logic [NUM_PART-1:0] part_rst_n  = '0;
+  logic [NUM_PART-1:0] part_por_n  = '0;
+  logic [NUM_PART-1:0] part_clk_en = '1;
 endinterface
 
 // =============================================================================
@@ -51,6 +57,11 @@ interface lhs_apb_if
   logic [APB_DATA_W-1:0]   prdata;
   logic                    pslverr;
 
+  // The checks skip the simulator's time-zero edge, which comes before any
+  // reset has acted (see lhs_sys_if)
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
   // rst_ni as sampled at the last clock edge. Read in the active region of an
   // edge, it gives the value sampled at the edge before (REG-2).
   logic                    rst_q;
@@ -58,7 +69,7 @@ interface lhs_apb_if
 
   // No completion while the central domain is in reset
   property p_no_ready_in_reset;
-    @(posedge clk_i) !rst_ni |-> !pready;
+    @(posedge clk_i) disable iff (!started) !rst_ni |-> !pready;
   endproperty
   a_no_ready_in_reset: assert property (p_no_ready_in_reset)
     else tb_error("RST-1: pready_o high while rst_ni is low");
@@ -120,9 +131,15 @@ interface lhs_axi_if
   logic                  rvalid;
   logic                  rready;
 
+  // The checks skip the simulator's time-zero edge, which comes before any
+  // reset has acted (see lhs_sys_if)
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
   // Valids low in reset
   property p_quiet_in_reset;
-    @(posedge clk_i) !rst_ni |-> !(awvalid || wvalid || arvalid || bready || rready);
+    @(posedge clk_i) disable iff (!started)
+      !rst_ni |-> !(awvalid || wvalid || arvalid || bready || rready);
   endproperty
   a_quiet_in_reset: assert property (p_quiet_in_reset)
     else tb_error("RST-1: AXI valid or ready high while rst_ni is low");
@@ -242,8 +259,13 @@ interface lhs_ras_if
   logic     irq;
   logic     fault;
 
+  // The checks skip the simulator's time-zero edge, which comes before any
+  // reset has acted (see lhs_sys_if)
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
   property p_ras_quiet_in_reset;
-    @(posedge clk_i) !rst_ni |-> !(valid || irq || fault);
+    @(posedge clk_i) disable iff (!started) !rst_ni |-> !(valid || irq || fault);
   endproperty
   a_ras_quiet_in_reset: assert property (p_ras_quiet_in_reset)
     else tb_error("RST-1: ras_valid_o, irq_o or fault_o high while rst_ni is low");
@@ -268,7 +290,7 @@ interface lhs_tap_if
   timeunit 1ps;
   timeprecision 1ps;
 
-  logic trst_n;
+  logic trst_n = 1'b0;
   logic tms;
   logic tdi;
   logic tdo;
@@ -301,9 +323,14 @@ interface lhs_part_if
   logic [NUM_CHAINS-1:0] chain_in;
   logic [NUM_CHAINS-1:0] chain_out;
 
+  // The checks skip the simulator's time-zero edge, which comes before any
+  // reset has acted (see lhs_sys_if)
+  bit started = 1'b0;
+  initial #1 started = 1'b1;
+
   // Scan only while quiesced and clamped
   property p_scan_isolated;
-    @(posedge clk_i) (scan_en || capture_full || capture_half)
+    @(posedge clk_i) disable iff (!started) (scan_en || capture_full || capture_half)
       |-> (quiesce_req && quiesce_ack && clamp && !part_reset);
   endproperty
   a_scan_isolated: assert property (p_scan_isolated)
@@ -311,21 +338,22 @@ interface lhs_part_if
 
   // PAR-14: never scan enable with a capture enable
   property p_no_scan_capture;
-    @(posedge clk_i) !(scan_en && (capture_full || capture_half));
+    @(posedge clk_i) disable iff (!started) !(scan_en && (capture_full || capture_half));
   endproperty
   a_no_scan_capture: assert property (p_no_scan_capture)
     else tb_error("PAR-14: scan enable high together with a capture enable");
 
   // Shift enables only inside a shift period
   property p_shift_in_period;
-    @(posedge clk_i) (|shift_en) |-> scan_en;
+    @(posedge clk_i) disable iff (!started) (|shift_en) |-> scan_en;
   endproperty
   a_shift_in_period: assert property (p_shift_in_period)
     else tb_error("PAR: shift enable high while scan enable is low");
 
   // Engine or power-on reset drops every enable
   property p_quiet_in_reset;
-    @(posedge clk_i) (!rst_n || !por_n) |-> !(scan_en || (|shift_en) || capture_full || capture_half);
+    @(posedge clk_i) disable iff (!started)
+      (!rst_n || !por_n) |-> !(scan_en || (|shift_en) || capture_full || capture_half);
   endproperty
   a_quiet_in_reset: assert property (p_quiet_in_reset)
     else tb_error("PAR-8: scan or clock enable high while the engine is in reset");
@@ -350,7 +378,7 @@ interface lhs_part_if
     else tb_error("PAR-5: clamp dropped while reset or scan enable is high");
 
   property p_por_outputs;
-    @(posedge clk_i) !por_n |-> !(quiesce_req || clamp || part_reset);
+    @(posedge clk_i) disable iff (!started) !por_n |-> !(quiesce_req || clamp || part_reset);
   endproperty
   a_por_outputs: assert property (p_por_outputs)
     else tb_error("PAR-9: partition sequencer outputs high in power-on reset");

@@ -31,13 +31,13 @@ module tb;
   localparam int unsigned TCK_HALF_PS  = 10000;
   localparam int unsigned PWR_HALF_PS  = 3571;
 
-  logic                clk;
-  logic                tck;
-  logic                pwr_clk;
-  logic [NUM_PART-1:0] part_clk;
+  // Clocks, low from time zero
+  logic                clk      = 1'b0;
+  logic                tck      = 1'b0;
+  logic                pwr_clk  = 1'b0;
+  logic [NUM_PART-1:0] part_clk = '0;
 
   initial begin
-    clk = 1'b0;
     forever #(CLK_HALF_PS) clk = ~clk;
   end
 
@@ -45,7 +45,6 @@ module tb;
   bit tck_remote;
 
   initial begin
-    tck = 1'b0;
     forever begin
       #(TCK_HALF_PS);
       if (!tck_remote) begin
@@ -55,7 +54,6 @@ module tb;
   end
 
   initial begin
-    pwr_clk = 1'b0;
     #(1234);
     forever #(PWR_HALF_PS) pwr_clk = ~pwr_clk;
   end
@@ -66,8 +64,7 @@ module tb;
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part_clk
     initial begin
       int unsigned half_ps;
-      half_ps     = 830 + ((p * 7) % 13);
-      part_clk[p] = 1'b0;
+      half_ps = 830 + ((p * 7) % 13);
       #(100 + p * 37);
       forever begin
         #(half_ps) part_clk[p] = 1'b1;
