@@ -795,6 +795,7 @@ class lhs_test_corner extends lhs_test_base;
   task run_reset_pwr_req();
     lhs_session  s;
     int unsigned edges;
+    int unsigned held;
     logic [NUM_PART-1:0] want;
     logic [31:0] v;
 
@@ -821,6 +822,29 @@ class lhs_test_corner extends lhs_test_base;
       end
     join
     after_reset(3'd5, "request raised in the reset");
+
+    // The power-controller model's own request, with a reset between its
+    // acknowledge and the fall of the request
+    held = env.pwr.resets_held;
+    fork
+      env.pwr.request(3'd4);
+      begin
+        wait_ack(1'b1, 40, "for the model's request", edges);
+        env.central_reset(8);
+        tb_check(env.pwr.vif.req === 1'b1,
+                 "RST-1: the power-controller model dropped its request in the central reset");
+        wait_ack(1'b1, 12, "after the central reset (model's request)", edges);
+      end
+    join
+    tb_check(env.pwr.resets_held == held + 1,
+             $sformatf("RST-1: the model saw %0d acknowledges taken by the reset, expected 1",
+                       env.pwr.resets_held - held));
+    tb_check(env.pwr.vif.ack === 1'b0 && env.pwr.level_acked == 3'd4,
+             $sformatf("RST-1: model request ended with ack %b and level %0d", env.pwr.vif.ack,
+                       env.pwr.level_acked));
+    env.apb.rd(lhs_env::R_BUDGET, v);
+    tb_check(v[30:28] == 3'd4 && v[25:16] == 10'd1023,
+             $sformatf("TOK-5: BUDGET %08h after the model's request held across the reset", v));
 
     // Cut pending while a session holds tokens
     setup();

@@ -24,6 +24,7 @@ class lhs_pwr_model;
   bit                 started;
   lhs_pwr_event       history[$];
   int unsigned        ack_timeout_cycles;
+  int unsigned        resets_held;
 
   function new(virtual lhs_pwr_if vif);
     this.vif                = vif;
@@ -55,22 +56,32 @@ class lhs_pwr_model;
     ev.prev_level = level_acked;
     ev.t_req      = $time;
     history.push_back(ev);
+
+    // The request drops only while the acknowledge is high. A central reset
+    // takes the acknowledge low under a held request (RST-1), and the request
+    // then stays up until the acknowledge rises again.
     n = 0;
-    while (vif.ack !== 1'b1) begin
-      @(posedge vif.clk_i);
-      n++;
-      if (n > ack_timeout_cycles) begin
+    forever begin
+      while (vif.ack !== 1'b1 && n <= ack_timeout_cycles) begin
+        @(posedge vif.clk_i);
+        n++;
+      end
+      if (vif.ack !== 1'b1) begin
         tb_error($sformatf("power controller: no acknowledge for level %0d", level));
         break;
       end
+      ev.t_ack    = $time;
+      ev.done     = 1'b1;
+      level_acked = level;
+      started     = 1'b1;
+      @(posedge vif.clk_i);
+      @(negedge vif.clk_c_i);
+      if (vif.ack === 1'b1) begin
+        break;
+      end
+      resets_held++;
     end
-    ev.t_ack    = $time;
-    ev.done     = 1'b1;
-    level_acked = level;
-    started     = 1'b1;
-    @(posedge vif.clk_i);
-    @(negedge vif.clk_c_i);
-    vif.req    <= 1'b0;
+    vif.req <= 1'b0;
     n = 0;
     while (vif.ack !== 1'b0) begin
       @(posedge vif.clk_i);
