@@ -834,6 +834,8 @@ class lhs_test_corner extends lhs_test_base;
         tb_check(env.pwr.vif.req === 1'b1,
                  "RST-1: the power-controller model dropped its request in the central reset");
         wait_ack(1'b1, 12, "after the central reset (model's request)", edges);
+        tb_info($sformatf("reset_pwr_req: model's request held, acknowledged %0d edges after the reset",
+                          edges));
       end
     join
     tb_check(env.pwr.resets_held == held + 1,
