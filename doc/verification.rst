@@ -295,7 +295,69 @@ top_reset_pwr_req       Central resets with the budget request held: before its 
                         acknowledge low at every edge of the reset and high within 12
                         edges after it, BUDGET.LEVEL the held level, partition held, a new
                         session afterwards
+top_soak                A long random run of every feature at once, in epochs                Every rule of the
+                        (section 3.1)                                                        checks above, RST-2 to
+                                                                                             RST-5, REG-7 to REG-18,
+                                                                                             SES-8 to SES-22, TAP-7,
+                                                                                             TAP-10
+top_flush_abort         Six software aborts, each in a random period of the flush of a       PAR-11, PAR-28, SES-13
+                        session of 100 cells: no chain input changes within a period up to
+                        the edge that stops the enables, record SOFTWARE_ABORT, partition
+                        held, RELEASE
 ======================  ===================================================================  ==========================
+
+3.1 Soak test
+-------------
+
+The soak test (``lhs_tb_soak.svh``) drives the top as a chip's software, power
+controller and debugger would, with every feature of the other tests mixed at
+random. Its seed is the simulator's (``+seed``), and ``+SOAK_CYCLES`` sets the
+length of the stimulus in central cycles (100,000 in the list). Each run picks 8
+to 14 partitions whose clocks run, random cost and budget tables, and then runs
+epochs of 10,000 to 30,000 central cycles. In an epoch the following threads run
+together.
+
+==================  ===============================================================
+Thread              Stimulus
+==================  ===============================================================
+Launcher            Up to 4 to 10 sessions outstanding, on random free partitions,
+                    with random descriptors (chains of 1 to 300 cells, every mode,
+                    mask source, capture order and dead-cycle count, reseeding,
+                    flush with and without a broken chain, X sources, a corrupted
+                    window), a second session queued behind a running one, bad
+                    descriptors, read errors on a descriptor, seed, mask or
+                    expected word, partitions that never or only late acknowledge
+                    their quiesce request, and pushes that must be refused
+Power controller    Requests at random times: level 0 (below most prices at
+                    divider 16) a third of the time, the others raises and cuts
+Software            Ring service, sometimes held for up to 15,000 cycles so that
+                    the ring fills, record write errors on ring slots, and reads
+                    of ACTIVE, QUEUE_STATUS and IRQ_STATUS
+Disturber           Software aborts, engine resets, engine and power-on resets
+                    together and the power-on reset alone, each on a partition
+                    with one session at a random point of it, and engine resets
+                    of idle partitions
+Committer           New base costs, mode factors, level budgets, cap and ramp
+                    step, committed in mid-traffic
+Debugger            REG_ACCESS traffic through the TAP with APB locked out, and a
+                    TAP reset with a write in flight
+Periodic timer      In some epochs one partition runs a template from its timer
+                    for one to four periods
+==================  ===============================================================
+
+An epoch ends quiet or with a central reset in mid-traffic. A quiet end
+restores the top budget, drains every record and checks the sticky causes of
+IRQ_STATUS and FAULT_STATUS exactly against the records, errors and resets of
+the epoch, ``irq_o`` and ``fault_o``, the RAS reports, RING_HEAD, ACTIVE and
+HELD, and the periodic count (records, merged and dropped triggers equal the
+expiries). A central reset checks the first access after it and every reset
+value, drops the outstanding sessions from the scoreboard, and requires HELD
+to show every partition that was in its quiesce wait or between clamp and reset
+pulse at the reset, and no partition that had nothing outstanding. After every
+record that did not end normally the partition is checked held or idle as its
+session's state at the abort or reset requires, and held partitions are
+released. Every record, signature, chain load and port check of section 2
+applies throughout.
 
 4 Cover points
 ==============

@@ -193,3 +193,33 @@ always @(posedge clk) begin
     end
   end
 end
+
+// =============================================================================
+// Report
+// =============================================================================
+
+// Share of the bins hit, per cover point, for +COVER_REPORT
+final begin
+  if ($test$plusargs("COVER_REPORT") && env != null) begin
+    $display("cover: cp_record_status %0.1f", cov_record.cp_record_status.get_coverage());
+    $display("cover: cp_capture_order %0.1f", cov_record.cp_capture_order.get_coverage());
+    $display("cover: cp_dead_before %0.1f", cov_record.cp_dead_before.get_coverage());
+    $display("cover: cp_dead_after %0.1f", cov_record.cp_dead_after.get_coverage());
+    $display("cover: cp_pause_point %0.1f", cov_pause.cp_pause_point.get_coverage());
+    $display("cover: cp_cut_action %0.1f", cov_cut.cp_cut_action.get_coverage());
+    $display("cover: cp_ring_full %0.1f", cov_ring.cp_ring_full.get_coverage());
+    $display("cover: cp_axi_error %0.1f", cov_axi.cp_axi_error.get_coverage());
+    $display("cover: cg_record.cp_status %0.1f", env.sb.cg_record.cp_status.get_coverage());
+    $display("cover: cg_record.cp_len %0.1f", env.sb.cg_record.cp_len.get_coverage());
+    $display("cover: cg_record.cp_order %0.1f", env.sb.cg_record.cp_order.get_coverage());
+    $display("cover: cg_record.cp_mode %0.1f", env.sb.cg_record.cp_mode.get_coverage());
+    $display("cover: cg_record.cp_mask %0.1f", env.sb.cg_record.cp_mask.get_coverage());
+    $display("cover: cg_record.cp_reseed %0.1f", env.sb.cg_record.cp_reseed.get_coverage());
+    $display("cover: cg_record.cp_flush %0.1f", env.sb.cg_record.cp_flush.get_coverage());
+    $display("cover: cg_record.cp_div %0.1f", env.sb.cg_record.cp_div.get_coverage());
+    $display("cover: cg_record.cp_stalls %0.1f", env.sb.cg_record.cp_stalls.get_coverage());
+    $display("cover: cg_record.cp_throttles %0.1f", env.sb.cg_record.cp_throttles.get_coverage());
+    $display("cover: cg_record.x_order_mode %0.1f", env.sb.cg_record.x_order_mode.get_coverage());
+    $display("cover: cg_record.x_mask_reseed %0.1f", env.sb.cg_record.x_mask_reseed.get_coverage());
+  end
+end

@@ -28,5 +28,6 @@ package lhs_tb_pkg;
   `include "lhs_tb_tests.svh"
   `include "lhs_tb_corner.svh"
   `include "lhs_tb_tests_cover.svh"
+  `include "lhs_tb_soak.svh"
 
 endpackage

@@ -87,6 +87,8 @@ class lhs_test_base;
       "tap_error",
       "debug_prpg",
       "reset_pwr_req":  begin t_corner = new(env, name); return t_corner; end
+      "soak",
+      "flush_abort":    return lhs_soak_test(name, env);
       default:          return lhs_cover_test(name, env);
     endcase
   endfunction
