@@ -329,7 +329,7 @@ Launcher            Up to 4 to 10 sessions outstanding, on random free partition
                     expected word, partitions that never or only late acknowledge
                     their quiesce request, and pushes that must be refused
 Power controller    Requests at random times: level 0 (below most prices at
-                    divider 16) a third of the time, the others raises and cuts
+                    divider 16) two times in five, the others raises and cuts
 Software            Ring service, sometimes held for up to 15,000 cycles so that
                     the ring fills, record write errors on ring slots, and reads
                     of ACTIVE, QUEUE_STATUS and IRQ_STATUS

@@ -533,7 +533,7 @@ class lhs_test_soak extends lhs_test_base;
   // Power controller
   // ===========================================================================
 
-  // Raises and cuts at random times. A third of the requests go to level 0,
+  // Raises and cuts at random times. Two in five requests go to level 0,
   // which lies below the divider-16 price of most sessions.
   task power_controller();
     bit go;
@@ -542,12 +542,12 @@ class lhs_test_soak extends lhs_test_base;
       logic [LEVEL_W-1:0] level;
       int unsigned        budget;
       int unsigned        now;
-      pace(200, 3000, go);
+      pace(200, 2500, go);
       if (!go) begin
         break;
       end
       pick  = tb_range(0, 99);
-      level = (pick < 30) ? 0 : (pick < 55) ? LEVEL_W'(tb_range(1, NUM_LEVELS - 2)) : LEVEL_W'(NUM_LEVELS - 1);
+      level = (pick < 40) ? 0 : (pick < 55) ? LEVEL_W'(tb_range(1, NUM_LEVELS - 2)) : LEVEL_W'(NUM_LEVELS - 1);
       budget = env.budget_of(level);
       now    = env.budget_of(env.pwr.level_acked);
       if (budget < now) begin
@@ -693,8 +693,9 @@ class lhs_test_soak extends lhs_test_base;
     // Every other end leaves the partition held or idle (SES-11, SES-13,
     // SES-16, PAR-4, PAR-8)
     begin
-      lhs_hold_e want;
-      bit        special;
+      lhs_hold_e   want;
+      bit          special;
+      int unsigned gen;
       if (hold_want.exists(s.id) && st == STATUS_ENGINE_RESET) begin
         want = hold_want[s.id];
       end else if (st inside {STATUS_QUIESCE_TIMEOUT, STATUS_INVALID_STATE}) begin
@@ -703,6 +704,7 @@ class lhs_test_soak extends lhs_test_base;
         want = s.started ? HOLD_YES : HOLD_NO;
       end
       special = quiesce_special.exists(s.id);
+      gen     = reset_gen;
       hold_want.delete(s.id);
       quiesce_special.delete(s.id);
       held_busy[p] = 1'b1;
@@ -711,15 +713,14 @@ class lhs_test_soak extends lhs_test_base;
       // The arguments are read when the new process starts, so they are
       // taken from variables that nothing changes afterwards
       fork
-        manage_held(s, want, special);
+        manage_held(s, want, special, gen);
       join_none
     end
   endtask
 
   // Checks HELD and the partition outputs after an abort, then releases
-  task manage_held(lhs_session s, lhs_hold_e want, bit special);
-    int unsigned p   = s.part;
-    int unsigned gen = reset_gen;
+  task manage_held(lhs_session s, lhs_hold_e want, bit special, int unsigned gen);
+    int unsigned p = s.part;
     logic [31:0] v;
     bit          held;
     bit          ok;
@@ -1471,6 +1472,7 @@ class lhs_test_soak extends lhs_test_base;
   task end_central();
     logic [NUM_PART-1:0] must;
     logic [NUM_PART-1:0] may;
+    logic [NUM_PART-1:0] held;
     logic [31:0]         v;
     bit                  err;
     int unsigned         n;
@@ -1551,26 +1553,39 @@ class lhs_test_soak extends lhs_test_base;
     soak_setup_after_reset();
     env.tables_changing = 1'b0;
 
-    // HELD shows every partition whose sequencer held a live session
-    v = '0;
-    for (n = 0; n < 100 && (v[NUM_PART-1:0] & must) != must; n++) begin
-      repeat (200) @(posedge env.sys.clk_i);
-      env.apb.rd(lhs_env::R_HELD, v);
+    // Every engine aborts at once when its link goes down, so the ports show
+    // the held partitions well within 2,000 cycles. HELD must follow them
+    // once every engine has reported (SES-1, SES-21).
+    repeat (2000) @(posedge env.sys.clk_i);
+    held = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      held[p] = env.parts[p].vif.quiesce_req === 1'b1 && env.parts[p].vif.clamp === 1'b1
+                && env.parts[p].vif.part_reset === 1'b1;
     end
     n_held_checks++;
-    tb_check((v[NUM_PART-1:0] & must) == must && (v[NUM_PART-1:0] & ~may) == '0,
-             $sformatf("RST-2: HELD %06h after a central reset, live sessions on %06h, outstanding on %06h",
-                       v[NUM_PART-1:0], must, may));
+    tb_check((held & must) == must && (held & ~may) == '0,
+             $sformatf("RST-2: partitions %06h held after a central reset, live sessions on %06h, outstanding on %06h",
+                       held, must, may));
     for (int p = 0; p < NUM_PART; p++) begin
       if (!may[p]) begin
         tb_check(env.parts[p].vif.clamp === 1'b0 && env.parts[p].vif.quiesce_req === 1'b0,
                  $sformatf("RST-2: idle partition %0d touched by the central reset", p));
       end
     end
+    v = '0;
+    for (n = 0; n < 100 && (v[NUM_PART-1:0] & play) != (held & play); n++) begin
+      env.apb.rd(lhs_env::R_HELD, v);
+      if ((v[NUM_PART-1:0] & play) != (held & play)) begin
+        repeat (200) @(posedge env.sys.clk_i);
+      end
+    end
+    tb_check((v[NUM_PART-1:0] & play) == (held & play),
+             $sformatf("SES-11, SES-21: HELD %06h after a central reset, partitions %06h held at the ports",
+                       v[NUM_PART-1:0], held));
 
     // Release every held partition
     for (int p = 0; p < NUM_PART; p++) begin
-      if (v[p]) begin
+      if (held[p]) begin
         env.sw_release(p);
         n_releases++;
       end
