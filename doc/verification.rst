@@ -362,77 +362,78 @@ applies throughout.
 3.2 Soak results
 ----------------
 
-``make test TESTS='top_soak'`` was run in the simulator on the four seeds of
-the list, two at a time, with ``+SOAK_CYCLES=100000``. Each run took 56 to
-127 s of wall-clock time on a shared machine, and the four together about five
-minutes of processor time. Seeds 1, 2 and 4 pass. Seed 3 fails on one check
-(PAR-11) and is marked known, with top_flush_abort, which repeats its case. The
-following table gives the feature mix that each seed reached.
+``make test TESTS='top_soak|top_flush_abort'`` was run in the simulator on the
+seeds of the list, two runs at a time, with ``+SOAK_CYCLES=100000``. The four
+soak runs took 89 to 178 s of wall-clock time each on a shared machine. All
+four pass. The following table gives the feature mix that each seed reached.
 
-===========================  ============  =============  ==============  ==============
-Feature                      Seed 1        Seed 2         Seed 3          Seed 4
-===========================  ============  =============  ==============  ==============
-Sessions pushed              56            67             77              56
-Plain, 1/2, 1/4, 1/8         28, 13, 9, 6  32, 6, 10, 19  33, 14, 10, 20  21, 10, 10, 15
-No mask, memory, PRPG        22, 17, 17    31, 16, 20     27, 31, 19      26, 15, 15
-Reseeding                    14            14             18              11
-Flush (broken chain)         14 (6)        19 (7)         10 (3)          13 (7)
-Second session queued        5             6              11              5
-PASS, FAIL                   40, 10        47, 11         45, 10          34, 11
-BAD_DESCRIPTOR, AXI_ERROR    1, 3          1, 2           4, 6            1, 2
-QUIESCE_TIMEOUT              1             1              3               3
-SOFTWARE_ABORT               2             1              1               1
-ENGINE_RESET, INVALID_STATE  0, 0          0, 0           0, 0            3, 1
-Periodic timers (runs)       1 (1)         1 (4)          1 (1)           1 (2)
-Epochs, central resets       4, 1          4, 2           4, 2            3, 1
-Cuts (below the oldest)      16 (1)        16 (5)         16 (2)          14 (6)
-Raises, commits              40, 4         48, 8          37, 8           33, 5
-Aborts                       6             9              10              5
-Engine resets (idle)         3 (2)         6 (2)          2 (0)           3 (2)
-Power-on resets (alone)      2 (0)         1 (0)          0 (0)           2 (1)
-TAP accesses, TAP resets     30, 2         36, 3          24, 5           24, 0
-Read, record-write errors    3, 7          2, 2           6, 9            2, 7
-Refused pushes               1             2              5               2
-Ring seen full by software   0             32             44              0
-Result                       pass          pass           fail            pass
-===========================  ============  =============  ==============  ==============
+===========================  ==============  ==============  ==============  =============
+Feature                      Seed 1          Seed 2          Seed 3          Seed 4
+===========================  ==============  ==============  ==============  =============
+Sessions pushed              100             78              68              75
+Plain, 1/2, 1/4, 1/8         39, 18, 19, 24  34, 16, 13, 15  24, 17, 14, 13  30, 17, 21, 7
+No mask, memory, PRPG        46, 30, 24      27, 29, 22      30, 26, 12      30, 22, 23
+Reseeding                    21              12              9               12
+Flush (broken chain)         24 (8)          14 (8)          18 (3)          9 (2)
+Second session queued        16              7               7               8
+PASS, FAIL                   73, 16          55, 14          47, 3           63, 4
+BAD_DESCRIPTOR, AXI_ERROR    3, 3            2, 1            6, 8            2, 3
+QUIESCE_TIMEOUT              0               2               1               3
+SOFTWARE_ABORT               3               2               1               0
+ENGINE_RESET, INVALID_STATE  0, 1            2, 2            0, 0            1, 0
+Periodic timers (runs)       2 (5)           2 (3)           2 (3)           1 (1)
+Epochs, central resets       5, 2            4, 1            4, 2            4, 0
+Cuts (below the oldest)      25 (14)         25 (9)          14 (2)          24 (7)
+Raises, commits              46, 7           44, 10          40, 5           42, 10
+Aborts                       11              9               8               8
+Engine resets (idle)         5 (0)           4 (1)           3 (2)           4 (2)
+Power-on resets (alone)      0 (1)           2 (2)           0 (0)           0 (0)
+TAP accesses, TAP resets     36, 2           48, 1           30, 2           30, 2
+Read, record-write errors    3, 1            1, 4            8, 2            3, 5
+Refused pushes               3               3               2               3
+Ring seen full by software   24              1               22              0
+Result                       pass            pass            pass            pass
+===========================  ==============  ==============  ==============  =============
 
-The counts of records by status include the records of periodic runs. An abort
-or engine reset that meets a session after its end, or before its admission,
-leaves a normal record, which is why ENGINE_RESET records are fewer than engine
-resets.
+The counts of records by status include the records of periodic runs. A session
+outstanding at a central reset leaves no record, and an abort or engine reset
+that meets a session after its end, or before its admission, leaves a normal
+one, so the records of each kind are fewer than their causes.
 
 With ``+COVER_REPORT`` each run prints the share of bins hit per cover point.
 Every seed hits every bin of ``cp_capture_order``, ``cp_dead_before`` and
-``cp_dead_after``. ``cp_record_status`` is complete in seed 4, where a power-on
-reset alone gave INVALID_STATE, and at six of eight bins in the others.
-``cp_cut_action`` is complete in seeds 1 and 2, ``cp_axi_error`` in seeds 1 and
-3, and ``cp_ring_full`` is hit in seeds 2 and 3. ``cp_pause_point`` reaches three
-of its five bins at most (seed 2) and no seed completes it, so the directed
-pause tests remain needed for it. The union of the bins over the four seeds was
-not measured, because the simulator reports only the share per point.
+``cp_dead_after``. ``cp_record_status`` is complete in seed 2 and at six of
+eight bins in the others. ``cp_pause_point`` is complete in seed 1 and at three
+of five bins in the others. ``cp_ring_full`` is hit in seeds 1 and 3.
+``cp_cut_action`` stays at two of three bins and ``cp_axi_error`` at three of
+four at most, in every seed, so no single seed completes either. The union of
+the bins over the four seeds was not measured, because the simulator reports
+only the share per point.
 
-The following table gives the failing case.
+An earlier version of the soak found one design fault, which top_flush_abort
+repeats and which is marked known there. Both of its seeds fail. The following
+table gives the first failing case.
 
 ==================  =================================  ==========================  ==========================
 Run                 Stimulus                           Expected                    Seen
 ==================  =================================  ==========================  ==========================
-top_soak seed 3     Session 36 on partition 5 with     PAR-28: every enable stops  At 134.1 us a group shifts
-                    the flush, 19 cells, weight 1/8,   at the next edge. PAR-11:   while ``chain_in_o`` has
-                    DECERR on its first expected       ``chain_in_o`` keeps the    already changed within
-                    signature word, so the read        value of its period until   the period, one edge
-                    error aborts it in the flush       then                        before the enables stop
-top_flush_abort     Software ABORT in flush period 68  As above                    The same at 10.44 us, and
-seed 1              of 104 (100 cells, divider 4) of                               for two of the five
-                    session 1 on partition 16                                      other aborts
+top_flush_abort     Software ABORT in flush period 68  PAR-28: every enable stops  At 10.44 us a group shifts
+seed 1              of 104 (100 cells, divider 4) of   at the next edge. PAR-11:   while ``chain_in_o`` has
+                    session 1 on partition 16          ``chain_in_o`` keeps the    already changed within
+                                                       value of its period until   the period, one edge
+                                                       then                        before the enables stop.
+                                                                                   The same for two of the
+                                                                                   five other aborts
 ==================  =================================  ==========================  ==========================
 
-A trace of an earlier run (``+SOAK_TRACE=p`` prints the sequencing outputs,
-``+SOAK_TRACE_SHIFT`` adds the enables and chain inputs) showed the changed
-value to be the last stimulus of the partition's previous session, on group 13
-of a divider-16 period, with scan enable falling at the next edge. The flush
-value is not held up to the edge at which the abort stops the enables. No other
-check failed in the four runs.
+In four runs of earlier versions of the soak the same check failed, each time on
+a session with the flush that a read error aborted (a DECERR on the first expected signature word
+of a 19-cell session on partition 5, for example). A trace of one such run
+(``+SOAK_TRACE=p`` prints the sequencing outputs, ``+SOAK_TRACE_SHIFT`` adds
+the enables and chain inputs) showed the changed value to be the last stimulus
+of the partition's previous session, on group 13 of a divider-16 period, with
+scan enable falling at the next edge. The flush value is not held up to the
+edge at which the abort stops the enables.
 
 4 Cover points
 ==============

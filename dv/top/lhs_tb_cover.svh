@@ -198,7 +198,10 @@ end
 // Report
 // =============================================================================
 
-// Share of the bins hit, per cover point, for +COVER_REPORT
+// Share of the bins hit, per cover point, for +COVER_REPORT. Verilator takes
+// no member of a covergroup and writes its points to its coverage file, so
+// the report is left out there.
+`ifndef VERILATOR
 final begin
   if ($test$plusargs("COVER_REPORT") && env != null) begin
     $display("cover: cp_record_status %0.1f", cov_record.cp_record_status.get_coverage());
@@ -223,3 +226,4 @@ final begin
     $display("cover: cg_record.x_mask_reseed %0.1f", env.sb.cg_record.x_mask_reseed.get_coverage());
   end
 end
+`endif

@@ -23,7 +23,7 @@ class lhs_test_soak extends lhs_test_base;
   logic [NUM_PART-1:0] play;
   int unsigned         play_parts[$];
   int unsigned         max_live;
-  semaphore            bus;
+  std::semaphore       bus;
   bit                  epoch_on;
   int unsigned         epoch;
   int unsigned         reset_gen;
@@ -149,8 +149,8 @@ class lhs_test_soak extends lhs_test_base;
   // +SOAK_TRACE=p. The random state is kept, so a traced run draws the same
   // stimulus as the run it repeats.
   task start_trace();
-    process self = process::self();
-    string  state;
+    std::process self = std::process::self();
+    string       state;
     int unsigned p;
     if (!$value$plusargs("SOAK_TRACE=%d", p) || p >= NUM_PART) begin
       return;
@@ -250,11 +250,13 @@ class lhs_test_soak extends lhs_test_base;
 
   function void random_epoch_knobs();
     int unsigned bounds[4] = '{3000, 8000, 30000, 200000};
+    int unsigned groups;
     env.wait_bound = bounds[tb_range(0, 3)];
     foreach (env.cgroup[g]) begin
       env.cgroup[g] = '0;
     end
-    for (int g = 0; g < tb_range(0, 3); g++) begin
+    groups = tb_range(0, 3);
+    for (int g = 0; g < groups; g++) begin
       int unsigned members = tb_range(2, 4);
       for (int k = 0; k < members; k++) begin
         env.cgroup[g][play_parts[tb_range(0, play_parts.size() - 1)]] = 1'b1;
@@ -294,7 +296,7 @@ class lhs_test_soak extends lhs_test_base;
                       epoch, length, central ? "central reset" : "quiet", periodic, env.wait_bound, env.cgroup[0],
                       env.cgroup[1], env.cgroup[2]));
 
-    end_at    = env.cycle + length;
+    end_at   = env.cycle + length;
     epoch_on = 1'b1;
     fork
       begin
@@ -410,7 +412,7 @@ class lhs_test_soak extends lhs_test_base;
         end
       end
 
-      // A second session behind a plain one on the same partition
+      // A second session queued behind the one of a partition
       if (free.size() == 0 || tb_chance(15)) begin
         foreach (play_parts[i]) begin
           int unsigned q = play_parts[i];
@@ -836,20 +838,20 @@ class lhs_test_soak extends lhs_test_base;
   // cause is cleared within an epoch (REG-7, REG-8)
   task check_live_registers();
     logic [31:0]         active;
-    logic [31:0]         queue;
+    logic [31:0]         queued;
     logic [31:0]         irq;
     logic [NUM_PART-1:0] live;
     int unsigned         limit;
     live = in_sequencer();
     env.apb.rd(lhs_env::R_ACTIVE, active);
     live &= in_sequencer();
-    env.apb.rd(lhs_env::R_QUEUE_STATUS, queue);
+    env.apb.rd(lhs_env::R_QUEUE_STATUS, queued);
     env.apb.rd(lhs_env::R_IRQ_STATUS, irq);
     tb_check((active[NUM_PART-1:0] & live) == live,
              $sformatf("SES: ACTIVE %06h while sessions run on %06h", active[NUM_PART-1:0], live));
     limit = env.sb.outstanding() + ((periodic_part >= 0) ? 1 : 0);
-    tb_check(queue[4:0] <= limit && queue[8] == (queue[4:0] == 16) && queue[9] == (queue[4:0] == 0),
-             $sformatf("REG-10: QUEUE_STATUS %08h with %0d sessions outstanding", queue, limit));
+    tb_check(queued[4:0] <= limit && queued[8] == (queued[4:0] == 16) && queued[9] == (queued[4:0] == 0),
+             $sformatf("REG-10: QUEUE_STATUS %08h with %0d sessions outstanding", queued, limit));
     n_irq_checks++;
     tb_check(!ep_done || irq[lhs_env::IRQ_SESSION_DONE], "REG-7: SESSION_DONE clear after a record was read");
     tb_check(!ep_fail || irq[lhs_env::IRQ_SESSION_FAIL], "REG-7: SESSION_FAIL clear after a failed record was read");
@@ -1336,22 +1338,22 @@ class lhs_test_soak extends lhs_test_base;
     end
 
     forever begin
-      logic [31:0] queue;
+      logic [31:0] queued;
       logic [31:0] active;
       repeat (500) @(posedge env.sys.clk_i);
       bus.get(1);
       drain();
-      env.apb.rd(lhs_env::R_QUEUE_STATUS, queue);
+      env.apb.rd(lhs_env::R_QUEUE_STATUS, queued);
       env.apb.rd(lhs_env::R_ACTIVE, active);
       bus.put(1);
-      if (env.sb.outstanding() == 0 && held_tasks == 0 && queue[9] && active[NUM_PART-1:0] == '0
+      if (env.sb.outstanding() == 0 && held_tasks == 0 && queued[9] && active[NUM_PART-1:0] == '0
           && (periodic_part < 0 || (env.parts[periodic_part].template_runs.size() == 0
                                     && !env.parts[periodic_part].running))) begin
         break;
       end
       if (env.cycle - start > 800000) begin
         tb_error($sformatf("soak: epoch %0d still has %0d records, %0d held partitions and %0d commands outstanding",
-                           epoch, env.sb.outstanding(), held_tasks, queue[4:0]));
+                           epoch, env.sb.outstanding(), held_tasks, queued[4:0]));
         break;
       end
     end
