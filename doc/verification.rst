@@ -395,6 +395,12 @@ Ring seen full by software   24              1               22              0
 Result                       pass            pass            pass            pass
 ===========================  ==============  ==============  ==============  =============
 
+Verilator draws other random values from the same seed. There, seed 1 of the
+soak (from a zero start state) stopped at 122 us on the fault given below, on a
+session with the flush on partition 5, and top_flush_abort seed 1 on its first
+abort. The soak line is therefore marked ``known:verilator``. The other seeds
+were not run in Verilator.
+
 The counts of records by status include the records of periodic runs. A session
 outstanding at a central reset leaves no record, and an abort or engine reset
 that meets a session after its end, or before its admission, leaves a normal
