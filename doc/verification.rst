@@ -312,7 +312,151 @@ top_budget_level        Three sessions at divider 4 whose divider-16 prices exce
                         IN_FORCE read new when executed at edge 4 or later, ACKED from the
                         first edge that samples ``pwr_ack_o`` high, CUT_ACTIVE set while
                         the cut is pending, and reads required while each cut is pending
+top_soak                A long random run of every feature at once, in epochs                Every rule of the
+                        (section 3.1)                                                        checks above, RST-2 to
+                                                                                             RST-5, REG-7 to REG-18,
+                                                                                             SES-8 to SES-22, TAP-7,
+                                                                                             TAP-10
+top_flush_abort         Six software aborts, each in a random period of the flush of a       PAR-11, PAR-28, SES-13
+                        session of 100 cells: no chain input changes within a period up to
+                        the edge that stops the enables, record SOFTWARE_ABORT, partition
+                        held, RELEASE
 ======================  ===================================================================  ==========================
+
+3.1 Soak test
+-------------
+
+The soak test (``lhs_tb_soak.svh``) drives the top as a chip's software, power
+controller and debugger would, with every feature of the other tests mixed at
+random. Its seed is the simulator's (``+seed``), and ``+SOAK_CYCLES`` sets the
+length of the stimulus in central cycles (100,000 in the list). Each run picks 8
+to 14 partitions whose clocks run, random cost and budget tables, and then runs
+epochs of 10,000 to 30,000 central cycles. In an epoch the following threads run
+together.
+
+==================  ===============================================================
+Thread              Stimulus
+==================  ===============================================================
+Launcher            Up to 4 to 10 sessions outstanding, on random free partitions,
+                    with random descriptors (chains of 1 to 300 cells, every mode,
+                    mask source, capture order and dead-cycle count, reseeding,
+                    flush with and without a broken chain, X sources, a corrupted
+                    window), a second session queued behind a running one, bad
+                    descriptors, read errors on a descriptor, seed, mask or
+                    expected word, partitions that never or only late acknowledge
+                    their quiesce request, and pushes that must be refused
+Power controller    Requests at random times: level 0 (below most prices at
+                    divider 16) two times in five, the others raises and cuts
+Software            Ring service, sometimes held for up to 15,000 cycles so that
+                    the ring fills, record write errors on ring slots, and reads
+                    of ACTIVE, QUEUE_STATUS and IRQ_STATUS
+Disturber           Software aborts, engine resets, engine and power-on resets
+                    together and the power-on reset alone, each on a partition
+                    with one session at a random point of it, and engine resets
+                    of idle partitions
+Committer           New base costs, mode factors, level budgets, cap and ramp
+                    step, committed in mid-traffic
+Debugger            REG_ACCESS traffic through the TAP with APB locked out, and a
+                    TAP reset with a write in flight
+Periodic timer      In some epochs one partition runs a template from its timer
+                    for one to four periods
+==================  ===============================================================
+
+An epoch ends quiet or with a central reset in mid-traffic. A quiet end
+restores the top budget, drains every record and checks the sticky causes of
+IRQ_STATUS and FAULT_STATUS exactly against the records, errors and resets of
+the epoch, ``irq_o`` and ``fault_o``, the RAS reports, RING_HEAD, ACTIVE and
+HELD, and the periodic count (records, merged and dropped triggers equal the
+expiries). A central reset checks the first access after it and every reset
+value, drops the outstanding sessions from the scoreboard, and requires HELD
+to show every partition that was in its quiesce wait or between clamp and reset
+pulse at the reset, and no partition that had nothing outstanding. After every
+record that did not end normally the partition is checked held or idle as its
+session's state at the abort or reset requires, and held partitions are
+released. Every record, signature, chain load and port check of section 2
+applies throughout.
+
+3.2 Soak results
+----------------
+
+``make test TESTS='top_soak|top_flush_abort'`` was run in the simulator on the
+seeds of the list, two runs at a time, with ``+SOAK_CYCLES=100000``. The four
+soak runs took 89 to 178 s of wall-clock time each on a shared machine. All
+four pass. The following table gives the feature mix that each seed reached.
+
+===========================  ==============  ==============  ==============  =============
+Feature                      Seed 1          Seed 2          Seed 3          Seed 4
+===========================  ==============  ==============  ==============  =============
+Sessions pushed              100             78              68              75
+Plain, 1/2, 1/4, 1/8         39, 18, 19, 24  34, 16, 13, 15  24, 17, 14, 13  30, 17, 21, 7
+No mask, memory, PRPG        46, 30, 24      27, 29, 22      30, 26, 12      30, 22, 23
+Reseeding                    21              12              9               12
+Flush (broken chain)         24 (8)          14 (8)          18 (3)          9 (2)
+Second session queued        16              7               7               8
+PASS, FAIL                   73, 16          55, 14          47, 3           63, 4
+BAD_DESCRIPTOR, AXI_ERROR    3, 3            2, 1            6, 8            2, 3
+QUIESCE_TIMEOUT              0               2               1               3
+SOFTWARE_ABORT               3               2               1               0
+ENGINE_RESET, INVALID_STATE  0, 1            2, 2            0, 0            1, 0
+Periodic timers (runs)       2 (5)           2 (3)           2 (3)           1 (1)
+Epochs, central resets       5, 2            4, 1            4, 2            4, 0
+Cuts (below the oldest)      25 (14)         25 (9)          14 (2)          24 (7)
+Raises, commits              46, 7           44, 10          40, 5           42, 10
+Aborts                       11              9               8               8
+Engine resets (idle)         5 (0)           4 (1)           3 (2)           4 (2)
+Power-on resets (alone)      0 (1)           2 (2)           0 (0)           0 (0)
+TAP accesses, TAP resets     36, 2           48, 1           30, 2           30, 2
+Read, record-write errors    3, 1            1, 4            8, 2            3, 5
+Refused pushes               3               3               2               3
+Ring seen full by software   24              1               22              0
+Result                       pass            pass            pass            pass
+===========================  ==============  ==============  ==============  =============
+
+Verilator draws other random values from the same seed. There, seed 1 of the
+soak (from a zero start state) stopped at 122 us on the fault given below, on a
+session with the flush on partition 5, and top_flush_abort seed 1 on its first
+abort. The soak line is therefore marked ``known:verilator``. The other seeds
+were not run in Verilator.
+
+The counts of records by status include the records of periodic runs. A session
+outstanding at a central reset leaves no record, and an abort or engine reset
+that meets a session after its end, or before its admission, leaves a normal
+one, so the records of each kind are fewer than their causes.
+
+With ``+COVER_REPORT`` each run prints the share of bins hit per cover point.
+Every seed hits every bin of ``cp_capture_order``, ``cp_dead_before`` and
+``cp_dead_after``. ``cp_record_status`` is complete in seed 2 and at six of
+eight bins in the others. ``cp_pause_point`` is complete in seed 1 and at three
+of five bins in the others. ``cp_ring_full`` is hit in seeds 1 and 3.
+``cp_cut_action`` stays at two of three bins and ``cp_axi_error`` at three of
+four at most, in every seed, so no single seed completes either. The union of
+the bins over the four seeds was not measured, because the simulator reports
+only the share per point.
+
+An earlier version of the soak found one design fault, which top_flush_abort
+repeats and which is marked known there. Both of its seeds fail. The following
+table gives the first failing case.
+
+==================  =================================  ==========================  ==========================
+Run                 Stimulus                           Expected                    Seen
+==================  =================================  ==========================  ==========================
+top_flush_abort     Software ABORT in flush period 68  PAR-28: every enable stops  At 10.44 us a group shifts
+seed 1              of 104 (100 cells, divider 4) of   at the next edge. PAR-11:   while ``chain_in_o`` has
+                    session 1 on partition 16          ``chain_in_o`` keeps the    already changed within
+                                                       value of its period until   the period, one edge
+                                                       then                        before the enables stop.
+                                                                                   The same for two of the
+                                                                                   five other aborts
+==================  =================================  ==========================  ==========================
+
+In four runs of earlier versions of the soak the same check failed, each time on
+a session with the flush that a read error aborted (a DECERR on the first expected signature word
+of a 19-cell session on partition 5, for example). A trace of one such run
+(``+SOAK_TRACE=p`` prints the sequencing outputs, ``+SOAK_TRACE_SHIFT`` adds
+the enables and chain inputs) showed the changed value to be the last stimulus
+of the partition's previous session, on group 13 of a divider-16 period, with
+scan enable falling at the next edge. The flush value is not held up to the
+edge at which the abort stops the enables.
 
 4 Cover points
 ==============

@@ -29,5 +29,6 @@ package lhs_tb_pkg;
   `include "lhs_tb_corner.svh"
   `include "lhs_tb_tests_cover.svh"
   `include "lhs_tb_tests_reset_budget.svh"
+  `include "lhs_tb_soak.svh"
 
 endpackage
