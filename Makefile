@@ -147,9 +147,8 @@ clean:
 COVER_TIMEOUT ?= 1800
 COVER_BUILD_TIMEOUT ?= 5400
 
-# Start state of every flop in coverage runs. From a random state every
-# top-level run stops at time zero (doc/verification.rst, section 6).
-COVER_START_STATE ?= zero
+# Start state of every flop and memory in coverage runs (random or zero)
+COVER_START_STATE ?= random
 
 .PHONY: coverage
 
