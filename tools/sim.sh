@@ -52,6 +52,8 @@ case "$simulator" in
     # Every flop and memory starts from a random value drawn from the run's
     # seed. --x-initial-edge lets the first fall of a reset that starts low
     # reach the flops behind it, as the level-sensitive reset does in silicon.
+    # It also gives every clock a rising edge at time zero, so a testbench
+    # must hold its resets low from time zero.
     jobs=${SIM_BUILD_JOBS:-2}
     objdir=$(realpath -m "${SIM_BUILD_DIR:-$workdir/obj}")
     options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
