@@ -384,3 +384,62 @@ the specification. The table lists them in the same form.
        in the cycle of the decision (TOK-30).
      - ``pwr_commit_write`` (the unit testbench checks the 7 cycles of TOK-30
        at every commit)
+
+6 Findings of the RTL read-through and the soak test
+====================================================
+
+The RTL was read against the interface specification unit by unit, and the
+top-level soak test (``top_soak``) ran every feature at once. Each finding
+below was shown with a failing case in simulation or worked through the RTL
+cycle by cycle. The table lists them in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - A partition power-on reset while the sequencer is in QUIESCE or CLAMP.
+       The sequencer returns to IDLE while the engine still requests the
+       run, so a new quiesce starts and the session ends PASS instead of
+       being aborted with INVALID_STATE (PAR-9).
+     - high
+     - The engine synchronizes the power-on reset and aborts a live session
+       with INVALID_STATE in every sequencer state (PAR-28).
+     - ``top_por_quiesce``, ``eng_por_quiesce``, ``eng_por_clamp``,
+       ``eng_por_start``
+   * - 32
+     - BUDGET.LEVEL reads the acknowledged level, so it shows the old level
+       for as long as a cut is pending.
+     - low
+     - LEVEL takes the requested level at edge 3 of the request, for a cut
+       as for a rise (registers, 4.3.16).
+     - ``top_budget_level``, ``pwr_cut``
+   * - 33
+     - The binary sequencer state crosses into the engine's view through a
+       level synchronizer. A power-on reset that strikes while it is sampled
+       can tear the code for one cycle (HELD to IDLE read as READY or CLAMP).
+     - medium
+     - The view takes one more stage and reads the reset code while the
+       synchronized power-on reset is seen. The view lags the sequencer by
+       three cycles.
+     - assertions ``a_iso_view_*`` of ``lhs_eng`` in every engine and
+       top-level test, ``eng_por_quiesce``
+   * - 34
+     - A SEED word written as a session ends starts a prefetch read on the
+       last edge before the datapath clock gate closes. The read stays
+       pending while the gate is shut, and its credit goes out under the
+       tag of the next session, which then holds 513 seed credits. With a
+       slow quiesce acknowledge the extra word blocks the down link and the
+       session hangs (DP-9, PAR-29).
+     - high
+     - The gate stays open while a seed read or credit is in flight, and
+       credits are counted only for a loaded configuration, so each goes out
+       under the tag of the session whose word was read or is dropped
+       (DP-9, DP-19). ``a_gate_stops_quiet`` checks that the gate closes
+       only with no such pulse pending.
+     - ``eng_credit_gate``
