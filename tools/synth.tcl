@@ -67,6 +67,13 @@ if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
   set_keep_hierarchy {*}$::env(SYNTH_KEEP_UNITS)
 }
 
+# The units named here keep the ports of their text and no logic crosses
+# their borders, so the equivalence check can take them one at a time. This
+# netlist is the one laid out.
+if {[info exists ::env(SYNTH_UNIT_BORDERS)] && $::env(SYNTH_UNIT_BORDERS) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_UNIT_BORDERS)
+}
+
 set read_options [list -top $top]
 foreach folder [lsort -unique $includes] {
   lappend read_options -include $folder

@@ -61,12 +61,14 @@ SYNTH_MACRO_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/, \
                       fakeram_256x64.lib \
                       fakeram7_64x256.lib)
 
-# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder.
-# The netlist and the full log go to $(4), and the summary is printed.
+# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder,
+# $(5) units that keep their ports (none by default). The netlist and the
+# full log go to $(4), and the summary is printed.
 # results.txt holds the cell and register counts and the run time, one
 # name and value a line, for the layout report check.
 SYNTH_BLOCK = mkdir -p $(4) && rm -f $(4)/$(1).v $(4)/results.txt && \
               /usr/bin/time -o $(4)/synth.time -f '%e' \
+              env SYNTH_UNIT_BORDERS='$(strip $(5))' \
               $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) \
                 $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(4)/synth.log 2>&1; \
               status=$$?; \
@@ -117,58 +119,36 @@ PNR_BLOCK = rm -rf $(4) && mkdir -p $(PNR_RESULTS) && \
 # Equivalence
 # ==============================================================================
 
-# eqcheck proves the routed netlist equal to a word-level reference that
-# gatesyn writes from the RTL, with the synthesis stages as hints. It refuses
-# inputs in its working folder and paths through symbolic links, so it runs
-# in the real output folder with its inputs one folder below. Only exit 0
-# passes. With several clocks the pulse and crossing guard is off, so glitches
-# and crossings are left to the timing and the link's own checks.
-EQCHECK        ?= eqcheck
-EQ_THREADS     ?= 4
-EQ_WALL_S      ?= 3600
+# tools/equiv.py proves a routed netlist equal to a word-level reference that
+# gatesyn writes from the RTL, with the synthesis stages as hints, either
+# whole or, where units are named, as a chain: the synthesized netlist against
+# the routed one, the top with the units as black boxes, and each unit alone.
+# eqcheck refuses inputs in its working folder and paths through symbolic
+# links, so each proof runs in its own real folder with its inputs one folder
+# below. Only exit 0 passes. With several clocks the pulse and crossing guard
+# is off, so glitches and crossings are left to the timing and the link's own
+# checks.
+EQCHECK         ?= eqcheck
+EQ_THREADS      ?= 4
+EQ_WALL_S       ?= 3600
 EQ_RESET_CYCLES ?= 4
-EQ_LIBS         = $(SYNTH_CELL_LIBS)
-EQ_PHYS_CELLS   = TAPCELL* FILLER* DECAP*
-
-comma := ,
-empty :=
-space := $(empty) $(empty)
-EQ_LIST = $(subst $(space),$(comma) ,$(foreach w,$(1),'$(w)'))
+EQ_LIBS          = $(SYNTH_CELL_LIBS)
+EQ_PHYS_CELLS    = TAPCELL* FILLER* DECAP*
 
 # $(1) top, $(2) file list, $(3) routed netlist, $(4) synthesis stages,
-# $(5) clock ports, $(6) output folder, $(7) active-low reset ports, held
-# low at the start so both designs begin from their reset state. The job, the logs and report.json go
-# to $(6), and the last lines of the log are printed.
-EQ_BLOCK = out=$(abspath $(6)); rm -rf $$out && mkdir -p $$out/in && \
-           cp $(3) $$out/in/net.v && cp -r $(4) $$out/in/stages && \
-           $(GATESYN) ref --top $(1) --threads $(EQ_THREADS) \
-             $(foreach m,$(wildcard rtl/macros/*.sv),--blackbox $(basename $(notdir $(m)))) \
-             --findings $$out/in/findings.txt -o $$out/in/ref.v \
-             -F $(2) -F rtl/macros/files.f > $$out/ref.log 2>&1 && \
-           { echo "input_paths:"; \
-             echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-             echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-             echo "verilog_design1_top: '$(1)'"; \
-             echo "verilog_design2_top: '$(1)'"; \
-             echo "liberty_files: [$(call EQ_LIST,$(EQ_LIBS))]"; \
-             echo "mode: replace"; \
-             echo "golden_x: free"; \
-             echo "coarse_cells: true"; \
-             echo "clock: [$(call EQ_LIST,$(5))]"; \
-             echo "control_rule: off"; \
-             echo "reset: {$(subst @, ,$(subst $(space),$(comma) ,$(foreach r,$(7),$(r):@0)))}"; \
-             echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
-             echo "ignored_cells: [$(call EQ_LIST,$(EQ_PHYS_CELLS))]"; \
-             echo "hints: ['in/stages']"; \
-             echo "threads: $(EQ_THREADS)"; \
-             echo "budget_wall_s: $(EQ_WALL_S)"; \
-             echo "report_json: report.json"; \
-             echo "log_file: eqcheck.full.log"; \
-           } > $$out/job.yaml && \
-           cd $$out && /usr/bin/time -o eq.time -f '%e' \
-             $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-           status=$$?; echo $$status > $$out/exit_status; tail -n 3 $$out/eqcheck.log; \
-           echo "equivalence exit $$status"; exit $$status
+# $(5) clock ports, $(6) output folder, $(7) active-low reset ports, held low
+# at the start so both designs begin from their reset state, $(8) synthesized
+# netlist, $(9) units kept apart in it (none for a whole proof). Each proof's
+# job and logs go to a folder of $(6), with results.txt, exit_status and
+# eq.time beside them.
+EQ_BLOCK = python3 tools/equiv.py --top $(1) --file-list $(2) --file-list rtl/macros/files.f \
+             --routed $(3) --stages $(4) --out $(6) --clock $(5) \
+             $(if $(strip $(7)),--reset $(7)) \
+             $(if $(strip $(9)),--netlist $(8) --units $(9)) \
+             --blackbox $(foreach m,$(wildcard rtl/macros/*.sv),$(basename $(notdir $(m)))) \
+             --lib $(EQ_LIBS) --ignore $(foreach c,$(EQ_PHYS_CELLS),'$(c)') \
+             --reset-cycles $(EQ_RESET_CYCLES) --threads $(EQ_THREADS) --wall $(EQ_WALL_S) \
+             --gatesyn $(GATESYN) --eqcheck $(EQCHECK)
 
 # ==============================================================================
 # Gate-level simulation
