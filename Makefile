@@ -208,23 +208,39 @@ CORE_UNITS = lhs_regs lhs_cmd_queue lhs_tap lhs_sched lhs_pwr lhs_sess lhs_sess_
 synth-units:
 	@$(call SYNTH_UNITS,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(SYN_DIR)/lhs_core_units,$(CORE_UNITS))
 
+# Units of the central controller that keep their ports through synthesis
+# and layout, so the equivalence check proves them one at a time. The engine
+# is proved whole.
+UNITS_lhs_eng  =
+UNITS_lhs_core = lhs_regs lhs_tap lhs_sched lhs_pwr lhs_sess lhs_sess_check lhs_sess_link \
+                 lhs_dma lhs_log
+
+# The netlists that are laid out, apart from those of make synth
+PNR_SYN_DIR = $(SYN_DIR)/layout
+
+.PHONY: $(addprefix pnr-synth-,$(PNR_BLOCKS))
+
 # Each block is synthesized, laid out and checked for equivalence, then the
 # layout reports of both are read. A block that fails still lets the other
 # run, and the report check fails on every figure that is missing.
 pnr:
 	@status=0; \
 	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory synth-$$block pnr-$$block eq-$$block || status=1; \
+	  $(MAKE) --no-print-directory pnr-synth-$$block pnr-$$block eq-$$block || status=1; \
 	done; \
 	python3 syn/check_layout.py $(SYN_DIR) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
+$(addprefix pnr-synth-,$(PNR_BLOCKS)): pnr-synth-%:
+	@$(call SYNTH_BLOCK,$*,rtl/$*.f,syn/$*.sdc,$(PNR_SYN_DIR)/$*,$(UNITS_$*))
+
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
-	@$(call PNR_BLOCK,syn/$*/config.mk,$(SYN_DIR)/$*/$*.v,syn/$*.sdc,$(SYN_DIR)/pnr/$*,$*)
+	@$(call PNR_BLOCK,syn/$*/config.mk,$(PNR_SYN_DIR)/$*/$*.v,syn/$*.sdc,$(SYN_DIR)/pnr/$*,$*)
 
 $(addprefix eq-,$(PNR_BLOCKS)): eq-%:
 	@$(call EQ_BLOCK,$*,rtl/$*.f,$(SYN_DIR)/pnr/$*/results/asap7/$*/base/6_final.v,\
-	  $(SYN_DIR)/$*/stages,$(CLOCKS_$*),$(SYN_DIR)/eq/$*,$(RESETS_$*))
+	  $(PNR_SYN_DIR)/$*/stages,$(CLOCKS_$*),$(SYN_DIR)/eq/$*,$(RESETS_$*),\
+	  $(PNR_SYN_DIR)/$*/$*.v,$(UNITS_$*))
 
 # ==============================================================================
 # Gate-level simulation

@@ -38,7 +38,7 @@ def field(table, key, path):
 
 
 def block_figures(syn_dir, block):
-    synth = syn_dir / block / "results.txt"
+    synth = syn_dir / "layout" / block / "results.txt"
     flow = syn_dir / "pnr" / block
     logs = flow / "logs" / "asap7" / block / "base"
     reports = flow / "reports" / "asap7" / block / "base"
@@ -87,9 +87,18 @@ def block_figures(syn_dir, block):
         figures[name] = int(field(finish, f"finish__timing__drv__{name}", finish_path))
     figures["pnr_s"] = float(read_text(flow / "pnr.time").split()[-1])
 
-    # Equivalence
+    # Equivalence, one line for each proof of the chain
     figures["equiv_exit"] = int(read_text(equiv / "exit_status").split()[0])
     figures["equiv_s"] = float(read_text(equiv / "eq.time").split()[-1])
+    proofs_path = equiv / "results.txt"
+    figures["proofs"] = []
+    for line in read_text(proofs_path).splitlines():
+        match = re.fullmatch(r"proof (\S+) exit (\d+) seconds (\d+)", line)
+        if not match:
+            raise Missing(f"unparsed line '{line}' in {proofs_path}")
+        figures["proofs"].append((match.group(1), int(match.group(2)), int(match.group(3))))
+    if not figures["proofs"]:
+        raise Missing(f"no proof in {proofs_path}")
     return figures
 
 
@@ -105,6 +114,9 @@ def failures(figures):
                 found.append(f"negative {kind} slack at {corner}")
     if figures["equiv_exit"] != 0:
         found.append(f"equivalence check exit {figures['equiv_exit']}")
+    for name, status, _ in figures["proofs"]:
+        if status != 0:
+            found.append(f"equivalence proof {name} exit {status}")
     return found
 
 
@@ -136,6 +148,8 @@ def main():
               f"signal nets {figures['nets']}, antenna nets {figures['antenna_nets']}, "
               f"slew {figures['max_slew']}, capacitance {figures['max_cap']}, "
               f"fan-out {figures['max_fanout']} violations")
+        print(f"{'':10} proofs " + ", ".join(f"{name} exit {status} in {seconds} s"
+                                            for name, status, seconds in figures["proofs"]))
         for problem in failures(figures):
             print(f"{block:10} FAIL  {problem}")
             failed = True
