@@ -88,6 +88,9 @@ class Chain:
             return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
 
     def job(self, folder, golden, candidate, top, clocks, resets, words, hints):
+        """A job against the RTL (words) runs from the reset with free
+        registers. Two netlists of one synthesis keep their registers, so they
+        are compared register by register from the first frame."""
         lines = [
             "input_paths:",
             f"  - {quoted(golden)}",
@@ -95,19 +98,18 @@ class Chain:
             f"verilog_design1_top: '{top}'",
             f"verilog_design2_top: '{top}'",
             f"liberty_files: {quoted(self.args.lib)}",
-            "mode: replace",
-            "golden_x: free",
-            f"coarse_cells: {'true' if words else 'false'}",
-            f"clock: {quoted(clocks)}",
-            "control_rule: off",
         ]
-        if resets:
+        if words:
+            lines += ["mode: replace", "golden_x: free", "coarse_cells: true"]
+        else:
+            lines += ["registers: paired", "coarse_cells: false"]
+        lines += [f"clock: {quoted(clocks)}", "control_rule: off"]
+        if words and resets:
             lines.append("reset: {" + ", ".join(f"{name}: 0" for name in resets) + "}")
             lines.append(f"reset_cycles: {self.args.reset_cycles}")
-        lines += [
-            f"unset_registers: {self.args.unset_registers}",
-            f"ignored_cells: {quoted(self.args.ignore)}",
-        ]
+        if words:
+            lines.append(f"unset_registers: {self.args.unset_registers}")
+        lines.append(f"ignored_cells: {quoted(self.args.ignore)}")
         if hints:
             lines.append("hints: ['in/stages']")
         lines += [

@@ -125,15 +125,17 @@ PNR_BLOCK = rm -rf $(4) && mkdir -p $(PNR_RESULTS) && \
 # the routed one, the top with the units as black boxes, and each unit alone.
 # eqcheck refuses inputs in its working folder and paths through symbolic
 # links, so each proof runs in its own real folder with its inputs one folder
-# below. Only exit 0 passes. With several clocks the pulse and crossing guard
-# is off, so glitches and crossings are left to the timing and the link's own
-# checks.
-EQCHECK         ?= eqcheck
-EQ_THREADS      ?= 4
-EQ_WALL_S       ?= 3600
-EQ_RESET_CYCLES ?= 4
-EQ_LIBS          = $(SYNTH_CELL_LIBS)
-EQ_PHYS_CELLS    = TAPCELL* FILLER* DECAP*
+# below. Only exit 0 passes. A register that no reset sets holds a value that
+# the RTL leaves open, so the checker may pick it once the reset is seen.
+# With several clocks the pulse and crossing guard is off, so glitches and
+# crossings are left to the timing and the link's own checks.
+EQCHECK            ?= eqcheck
+EQ_THREADS         ?= 4
+EQ_WALL_S          ?= 3600
+EQ_RESET_CYCLES    ?= 4
+EQ_UNSET_REGISTERS ?= chosen_after_reset
+EQ_LIBS             = $(SYNTH_CELL_LIBS)
+EQ_PHYS_CELLS       = TAPCELL* FILLER* DECAP*
 
 # $(1) top, $(2) file list, $(3) routed netlist, $(4) synthesis stages,
 # $(5) clock ports, $(6) output folder, $(7) active-low reset ports, held low
@@ -147,7 +149,8 @@ EQ_BLOCK = python3 tools/equiv.py --top $(1) --file-list $(2) --file-list rtl/ma
              $(if $(strip $(9)),--netlist $(8) --units $(9)) \
              --blackbox $(foreach m,$(wildcard rtl/macros/*.sv),$(basename $(notdir $(m)))) \
              --lib $(EQ_LIBS) --ignore $(foreach c,$(EQ_PHYS_CELLS),'$(c)') \
-             --reset-cycles $(EQ_RESET_CYCLES) --threads $(EQ_THREADS) --wall $(EQ_WALL_S) \
+             --reset-cycles $(EQ_RESET_CYCLES) --unset-registers $(EQ_UNSET_REGISTERS) \
+             --threads $(EQ_THREADS) --wall $(EQ_WALL_S) \
              --gatesyn $(GATESYN) --eqcheck $(EQCHECK)
 
 # ==============================================================================
