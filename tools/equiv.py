@@ -257,9 +257,10 @@ def main():
                   f"units not found: {' '.join(sorted(missing)) or 'none'}")
             return 4
         proofs.append(("layout", chain.layout))
-        for module, text in found.items():
+        order = [args.top] + args.units
+        for module in sorted(found, key=lambda module: order.index(base_name(module))):
             name = "top" if module == args.top else module.replace("$", "-")
-            proofs.append((name, lambda n=name, m=module, t=text: chain.piece(n, m, t, kept)))
+            proofs.append((name, lambda n=name, m=module, t=found[module]: chain.piece(n, m, t, kept)))
     else:
         proofs.append((args.top, chain.whole))
     for name, prove in proofs:
