@@ -209,11 +209,11 @@ synth-units:
 	@$(call SYNTH_UNITS,lhs_core,rtl/lhs_core.f,syn/lhs_core.sdc,$(SYN_DIR)/lhs_core_units,$(CORE_UNITS))
 
 # Units of the central controller that keep their ports through synthesis
-# and layout, so the equivalence check proves them one at a time. The engine
-# is proved whole.
+# and layout, so the equivalence check proves them one at a time, in this
+# order. The engine is proved whole.
 UNITS_lhs_eng  =
-UNITS_lhs_core = lhs_regs lhs_tap lhs_sched lhs_pwr lhs_sess lhs_sess_check lhs_sess_link \
-                 lhs_dma lhs_log
+UNITS_lhs_core = lhs_tap lhs_log lhs_sched lhs_regs lhs_sess_link lhs_pwr lhs_dma lhs_sess \
+                 lhs_sess_check
 
 # The netlists that are laid out, apart from those of make synth
 PNR_SYN_DIR = $(SYN_DIR)/layout
