@@ -408,69 +408,217 @@ bundles, so its pins may take every track of the core's edge
 (``PLACE_PINS_ARGS``). Layout times recovery and removal on the built reset
 trees, because the pre-placement exception of section 4 is not set there.
 
+The netlists that are laid out are synthesized by ``make pnr`` itself into
+``build/syn/layout``, with the settings of section 5. The engine is
+synthesized flat. The central controller is synthesized with the following
+units kept, each with the ports of its RTL and with no logic optimized across
+its border, so that section 10 can prove them one at a time. The layout
+flattens them again, and one configuration and one constraint file serve
+both forms.
+
+==================  ======  =============================================
+Unit                Places  Contents
+==================  ======  =============================================
+``lhs_regs``        1       registers, command queue, tables, interrupts
+``lhs_tap``         1       TAP controller and its access synchronizer
+``lhs_sched``       1       session selection
+``lhs_pwr``         1       token manager with its pricing and cut solver
+``lhs_sess``        1       session table rows and arbiters
+``lhs_sess_check``  1       descriptor fetch and check
+``lhs_sess_link``   24      write half of each down link and read half of
+                            each up link
+``lhs_dma``         1       AXI manager
+``lhs_log``         1       result records and RAS reports
+==================  ======  =============================================
+
+The 24 places of ``lhs_sess_link`` are built where they stand, so the
+netlist holds 24 variants of it (``lhs_sess_link``, ``lhs_sess_link$1`` to
+``lhs_sess_link$23``), all with the ports of the RTL. Keeping the units
+costs 14,481 cells and 2,736 registers against the flat run of section 6,
+because registers and logic are no longer shared across the borders. With
+ideal clocks the worst setup slack of this netlist is -89.1 ps (an APB read
+path into ``lhs_regs``), against +47.5 ps flat. The synthesis estimate of
+the layout meets the clock by 31 ps, and the layout figures below are the
+ones that sign off.
+
 After the final report, ``syn/corner_report.tcl`` writes the worst and total
 negative setup and hold slack of each corner and counts the signal nets of two
 or more pins that carry no routed wire. ``syn/check_layout.py`` reads these,
-the router's DRC count and the equivalence result, prints the figures and
-fails on a missing report or figure, an unrouted net, a router DRC violation,
-negative slack at either corner or a failed equivalence check.
+the router's DRC count and every line of the equivalence results, prints the
+figures and fails on a missing report or figure, an unrouted net, a router
+DRC violation, negative slack at either corner or any equivalence proof that
+did not pass.
 
-``make pnr`` synthesizes, lays out and checks each block in turn, then runs
-the check. The following table gives its results on the final RTL. Both
-blocks are laid out whole, and the central controller needs no split. The
-equivalence check of ``lhs_core`` gave no answer, so ``make pnr`` has not
-passed for it (section 10).
+``make pnr`` synthesizes, lays out and proves each block in turn, then runs
+the check. The following table gives its results on the final RTL. Its steps
+were run one at a time (``make pnr-synth-<block>``, ``pnr-<block>`` and
+``eq-<block>``) on a machine that other jobs loaded far beyond its cores, so
+the run times are several times those of a quiet machine (the flat
+``lhs_core`` took 711 s to lay out earlier on the same day). ``lhs_core`` is
+laid out whole, with its units flattened, and needs no split. Its chain of
+proofs did not pass in full (section 10), so ``make pnr`` has not passed for
+``lhs_core``.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             22,970       248,962
-Registers                      6,136        50,355
-Standard cells after layout    29,488       312,267
+Cells at synthesis             22,970       263,443
+Registers                      6,136        53,091
+Standard cells after layout    29,488       326,133
 Macros                         3            0
-Utilization                    42.7%        44.9%
-Signal nets routed             27,974 of    327,069 of
-                               27,974       327,069
+Utilization                    42.7%        45.0%
+Signal nets routed             27,974 of    341,010 of
+                               27,974       341,010
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +492.3       +990.3
-Worst setup slack ``BC`` (ps)  +691.0       +1,514.0
-Worst hold slack ``WC`` (ps)   +55.1        +53.2
-Worst hold slack ``BC`` (ps)   +14.4        +22.1
+Worst setup slack ``WC`` (ps)  +492.3       +882.8
+Worst setup slack ``BC`` (ps)  +691.0       +1,497.2
+Worst hold slack ``WC`` (ps)   +55.1        +50.5
+Worst hold slack ``BC`` (ps)   +14.4        +18.6
 Slew, capacitance, fan-out     none         none
 violations
 Equivalence of the routed      proved       not proved
-netlist
-Run time: synthesis, layout,   9 s, 287 s,  128 s,
-equivalence                    78 s         613 s,
-                                            3,600 s
+netlist                                     (one unit
+                                            open)
+Run time: synthesis, layout,   37 s,        231 s,
+equivalence                    330 s,       3,248 s,
+                               42 s         1,574 s,
+                                            stopped
 =============================  ===========  ============
 
 10 Equivalence
 ==============
 
 Each routed netlist (the flow's ``6_final.v``) is proved equal to a
-word-level reference written from the block's RTL file list, with the SRAM
-macros compared at their pins and the tap, filler and decap cells ignored.
-The registers are free, not paired one to one, so moved and duplicated
-registers of the layout pass. Both clocks are listed. Because the blocks have
+word-level reference written from the RTL file list, with the SRAM macros
+compared at their pins and the tap, filler and decap cells ignored. Every
+proof against the RTL is in mode ``replace``: from its reset, each run of the
+netlist must be a run that the RTL can make. Its registers are free, not
+paired one to one, so merged, moved and duplicated registers pass. Every reset input that reaches
+the design is held low for ``EQ_RESET_CYCLES`` (4) cycles at the start,
+because without it the netlist may start in a state that the RTL cannot
+reach. Every clock that reaches the design is listed. Because the blocks have
 several clocks, the check of glitches on clocks and resets is off, so the
 crossings rely on the timing of section 3 and on the link's own assertions.
-Only a proof passes. A check that finds a difference, gives no answer within
-its time budget of one hour or cannot run fails ``make pnr``.
+An x of the RTL (a read past the end of an array) must be matched by the
+netlist for every value that it can take. Only a proof passes. A proof that
+finds a difference, gives no answer or cannot run fails ``make pnr``, and all
+proofs of one block share one time budget of one hour.
 
-Both designs start from their reset, with every reset input held low for
-``EQ_RESET_CYCLES`` (4) cycles, because without it the netlist may start in a
-state that the RTL cannot reach. The routed ``lhs_eng`` of the final RTL was
-proved equal in 78 s. On the earlier RTL of section 6, the check of the
-routed ``lhs_core`` (327,732 cells) without the reset ended after 2,290 s with
-no answer, and 5,750 registers without a partner. The check of the final
-routed ``lhs_core`` with the reset ended at its budget of 3,600 s with no
-answer (exit 2), with 5,258 registers without a partner. The checker
-reports that the reset leaves some registers unset, so the proof might hold
-if those registers were left free after the reset. That was not tried, and a
-check unit by unit has not been set up, so ``make pnr`` has not passed for
-``lhs_core``.
+The engine is proved whole, with the stages of its synthesis as hints, and
+its routed netlist of section 9 was proved equal in 42 s. The central
+controller is proved as a chain of the following proofs, and its result is a
+pass only if every one of them passes. ``layout`` compares the two netlists
+register by register from the first frame, with no reset, which is
+stricter than the other proofs. The routed netlist lacks 1,530 registers of
+the synthesized one, on which no output depends and which the checker
+therefore leaves unpaired (for example ``u_tap.u_access_sync`` data bits
+32 and 33), and the proof pairs the other 51,561 registers one to one.
+
+===================  ============================  ===========================
+Proof                Golden                        Candidate
+===================  ============================  ===========================
+``layout``           synthesized netlist of        routed netlist
+                     section 9, units kept
+``top``              RTL of ``lhs_core``, the      top module of the
+                     nine units black boxes        synthesized netlist, the
+                                                   same boxes
+one for each unit    RTL of the unit, the units    the unit's module of the
+and variant (32)     below it black boxes          synthesized netlist
+===================  ============================  ===========================
+
+``layout`` covers every change that layout makes (buffers, sizing, the clock
+tree and the flattening). ``top`` covers the glue of ``lhs_core`` and the
+wiring of the units, whose pins are compared as outputs and used as free
+inputs. Each unit proof covers the unit from its own ports, with its own
+reset held, so it also holds for every context that the top gives it. The
+black boxes of ``top`` and of ``lhs_sess`` are exactly the modules that the
+other proofs take, so no logic is left out of the chain. ``tools/equiv.py``
+fails the block if the netlist holds a module that is not a kept unit.
+
+The following table gives the results of the chain of ``lhs_core`` in the
+run of section 9. Its last proof was stopped by hand after 1,012 s to close
+this report, with 2,017 s of the budget left, so the chain wrote no result
+and the layout check fails for ``lhs_core``. Proofs against the RTL set ``unset_registers:
+chosen_after_reset``, so a register that no reset sets (data registers such
+as the link storage) may hold any value that the RTL leaves open, picked
+once the reset is seen. ``lhs_dma`` and ``lhs_sess`` prove only with it.
+
+================================  ===========  =========  ====================
+Proof                             Exit status  Seconds    Result
+================================  ===========  =========  ====================
+``layout``                        0            124        proved
+``top``                           0            2          proved
+``lhs_tap``                       0            2          proved
+``lhs_log``                       0            11         proved
+``lhs_sched``                     0            18         proved
+``lhs_regs``                      0            38         proved
+``lhs_sess_link``, 24 variants    0 each       60 in all  proved
+``lhs_pwr``                       0            226        proved
+``lhs_dma``                       0            17         proved
+``lhs_sess``                      0            58         proved
+``lhs_sess_check``                none         1,012      stopped by hand, no
+                                                        answer
+================================  ===========  =========  ====================
+
+``lhs_sess_check`` (8,865 cells and 2,105 registers in the run of section 8)
+is the only unit that has not been proved. The following table lists every
+attempt on it, each against the same netlist module, by its setting of
+``unset_registers``.
+
+=========================================  ========  =====================
+Settings                                   Seconds   Result
+=========================================  ========  =====================
+``fixed``                                  2,258     no answer, no
+                                                     relation between the
+                                                     registers found
+``chosen_after_reset``                     1,402     no answer, the same
+``fixed``, with the stages of a synthesis  900       no answer (budget)
+of the unit alone as hints
+``fixed``, x of the RTL as don't care      600       stopped by hand, no
+                                                     answer
+``chosen_after_reset``, ``mode: reset``    1,124     no answer, the same,
+                                                     and no difference
+                                                     found by the search
+=========================================  ========  =====================
+
+The unit reads past the end of four arrays (a 5-entry slot word array with a
+3-bit index, and 24-entry per-partition inputs with 5-bit indices), which the
+reference writes as x. The indices come from its own registers and never
+reach the missing entries, but a proof of that needs an invariant over those
+registers. Splitting the unit further (its two ``lhs_sess_arb`` instances)
+or hints that fit the kept module have not been tried.
+
+The whole-block check was tried before the chain, on the flat layout of the
+final RTL. The following table lists those attempts.
+
+==========================================  ========  ====================
+Settings                                    Seconds   Result
+==========================================  ========  ====================
+Earlier RTL, resets not held                2,290     no answer, 5,750
+                                                      registers without a
+                                                      partner
+Final RTL, resets held for 4 cycles,        3,600     no answer (budget),
+``unset_registers: fixed``                            5,258 registers
+                                                      without a partner
+Final RTL, resets held for 4 cycles,        1,202     no answer (budget of
+``chosen_after_reset``, stages as hints,              1,200 s), hints given
+4 threads                                             up after their share,
+                                                      562 s of CPU on the
+                                                      loaded machine
+Seven units kept (``lhs_sess`` whole),      1,524     no answer for
+``unset_registers: fixed``                            ``lhs_sess``; top and
+                                                      the other units
+                                                      proved
+==========================================  ========  ====================
+
+To show that the chain can fail, one inverter of ``lhs_sched`` in a copy of
+the routed netlist (``u_sched/_15940_``) was replaced by a buffer. The
+``layout`` proof of that copy ended with exit 1 in 75 s and named the
+registers ``u_sched.aged_ahead_q[1:0]`` and ``u_sched.observe_q[1]`` as the
+points that differ. The product netlist was not changed.
+
+
 
 11 Gate-level simulation
 ========================
