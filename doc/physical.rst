@@ -558,7 +558,7 @@ Proof                             Exit status  Seconds    Result
 ``lhs_dma``                       0            17         proved
 ``lhs_sess``                      0            58         proved
 ``lhs_sess_check``                none         1,012      stopped by hand, no
-                                                        answer
+                                                          answer
 ================================  ===========  =========  ====================
 
 ``lhs_sess_check`` (8,865 cells and 2,105 registers in the run of section 8)
