@@ -86,6 +86,8 @@ module lhs_sess
   input  logic        rec_ready_i
 );
 
+  localparam int unsigned PART_SPAN = 1 << PART_W;
+
   // ===========================================================================
   // Row signals
   // ===========================================================================
@@ -193,6 +195,20 @@ module lhs_sess
     );
   end
 
+  // Arbiter indices read these copies, which read zero past the last partition.
+  logic        [PART_SPAN-1:0][15:0] seed_cred_padded;
+  logic        [PART_SPAN-1:0][15:0] exp_cred_padded;
+  lhs_record_t [PART_SPAN-1:0]       row_rec_padded;
+
+  always_comb begin
+    seed_cred_padded               = '0;
+    seed_cred_padded[NUM_PART-1:0] = seed_cred;
+    exp_cred_padded                = '0;
+    exp_cred_padded[NUM_PART-1:0]  = exp_cred;
+    row_rec_padded                 = '0;
+    row_rec_padded[NUM_PART-1:0]   = row_rec;
+  end
+
   // ===========================================================================
   // Descriptor fetch and check
   // ===========================================================================
@@ -282,7 +298,7 @@ module lhs_sess
       exp_credit_o  <= cred_valid && !cred_seed;
       if (cred_valid) begin
         credit_part_o  <= cred_idx;
-        credit_count_o <= cred_seed ? seed_cred[cred_idx] : exp_cred[cred_idx];
+        credit_count_o <= cred_seed ? seed_cred_padded[cred_idx] : exp_cred_padded[cred_idx];
       end
     end
   end
@@ -366,7 +382,7 @@ module lhs_sess
     end else if (rec_free) begin
       rec_valid_o <= rec_arb_valid;
       if (rec_arb_valid) begin
-        rec_o      <= row_rec[rec_idx];
+        rec_o      <= row_rec_padded[rec_idx];
         rec_part_q <= rec_idx;
       end
     end

@@ -87,5 +87,6 @@ module lhs_sess_arb #(
   `LHS_ASSERT(a_grant_onehot, $onehot0(grant_o), clk_i, rst_ni)
   `LHS_ASSERT(a_grant_requested, (grant_o & ~req_i) == '0, clk_i, rst_ni)
   `LHS_ASSERT(a_take_valid, take_i |-> valid_o, clk_i, rst_ni)
+  `LHS_ASSERT(a_index_range, int'(index_o) < int'(N), clk_i, rst_ni)
 
 endmodule

@@ -59,6 +59,15 @@ module lhs_sess_check
 );
 
   localparam int unsigned SLOT_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int unsigned PART_SPAN = 1 << PART_W;
+  localparam int unsigned WORD_W = $clog2(CONFIG_WORDS + 1);
+  localparam int unsigned WORD_SPAN = 1 << WORD_W;
+
+  // The slot arrays are read with unguarded slot indices, so every index value
+  // must name a slot.
+  if (NUM_SLOTS != (1 << SLOT_W)) begin : g_bad_num_slots
+    $error("lhs_sess_check: NUM_SLOTS must be a power of two");
+  end
 
   typedef enum logic [1:0] {
     SLOT_FREE  = 2'd0,
@@ -66,6 +75,37 @@ module lhs_sess_check
     SLOT_CHECK = 2'd2,
     SLOT_PUSH  = 2'd3
   } slot_state_e;
+
+  // ===========================================================================
+  // Per-partition inputs
+  // ===========================================================================
+
+  // Partition numbers index these copies, which read zero past the last
+  // partition. A read of the ports themselves would be unknown there.
+  logic         [PART_SPAN-1:0][AXI_ADDR_W-1:0] fetch_addr;
+  toggle_mode_e [PART_SPAN-1:0]                 mode;
+  logic         [PART_SPAN-1:0][     TAG_W-1:0] tag;
+  logic         [PART_SPAN-1:0]                 row_admitted;
+  logic         [PART_SPAN-1:0]                 row_starting;
+  logic         [PART_SPAN-1:0]                 reads_idle;
+  logic         [PART_SPAN-1:0]                 cfg_ready;
+
+  always_comb begin
+    fetch_addr                 = '0;
+    fetch_addr[NUM_PART-1:0]   = fetch_addr_i;
+    mode                       = '{default: TOGGLE_PLAIN};
+    mode[NUM_PART-1:0]         = mode_i;
+    tag                        = '0;
+    tag[NUM_PART-1:0]          = tag_i;
+    row_admitted               = '0;
+    row_admitted[NUM_PART-1:0] = row_admitted_i;
+    row_starting               = '0;
+    row_starting[NUM_PART-1:0] = row_starting_i;
+    reads_idle                 = '0;
+    reads_idle[NUM_PART-1:0]   = reads_idle_i;
+    cfg_ready                  = '0;
+    cfg_ready[NUM_PART-1:0]    = cfg_ready_i;
+  end
 
   // ===========================================================================
   // Slot storage
@@ -78,7 +118,7 @@ module lhs_sess_check
   logic         [NUM_SLOTS-1:0][CONFIG_WORDS-1:0][63:0] slot_word_q;
   logic         [NUM_SLOTS-1:0]                         slot_bad_q;
   logic         [NUM_SLOTS-1:0]                         slot_err_q;
-  logic         [NUM_SLOTS-1:0][             2:0]       slot_push_idx_q;
+  logic         [NUM_SLOTS-1:0][      WORD_W-1:0]       slot_push_idx_q;
   logic         [NUM_SLOTS-1:0][            21:0]       slot_seed_words_q;
   logic         [NUM_SLOTS-1:0][             8:0]       slot_mask_beats_q;
   logic         [NUM_SLOTS-1:0][            21:0]       slot_exp_words_q;
@@ -153,7 +193,7 @@ module lhs_sess_check
       req_valid_q <= issue;
       if (issue) begin
         req_part_q <= fetch_idx;
-        req_addr_q <= fetch_addr_i[fetch_idx];
+        req_addr_q <= fetch_addr[fetch_idx];
         req_slot_q <= free_idx;
       end
     end
@@ -256,7 +296,7 @@ module lhs_sess_check
   logic              done_live;
   logic              done_ok;
 
-  assign done_live = done_valid_q && row_admitted_i[done_part_q];
+  assign done_live = done_valid_q && row_admitted[done_part_q];
   assign done_ok   = !slot_bad_q[done_slot_q] && !slot_err_q[done_slot_q];
 
   always_comb begin
@@ -297,7 +337,7 @@ module lhs_sess_check
       stream_start_o <= done_live && done_ok;
       if (done_live && done_ok) begin
         stream_part_o       <= done_part_q;
-        stream_tag_o        <= tag_i[done_part_q];
+        stream_tag_o        <= tag[done_part_q];
         stream_seed_addr_o  <= slot_seed_addr_q[done_slot_q];
         stream_seed_words_o <= slot_seed_words_q[done_slot_q];
         stream_mask_addr_o  <= slot_mask_addr_q[done_slot_q];
@@ -312,15 +352,17 @@ module lhs_sess_check
   // Configuration push
   // ===========================================================================
 
-  logic [NUM_SLOTS-1:0] push_req;
-  logic [NUM_SLOTS-1:0] push_grant;
-  logic [   SLOT_W-1:0] push_idx;
-  logic                 push_valid;
+  logic [NUM_SLOTS-1:0]       push_req;
+  logic [NUM_SLOTS-1:0]       push_grant;
+  logic [   SLOT_W-1:0]       push_idx;
+  logic                       push_valid;
+  logic [   WORD_W-1:0]       push_word;
+  logic [WORD_SPAN-1:0][63:0] push_words;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      push_req[s] = (slot_state_q[s] == SLOT_PUSH) && row_starting_i[slot_part_q[s]]
-                 && cfg_ready_i[slot_part_q[s]];
+      push_req[s] = (slot_state_q[s] == SLOT_PUSH) && row_starting[slot_part_q[s]]
+                 && cfg_ready[slot_part_q[s]];
     end
   end
 
@@ -346,7 +388,11 @@ module lhs_sess_check
     end
   end
 
-  assign cfg_word_o = slot_word_q[push_idx][slot_push_idx_q[push_idx]];
+  // The word index of a finished slot stays at CONFIG_WORDS, and the arbiter
+  // points at slot 0 while idle, so the copy reads zero past the last word.
+  assign push_word  = slot_push_idx_q[push_idx];
+  assign push_words = (WORD_SPAN * 64)'(slot_word_q[push_idx]);
+  assign cfg_word_o = push_words[push_word];
 
   // ===========================================================================
   // Slot state
@@ -375,7 +421,7 @@ module lhs_sess_check
               slot_state_q[s]    <= SLOT_FETCH;
               slot_accepted_q[s] <= 1'b0;
               slot_part_q[s]     <= fetch_idx;
-              slot_mode_q[s]     <= mode_i[fetch_idx];
+              slot_mode_q[s]     <= mode[fetch_idx];
               slot_bad_q[s]      <= 1'b0;
               slot_err_q[s]      <= 1'b0;
               slot_push_idx_q[s] <= '0;
@@ -404,8 +450,8 @@ module lhs_sess_check
               if (beat_last) begin
                 slot_state_q[s] <= SLOT_CHECK;
               end
-            end else if (slot_accepted_q[s] && !row_admitted_i[slot_part_q[s]]
-                         && reads_idle_i[slot_part_q[s]]) begin
+            end else if (slot_accepted_q[s] && !row_admitted[slot_part_q[s]]
+                         && reads_idle[slot_part_q[s]]) begin
               // The session ended and its descriptor read was dropped.
               slot_state_q[s] <= SLOT_FREE;
             end
@@ -416,11 +462,11 @@ module lhs_sess_check
           end
 
           default: begin
-            if (!row_starting_i[slot_part_q[s]]) begin
+            if (!row_starting[slot_part_q[s]]) begin
               slot_state_q[s] <= SLOT_FREE;
             end else if (push_valid && push_idx == SLOT_W'(s)) begin
-              slot_push_idx_q[s] <= slot_push_idx_q[s] + 3'd1;
-              if (slot_push_idx_q[s] == 3'(CONFIG_WORDS - 1)) begin
+              slot_push_idx_q[s] <= slot_push_idx_q[s] + WORD_W'(1);
+              if (slot_push_idx_q[s] == WORD_W'(CONFIG_WORDS - 1)) begin
                 slot_state_q[s] <= SLOT_FREE;
               end
             end
@@ -448,6 +494,15 @@ module lhs_sess_check
   `LHS_ASSERT(a_beat_has_slot, desc_valid_i |-> $onehot(beat_hit), clk_i, rst_ni)
   `LHS_ASSERT(a_check_follows_last, done_valid_q |-> (slot_state_q[done_slot_q] == SLOT_CHECK),
               clk_i, rst_ni)
+  `LHS_ASSERT(a_done_part_range, done_valid_q |-> (done_part_q < PART_W'(NUM_PART)), clk_i, rst_ni)
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_range
+    `LHS_ASSERT(a_slot_part_range, slot_part_q[s] < PART_W'(NUM_PART), clk_i, rst_ni)
+    `LHS_ASSERT(a_push_word_range,
+                (slot_state_q[s] == SLOT_PUSH) |-> (slot_push_idx_q[s] < WORD_W'(CONFIG_WORDS)),
+                clk_i, rst_ni)
+  end
+
 `ifndef SYNTHESIS
   logic slot_shared;
 
