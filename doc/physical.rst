@@ -764,12 +764,14 @@ of the unit alone as hints
                                                      found by the search
 =========================================  ========  =====================
 
-The unit reads past the end of four arrays (a 5-entry slot word array with a
-3-bit index, and 24-entry per-partition inputs with 5-bit indices), which the
-reference writes as x. The indices come from its own registers and never
-reach the missing entries, but a proof of that needs an invariant over those
-registers. Splitting the unit further (its two ``lhs_sess_arb`` instances)
-or hints that fit the kept module have not been tried.
+The RTL of these runs read past the end of four arrays (a 5-entry slot word
+array with a 3-bit index, and 24-entry per-partition inputs with 5-bit
+indices), which the reference writes as x. The indices come from its own
+registers and never reach the missing entries, but a proof of that needs an
+invariant over those registers. The RTL now reads these arrays through copies
+padded with zeros to the full range of each index, and the proof has not been
+run again on it. Splitting the unit further (its two ``lhs_sess_arb``
+instances) or hints that fit the kept module have not been tried.
 
 The whole-block check was tried before the chain, on the flat layout of the
 final RTL. The following table lists those attempts.
