@@ -762,14 +762,13 @@ missing or unreadable coverage file, and on a cover point with a bin that was
 never hit. The uncovered lines of each module are written to
 ``holes.txt`` in the output folder.
 
-A Verilator run of ``make test SIM=verilator`` starts from a random initial
-state. Every flop and memory of the design and the testbench takes a value
-drawn from the run's seed before time zero, so a flop that relies on an
-initial value fails there. The first fall of each reset acts on the flops
-behind it, as the level-sensitive reset does in silicon. ``make coverage``
-starts every flop at zero (``COVER_START_STATE=zero``), because from a random
-state the runs stop at time zero (section 6.3). Runs in the four-state
-simulator (``make test``) start from X.
+A Verilator run starts from a random initial state. Every flop and memory of
+the design and the testbench takes a value drawn from the run's seed before
+time zero, so a flop that relies on an initial value fails there. The first
+fall of each reset acts on the flops behind it, as the level-sensitive reset
+does in silicon. ``make coverage`` starts every run from a random state
+(``COVER_START_STATE=random``). Runs in the four-state simulator
+(``make test``) start from X.
 
 7.2 Cover points
 ----------------
@@ -803,39 +802,44 @@ cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes     
 7.3 Runs from a random start state
 ----------------------------------
 
-Every test was run once from a random start state under Verilator, on the
-seeds of the lists. The simulator emulates the first fall of a reset that
-starts low by an edge at time zero, and it gives every clock a rising edge at
-time zero as well. At that edge the concurrent assertions sample the random
-state before any reset has acted. Of 225 runs, 57 passed and 3 were known
-failures. The following table lists the first error of the runs that failed.
-Each of these runs passes from a zero start state.
+Verilator gives every clock a rising edge at time zero, and the concurrent
+assertions sample the random state at that edge. Every testbench therefore
+holds its resets low from time zero. A reset that starts high and falls
+shortly after time zero is too late, because that edge comes first.
 
-==========================================  =========================================================
-Runs                                        First error, at time zero
-==========================================  =========================================================
-Every run of ``dv/top`` and ``dv/targets``  ``a_ras_no_overflow`` of ``lhs_log``, or
-                                            ``release_is_late`` of the engine's ``lhs_reset_sync``
-``eng_*`` (``tb_lhs_eng``)                  ``a_scan_not_in_reset`` of ``lhs_eng`` or
-                                            ``release_is_late``, because the testbench clocks the
-                                            engine before its first reset
-``eng_iso``                                 ``a_allow_only_ready`` of ``lhs_iso``
-``sched_*`` except one seed                 ``a_offer_one_hot`` of ``lhs_sched``
-``dma_*``, ``log_*``, ``regs_*`` except     The testbench's own check of the outputs in reset, made
-``regs_all``                                at the same edge as the reset
-``tap_*``                                   ``a_done_offered`` of ``lhs_tap`` or
-                                            ``a_tap_one_request`` of ``lhs_regs``
-``link_fifo`` seeds 1 to 3 and 6 to 8       Assertions of ``lhs_link_resync`` and ``lhs_link_fifo_rd``
-``hs_sync`` seeds 3 and 4, ``sync``,        Assertions of ``lhs_hs_sync_src`` and ``lhs_seed_ring``,
-``stim``                                    and the testbench's check of the synchronizer output
-==========================================  =========================================================
+The unit testbenches of ``dv/unit`` assert their resets in their
+declarations or in the first statement of their main process. The engine
+testbench raises test enable together with its resets, so that the engine's
+reset synchronizers pass them through at that edge, and checks of the
+outputs in reset are sampled once the edge has settled. The top-level
+testbench, which ``dv/targets`` builds as well, starts its clocks low and
+holds ``rst_ni``, ``trst_ni`` and every ``part_rst_ni`` and ``part_por_ni``
+low and ``test_en_i`` high from their declarations. Scan mode takes the
+reset pins past the reset synchronizers, so at the edge at time zero the
+assertions see their resets asserted and every flop with an asynchronous
+reset takes its reset value. Each reset then rises at 1 ps and falls at
+5 ps, and scan mode ends at 9 ps, before the first rising edge of any clock
+at 930 ps, so a simulator that makes no edge at time zero resets the design
+as well. The port checks of the testbench interfaces skip the edge at time
+zero.
 
-Every failing run stopped at time zero, so these runs do not yet show whether
-a flop relies on its initial value after the resets have acted. Since that
-run, the testbenches of ``sync``, ``dma_*``, ``log_*`` and ``eng_iso`` assert
-their resets before the first clock edge, and each of them passes from a
-random start. The other testbenches still need the same change, so
-``make coverage`` runs from a zero start.
+Every listed run was made once from a random start state under Verilator, on
+the seeds of the lists. Of 168 unit runs 167 passed. ``eng_reset_zero``
+fails at time zero and is marked ``known:verilator``: it holds the resets low
+from time zero with test enable low, so the engine's synchronized power-on
+reset is still random at that edge, and ``a_scan_not_in_reset`` of
+``lhs_eng`` samples it. Every run of ``dv/top`` and ``dv/targets`` passed
+except ``targets_cut_latency``, which was run from a zero start at that time
+and passes from a random start in ``make coverage`` (section 7.4). No run
+failed after its resets had acted, so no flop was found that relies on its
+initial value.
+
+Two Verilator limits shaped the testbench. A ``fork ... join_none`` process
+gets a copy of a task-local variable that it only reads, so a loop stopped by
+such a flag never stops. The cut-latency test once ran until its 600,000-cycle
+watchdog for this reason, and its stop flags are now members of the test
+object. The same seed also draws different random values in Verilator and in
+the four-state simulator, so a seed reaches different cases in each.
 
 7.4 Coverage results
 --------------------
