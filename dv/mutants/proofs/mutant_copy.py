@@ -3,7 +3,8 @@
 # mutant_copy.py
 # Writes a renamed mutant copy of RTL files for a miter
 # =============================================================================
-"""Write mutant_NAME.sv for every NAME.sv given, in the current folder.
+"""Write mutant_NAME.sv for every NAME.sv given, in the current folder or in
+the folder given by --out.
 
 Every module defined in the given files is renamed to mutant_NAME, also where
 it is instantiated, and the row ID of the mutant table is applied to the copy
@@ -17,9 +18,15 @@ from pathlib import Path
 
 
 def main():
-    if len(sys.argv) < 4:
-        raise SystemExit("usage: mutant_copy.py TABLE ID FILE.sv...")
-    table, mutant, files = Path(sys.argv[1]), sys.argv[2], [Path(f) for f in sys.argv[3:]]
+    args = sys.argv[1:]
+    out = Path(".")
+    if args[:1] == ["--out"] and len(args) > 1:
+        out = Path(args[1])
+        args = args[2:]
+    if len(args) < 3:
+        raise SystemExit("usage: mutant_copy.py [--out DIR] TABLE ID FILE.sv...")
+    table, mutant, files = Path(args[0]), args[1], [Path(f) for f in args[2:]]
+    out.mkdir(parents=True, exist_ok=True)
 
     lines = [l for l in table.read_text().splitlines() if l and not l.startswith("#")]
     rows = {r["id"]: r for r in csv.DictReader(lines)}
@@ -46,7 +53,7 @@ def main():
             indent = line[:len(line) - len(line.lstrip())]
             body[number - 1] = indent + row["new"] + "\n"
             text = "".join(body)
-        Path(f"mutant_{path.name}").write_text(pattern.sub(r"mutant_\1", text))
+        (out / f"mutant_{path.name}").write_text(pattern.sub(r"mutant_\1", text))
         print(f"mutant_{path.name}")
 
 
