@@ -520,6 +520,11 @@ module lhs_eng
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
   `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o) |-> scan_en_o, clk_i, por_n)
 
+  // Chain inputs within a shift period. Group 0 opens every period and every
+  // later cycle of the period has a group enabled.
+  `LHS_ASSERT(a_chain_in_period, (|shift_en_o) && !shift_en_o[0] |-> $stable(chain_in_o), clk_i,
+              rst_n)
+
   // Gated pulses read by the link and the sequencer are all low while the
   // datapath clock is stopped, so none is held over to the next session. The
   // clock controller's rate point is left out, because it is high in every

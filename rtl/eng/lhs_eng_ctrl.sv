@@ -456,7 +456,13 @@ module lhs_eng_ctrl
         op_capture_q   <= 1'b0;
         last_running_q <= 1'b0;
         blk_unload_q   <= 1'b0;
-        blk_flush_q    <= 1'b0;
+      end
+
+      // The flush select is kept through the abort edge and drops with the
+      // enables one edge later, because the chain inputs would otherwise fall
+      // back to the stimulus while a group can still shift.
+      if (state_q == C_ABORT) begin
+        blk_flush_q <= 1'b0;
       end
     end
   end
