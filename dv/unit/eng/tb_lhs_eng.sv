@@ -328,6 +328,7 @@ module tb_lhs_eng;
 
   int unsigned       period_start;
   bit                in_period;
+  logic [NUM_CHAINS-1:0] period_in;
   int unsigned       fire_at [NUM_GROUPS];
   bit [NUM_GROUPS-1:0] fired;
   int unsigned       periods;
@@ -542,7 +543,11 @@ module tb_lhs_eng;
         if (in_period) fail("period started before the previous one closed");
         in_period    = 1'b1;
         period_start = int'(cycle);
+        period_in    = chain_in;
         fired        = '0;
+      end else if ((|shift_en) && in_period && chain_in !== period_in) begin
+        fail($sformatf("chain inputs changed within a shift period at offset %0d",
+                       int'(cycle) - period_start));
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (shift_en[g]) begin
@@ -1768,6 +1773,90 @@ module tb_lhs_eng;
     stuck_enable = 1'b0;
   endtask
 
+  // Aborts at random points of the flush, plain, while paused and after a
+  // resume. A short session first leaves its last stimulus on the chain
+  // inputs, so that any fall back to it during the flush is visible.
+  task automatic test_flush_abort();
+    session_t    s;
+    int unsigned seq;
+    int unsigned d;
+    int unsigned target;
+    int unsigned n;
+    int unsigned kind;
+    int unsigned in_flush;
+    s = '{len: 5, patterns: 2, flush: 0, reseed: 0, window_exp: 0,
+          ord: CAPTURE_FULL, db: 0, da: 0};
+    tag = 4'd2;
+    load_session(s);
+    start_session(s, TOGGLE_PLAIN);
+    wait_end(100000);
+    check_record(s, 0, 1'b0);
+    eng_cycles(50);
+
+    in_flush = 0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      s = '{len: $urandom_range(1, 40), patterns: 3, flush: 1, reseed: 0, window_exp: 0,
+            ord: CAPTURE_FULL, db: 0, da: 0};
+      tag = 4'(k + 3);
+      load_session(s);
+      start_session(s, TOGGLE_PLAIN);
+      d = $urandom_range(DIV_MIN, DIV_MAX);
+      div_ok[d] = 1'b1;
+      seq = send_rate(d, 1'b0, 1'b0, epoch);
+      wait_rate_done(seq, 2000);
+      settle_div(d);
+
+      // Period of the flush in which the abort is sent, then a random offset
+      target = $urandom_range(0, s.len + 1);
+      n = 0;
+      while (model_period <= target && n < 20000) begin
+        eng_cycles(1);
+        n++;
+      end
+      eng_cycles($urandom_range(0, 2 * d));
+      kind = $urandom_range(0, 2);
+      if (kind != 0) begin
+        seq = send_rate(d, 1'b1, 1'b0, epoch);
+        wait_rate_done(seq, 2000);
+        pause_hold = 1'b1;
+        eng_cycles($urandom_range(1, 40));
+        if (kind == 2) begin
+          pause_hold = 1'b0;
+          div_ok[DIV_MAX] = 1'b1;
+          seq = send_rate(DIV_MAX, 1'b0, 1'b0, epoch);
+          wait_rate_done(seq, 2000);
+          settle_div(DIV_MAX);
+          eng_cycles($urandom_range(0, 40));
+        end
+      end
+      if (model_period < s.len + 4) in_flush++;
+      $display("abort %0d: %0d cells, divider %0d, %s, sent after %0d of %0d flush periods",
+               k, s.len, d, kind == 0 ? "running" : kind == 1 ? "paused" : "resumed",
+               model_period, s.len + 4);
+      send(DN_ABORT, tag, '0);
+      n = 0;
+      while (aborted_count == 0 && n < 2000) begin
+        @(posedge cclk);
+        n++;
+      end
+      check(aborted_count == 1 && aborted_payload[0][3:0] == 4'(STATUS_SOFTWARE_ABORT)
+            && !aborted_payload[0][4], "ABORTED with SOFTWARE_ABORT");
+      pause_hold = 1'b0;
+      eng_cycles(40);
+      check(!scan_en && shift_en == '0 && clamp && part_reset, "partition held after abort");
+      check(done_count == 0, "no DONE after abort");
+      send(DN_RELEASE, tag, '0);
+      n = 0;
+      while ((clamp || part_reset || quiesce_req || quiesce_ack) && n < 2000) begin
+        eng_cycles(1);
+        n++;
+      end
+      check(!clamp && !part_reset && !quiesce_req, "released");
+      eng_cycles(20);
+    end
+    check(in_flush >= 4, $sformatf("%0d of 8 aborts sent during the flush", in_flush));
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1811,6 +1900,7 @@ module tb_lhs_eng;
       "engine_reset":  test_engine_reset();
       "central_reset": test_central_reset();
       "flush_fault":   test_flush_fault();
+      "flush_abort":   test_flush_abort();
       "por_reset":     test_por_reset();
       "por_iso":       test_por_iso();
       default:         fail($sformatf("unknown test %s", test_name));
