@@ -434,8 +434,7 @@ the bins over the four seeds was not measured, because the simulator reports
 only the share per point.
 
 An earlier version of the soak found one design fault, which top_flush_abort
-repeats and which is marked known there. Both of its seeds fail. The following
-table gives the first failing case.
+repeats. The following table gives the first failing case on that version.
 
 ==================  =================================  ==========================  ==========================
 Run                 Stimulus                           Expected                    Seen
@@ -455,8 +454,18 @@ of a 19-cell session on partition 5, for example). A trace of one such run
 (``+SOAK_TRACE=p`` prints the sequencing outputs, ``+SOAK_TRACE_SHIFT`` adds
 the enables and chain inputs) showed the changed value to be the last stimulus
 of the partition's previous session, on group 13 of a divider-16 period, with
-scan enable falling at the next edge. The flush value is not held up to the
-edge at which the abort stops the enables.
+scan enable falling at the next edge.
+
+The engine cleared its flush select at the abort edge, while the clock
+controller stops the enables one edge later, so for one cycle the chain inputs
+showed the stimulus registers. The select now falls at the edge that stops the
+enables. The engine asserts PAR-11 (``a_chain_in_period``), the engine
+testbench checks the chain inputs in every cycle of a period, and
+``eng_flush_abort`` aborts flush sessions at random points, running, paused
+and after a resume. Before the change all three of its seeds failed on both
+checks. After it, ``eng_*``, both seeds of top_flush_abort, the four soak seeds
+and the abort, error, pause and flush tests of the top pass in the simulator,
+and top_flush_abort is no longer marked known.
 
 4 Cover points
 ==============
