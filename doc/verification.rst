@@ -415,8 +415,10 @@ Result                       pass            pass            pass            pas
 Verilator draws other random values from the same seed. There, seed 1 of the
 soak (from a zero start state) stopped at 122 us on the fault given below, on a
 session with the flush on partition 5, and top_flush_abort seed 1 on its first
-abort. The soak line is therefore marked ``known:verilator``. The other seeds
-were not run in Verilator.
+abort. The soak line is therefore marked ``known:verilator``. After the fix
+given below, seed 1 of the soak and of top_flush_abort were run again in
+Verilator from a random start state, and both pass (the soak ran to 359 us in
+778 s). The other seeds were not run in Verilator.
 
 The counts of records by status include the records of periodic runs. A session
 outstanding at a central reset leaves no record, and an abort or engine reset
