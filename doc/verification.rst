@@ -415,8 +415,10 @@ Result                       pass            pass            pass            pas
 Verilator draws other random values from the same seed. There, seed 1 of the
 soak (from a zero start state) stopped at 122 us on the fault given below, on a
 session with the flush on partition 5, and top_flush_abort seed 1 on its first
-abort. The soak line is therefore marked ``known:verilator``. The other seeds
-were not run in Verilator.
+abort. The soak line is therefore marked ``known:verilator``. After the fix
+given below, seed 1 of the soak and of top_flush_abort were run again in
+Verilator from a random start state, and both pass (the soak ran to 359 us in
+778 s). The other seeds were not run in Verilator.
 
 The counts of records by status include the records of periodic runs. A session
 outstanding at a central reset leaves no record, and an abort or engine reset
@@ -434,8 +436,7 @@ the bins over the four seeds was not measured, because the simulator reports
 only the share per point.
 
 An earlier version of the soak found one design fault, which top_flush_abort
-repeats and which is marked known there. Both of its seeds fail. The following
-table gives the first failing case.
+repeats. The following table gives the first failing case on that version.
 
 ==================  =================================  ==========================  ==========================
 Run                 Stimulus                           Expected                    Seen
@@ -455,8 +456,18 @@ of a 19-cell session on partition 5, for example). A trace of one such run
 (``+SOAK_TRACE=p`` prints the sequencing outputs, ``+SOAK_TRACE_SHIFT`` adds
 the enables and chain inputs) showed the changed value to be the last stimulus
 of the partition's previous session, on group 13 of a divider-16 period, with
-scan enable falling at the next edge. The flush value is not held up to the
-edge at which the abort stops the enables.
+scan enable falling at the next edge.
+
+The engine cleared its flush select at the abort edge, while the clock
+controller stops the enables one edge later, so for one cycle the chain inputs
+showed the stimulus registers. The select now falls at the edge that stops the
+enables. The engine asserts PAR-11 (``a_chain_in_period``), the engine
+testbench checks the chain inputs in every cycle of a period, and
+``eng_flush_abort`` aborts flush sessions at random points, running, paused
+and after a resume. Before the change all three of its seeds failed on both
+checks. After it, ``eng_*``, both seeds of top_flush_abort, the four soak seeds
+and the abort, error, pause and flush tests of the top pass in the simulator,
+and top_flush_abort is no longer marked known.
 
 4 Cover points
 ==============
