@@ -443,3 +443,15 @@ cycle by cycle. The table lists them in the same form.
        (DP-9, DP-19). ``a_gate_stops_quiet`` checks that the gate closes
        only with no such pulse pending.
      - ``eng_credit_gate``
+   * - 35
+     - A session with the chain-integrity flush is aborted (by software or a
+       read error) within a flush period. The flush select drops at the
+       abort edge while the clock controller stops the shift enables one
+       edge later, so in that cycle ``chain_in_o`` already shows the previous
+       session's last stimulus while a group still shifts (PAR-11, PAR-28).
+       Found by ``top_soak``.
+     - medium
+     - The flush select clears only in the state that stops every enable.
+       ``a_chain_in_period`` of ``lhs_eng`` checks that the chain inputs hold
+       within a period.
+     - ``top_flush_abort``, ``eng_flush_abort``, ``top_soak``
