@@ -11,9 +11,8 @@ Known issues
 ===============
 
 Every test of the ``tests.list`` files passes in the default simulator
-(``make test``). The following runs fail under Verilator (``make coverage``),
-and their ``tests.list`` line is marked ``known:verilator``, so the coverage
-run reports them without counting them.
+(``make test``). The following runs are marked ``known:verilator`` and fail or
+are not counted under Verilator (``make coverage``).
 
 .. list-table::
    :header-rows: 1
@@ -21,12 +20,18 @@ run reports them without counting them.
 
    * - Run
      - Reason
-   * - ``targets_cut_latency`` seeds 1 and 2, under Verilator
-     - Each run takes about 60 s in the default simulator and passes there
-       (worst 40.3 partition cycles against 64). Under Verilator with
-       coverage both runs were still running after 20 minutes, and they end
-       at the coverage run's limit of 1,800 s. The cause of the slowdown has
-       not been found. The coverage figures do not include these two runs.
+   * - ``eng_reset_zero`` under Verilator
+     - The test holds the engine's resets low from time zero with test enable
+       low. Verilator gives every clock a rising edge at time zero, and at
+       that edge the engine's synchronized power-on reset is still random, so
+       ``a_scan_not_in_reset`` of ``lhs_eng`` samples that state. No flop is
+       involved that the reset has already acted on. The test passes in the
+       default simulator and from a zero start.
+   * - ``top_soak`` under Verilator
+     - Seed 1 met the fault of an abort during the flush (review table, row
+       35) at 122 us before that fault was fixed. After the fix seed 1 ran to
+       its end and passed from a random start (778 s). Seeds 2 to 4 have not
+       been run to their end under Verilator, so the line stays marked.
 
 2 Targets not met
 =================
@@ -42,25 +47,10 @@ make target that measured it.
      - Required
      - Measured
      - Reason
-   * - Setup slack of ``lhs_top`` at synthesis, ideal clocks (``make synth``)
-     - 0 ps or more
-     - -152.2 ps (central clock), -149.6 ps (worst of 8 failing partition clocks)
-     - The engine and the central controller meet their clocks in their own
-       runs (``lhs_eng`` +154.4 ps, ``lhs_core`` +47.5 ps), but the same
-       paths come out 150 to 250 ps worse in the run of the whole top. The
-       worst are the APB read paths of ``lhs_regs`` and, in the engines, the
-       signature-buffer entry write (``lhs_sig_buf`` ``count_q`` to
-       ``entry_q``) and the clock controller's mode into the PRPG. This is
-       the second attempt, and the miss is listed.
    * - Equivalence of the routed ``lhs_core`` with its RTL (``make pnr``)
      - proved
-     - no answer
-     - Two attempts gave no answer (exit 2): on the earlier RTL without the
-       reset inputs named (2,290 s, 5,750 registers without a partner), and
-       on the final RTL with them (3,600 s, its budget, 5,258 registers
-       without a partner). Leaving the registers that the reset does not set
-       free, or a check unit by unit, has not been tried. The routed
-       ``lhs_eng`` is proved equal.
+     - EQ_CORE_RESULT
+     - EQ_CORE_REASON
 
 3 Limits of the checks
 ======================
@@ -79,25 +69,25 @@ The following checks run with limits that the reader should know.
 - ``top_pause_launch`` cannot tell from the ports whether a pause reached
   the engine on the launch pulse or on the capture pulse, because both take
   effect after the capture pulse. The test claims no more than that.
-- The power-controller model of the top-level testbench drops its request
-  after an acknowledge even if a central reset fell in between, although the
-  reset rule (RST-1) lets it hold the request until the acknowledge rises
-  again. No test resets the central domain while the acknowledge is high
-  except ``top_reset_pwr_req``, which drives the handshake itself.
 - The pricing wait of one session with a stale price in the pricing unit (up
   to 8 cycles, TOK-22a) is derived from the pipeline and not measured by a
   test.
-- Runs from a random start state (Verilator) stop at time zero in most
-  testbenches, because the simulator gives every clock a rising edge at time
-  zero before the testbench asserts its resets. The synchronizer, DMA, log
-  and sequencer testbenches were changed to assert their resets before the
-  first clock edge and pass from a random start. The others, and the
-  top-level testbench, still run from a zero start in ``make coverage``.
-- The failing and near-failing paths (section 7 of the physical design
-  document) and the area per unit (section 8) were taken on the RTL before
-  the token manager was rebuilt and the link clears were changed. The final
-  RTL was synthesized, laid out and run at gate level again, and those
-  figures are in sections 6 and 9 to 11.
+- ``top_por_quiesce`` pulses a partition power-on reset in QUIESCE, CLAMP,
+  READY and while shifting. A power-on reset in ACK_WAIT and during the
+  release sequence is covered by the engine's unit tests only.
+- The seed credit fault of review row 34 is reproduced by the engine unit
+  test ``eng_credit_gate``. No top-level test builds the hang it could cause
+  (a reseeded session of 514 or more seed words with a slow quiesce
+  acknowledge).
+- The proofs that mutant m42 is equivalent model each clock as a free tick
+  (``dv/mutants/proofs/fv_tick_map.v``) rather than with the multiclock mode
+  of the prover, and the miter assumes that registers without a reset power
+  up equal in both copies.
+- The same seed draws different random values in Verilator and in the
+  default simulator, so a seed reaches different cases in each.
+- Engine paths move by up to about 100 ps between synthesis runs of the same
+  RTL, and four path groups of ``lhs_top`` sit between +52.8 and +60.8 ps
+  (physical design document, section 7).
 
 4 Deliberate deviations
 =======================
@@ -117,3 +107,26 @@ The following checks run with limits that the reader should know.
 - The scheduler carries test points that act only while ``test_en_i`` is
   high (the grading document, section 3). They change nothing in mission
   mode.
+- The Gray read pointer of each link FIFO's read half (``rptr_gray_q`` of
+  ``lhs_link_fifo_rd``) has no reset of its own. It is cleared by the link
+  resynchronization while the clock runs, because an asynchronous clear
+  would change a value that the other domain samples.
+- A change of RING_BASE or RING_SIZE while a record is being written is left
+  to software (MEM-14). In hardware the late write response then moves
+  RING_HEAD past slot 0 before that slot is written. An assertion of
+  ``lhs_log`` flags it in simulation.
+- For one cycle after a commit or a cut lowers the budget, the reservation
+  target of the token manager (budget in force less the reserved cost) can
+  wrap, and that cycle throttles nothing. The next cycle uses the settled
+  values.
+
+5 Code left as it is
+====================
+
+- The duplicates tool lists the port lists repeated across ``lhs_core``,
+  ``lhs_top`` and ``lhs_dma``, and the repeated setup in the token manager's
+  unit testbench and its formal harness. These are hierarchy and harness
+  repetition and were not merged.
+- ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
+  prefix sums of the parallel cut solver (physical design document,
+  section 8).

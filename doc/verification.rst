@@ -294,7 +294,9 @@ top_reset_pwr_req       Central resets with the budget request held: before its 
                         with a session live. ID read in the first cycle after each reset,
                         acknowledge low at every edge of the reset and high within 12
                         edges after it, BUDGET.LEVEL the held level, partition held, a new
-                        session afterwards
+                        session afterwards. The power-controller model's own request, reset
+                        between its acknowledge and its fall, held until the acknowledge
+                        rises again
 top_por_quiesce         Partition 5's power-on reset pulsed alone in QUIESCE with no         RST-4, PAR-6, PAR-9,
                         acknowledge, in CLAMP, in READY before the first shift and while     PAR-28, SES-11, SES-17,
                         shifting, with a session of partition 9 shifting meanwhile. Every    SES-23, REG-8, section
@@ -498,30 +500,8 @@ x_mask_reseed       Mask mode crossed with reseeding                            
 ========
 
 Every test of section 3 was run in the simulator on the seeds of
-``dv/top/tests.list``. Every test passes except three, which are marked known
-there because the design they ran on predates the rules they check. The
-following table gives the first failing case of each.
-
-==================  =================================  ==========================  ==========================
-Test                Stimulus                           Expected                    Seen
-==================  =================================  ==========================  ==========================
-top_tap_error       REG_ACCESS read of the unmapped    Bit 34 (ERROR) captured 1   ERROR 0. The same for an
-                    address 0x130, then a read of ID   with VALID                  unmapped write, a write
-                                                                                   to ID and a push to a
-                                                                                   full queue
-top_debug_prpg      Plain session on partition 2, 17   Bits 111:48 equal to the    0x2F9939558F88B276, chain
-                    cells, 5 patterns, divider 8,      model's PRPG after the      inputs 0 to 63 of the
-                    then its segment through SIB 2     last load step,             last load step
-                                                       0x83B9B07F8F70F859
-top_reset_pwr_req   Request for level 3 acknowledged   ``pwr_ack_o`` low at every  ``pwr_ack_o`` high through
-                    and held high, central reset of    edge of the reset, high     the reset and never
-                    8 cycles                           again after it, BUDGET      raised again, BUDGET
-                                                       level field 3               reads 0x03FF03FF (level 0)
-==================  =================================  ==========================  ==========================
-
-The other phases of top_reset_pwr_req (a request not yet acknowledged, one
-raised in the reset, a cut pending) pass. So do the capture of VALID, BUSY and
-the read data in top_tap_error and the MISR field in top_debug_prpg.
+``dv/top/tests.list`` and passes. ``top_soak`` is marked ``known:verilator``
+(the known-issues list gives the reason).
 
 The following table gives the chain-input toggle rates that top_toggle_rate
 measured at the partition ports over whole sessions of 64 cells and 8
@@ -557,7 +537,7 @@ minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch and
 top_cut_oldest up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
-Section 6 gives the Verilator runs and their results.
+Section 7 gives the Verilator runs and their results.
 
 PAR-30 and DP-5 agree on the PRPG state of shift period ``k``: ``k`` steps
 after the load's start. The model follows them, and the design matches. The check of PAR-24 (first shift period at
