@@ -711,3 +711,18 @@ reached a served peer stop in each half at step 11 and a word through the link
 at step 27. The earlier form of ``fv_link_serve_stop``, on two clocks modelled
 by SymbiYosys's own multiclock mode, had given no answer within 40 minutes.
 
+
+The session checker with row m13 is proved equal to the original by the
+equivalence passes of Yosys, on which eqy is built (``equiv_make``,
+``equiv_simple`` over 5 cycles and ``equiv_induct``), after the RTL was
+changed to read its arrays through padded copies. It ran in about two minutes
+from the repository root:
+
+.. code-block:: none
+
+   yosys -q dv/mutants/proofs/eq_sess_check_m13.ys
+
+The same script with row m32 applied, which ``sess_random`` kills, leaves 4
+signals of ``slot_state_q`` unproven and fails, so the check can fail. An eqy
+job file with the same two designs and its ``sat`` strategy at depth 5
+reported both m13 and m32 equal, so it was not used.
