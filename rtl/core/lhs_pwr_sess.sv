@@ -115,7 +115,10 @@ module lhs_pwr_sess
   logic [NUM_SESS-1:0]             raise_req;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_amount;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_amount_q;
-  logic [NUM_SESS-1:0]             raise_fresh_q;
+  logic [NUM_SESS-1:0]             raise_fresh;
+  logic [NUM_SESS-1:0][COST_W-1:0] held_last_q;
+  logic [NUM_SESS-1:0]             price_written_q;
+  logic                            fresh_armed_q;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_held;
   logic [NUM_SESS-1:0][COST_W-1:0] now_held;
   logic [NUM_SESS-1:0][COST_W-1:0] slow_held;
@@ -154,7 +157,7 @@ module lhs_pwr_sess
       raise_req[s]  = live_q[s] && started_q[s] && confirmed_q[s] && !paused_q[s] &&
                       !outstanding_q[s] && !reprice_q[s] && rate_valid_i[s] &&
                       (div_q[s] > target_q[s]) && rate_ready_i[s] &&
-                      raise_fresh_q[s] && ramp_fits(raise_amount_q[s], allow_i, allow_busy_i) &&
+                      raise_fresh[s] && ramp_fits(raise_amount_q[s], allow_i, allow_busy_i) &&
           fits(raise_amount_q[s], room_i, room_busy_i);
     end
   end
@@ -164,16 +167,26 @@ module lhs_pwr_sess
   assign raise_amount_o = raise_amount_q;
 
   // The raise amount is computed a cycle ahead. It is used only while the
-  // holding and the next price are the ones it was computed from.
+  // holding and the next price are the ones it was computed from. The
+  // holding is compared with its copy of the cycle before rather than with
+  // held_d, which keeps the grant decision off this path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raise_amount_q <= '0;
-      raise_fresh_q  <= '0;
+      raise_amount_q  <= '0;
+      held_last_q     <= '0;
+      price_written_q <= '0;
+      fresh_armed_q   <= 1'b0;
     end else begin
-      raise_amount_q <= raise_amount;
-      for (int s = 0; s < NUM_SESS; s++) begin
-        raise_fresh_q[s] <= (held_d[s] == held_q[s]) && !price_write_i[s];
-      end
+      raise_amount_q  <= raise_amount;
+      held_last_q     <= held_q;
+      price_written_q <= price_write_i;
+      fresh_armed_q   <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SESS; s++) begin
+      raise_fresh[s] = fresh_armed_q && (held_q[s] == held_last_q[s]) && !price_written_q[s];
     end
   end
 
