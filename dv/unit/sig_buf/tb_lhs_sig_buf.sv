@@ -13,10 +13,9 @@ module tb_lhs_sig_buf;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  // Reset falls after time zero so that every flop sees its edge
-  initial #0.1 rst_n = 1'b0;
+  // Reset low from time zero, ahead of the clock edge that Verilator gives
+  // every clock there
+  logic rst_n = 1'b0;
 
   always #0.833 clk = ~clk;
 
