@@ -340,6 +340,7 @@ module tb_lhs_eng;
   string             window_str;
   bit                in_window;
   bit                window_paused;
+  bit                paused_since_end;
   bit                first_load;
   bit                loads_done_for_window;
   longint unsigned   first_shift_cycle;
@@ -506,6 +507,7 @@ module tb_lhs_eng;
       if (pause_hold && ((|shift_en) || capture_full || capture_half)) begin
         fail("shift or capture while paused");
       end
+      if (pause_hold) paused_since_end = 1'b1;
       if (part_reset && !clamp) fail("partition reset without clamp");
       if (clamp && !quiesce_req) fail("clamp without quiesce request");
       if ((capture_full || capture_half) && scan_en) fail("capture with scan enable high");
@@ -535,7 +537,9 @@ module tb_lhs_eng;
         if (first_shift_cycle == 0) first_shift_cycle = cycle;
       end
       if (shift_en[0]) begin
-        if (expect_flush && model_period == chain_len + 4 && !pause_hold && !window_paused) begin
+        // A pause at the end of the flush lengthens the gap by its own length
+        if (expect_flush && model_period == chain_len + 4 && !pause_hold && !window_paused &&
+            !paused_since_end) begin
           check(cycle == last_period_end + 4, $sformatf("%0d idle cycles after the flush",
                                                         cycle - last_period_end - 1));
         end
@@ -575,8 +579,9 @@ module tb_lhs_eng;
         if (!period_divs.exists(int'(d))) period_divs[int'(d)] = 0;
         period_divs[int'(d)]++;
         periods++;
-        in_period       = 1'b0;
-        last_period_end = cycle;
+        in_period        = 1'b0;
+        last_period_end  = cycle;
+        paused_since_end = 1'b0;
         // Every period after the first capture unloads, the flush never does
         if (loads_checked != 0) begin
           model_misr = misr_step(model_misr, compact(period_out));
