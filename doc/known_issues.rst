@@ -86,8 +86,8 @@ The following checks run with limits that the reader should know.
 - The same seed draws different random values in Verilator and in the
   default simulator, so a seed reaches different cases in each.
 - Engine paths move by up to about 100 ps between synthesis runs of the same
-  RTL, and four path groups of ``lhs_top`` sit between +52.8 and +60.8 ps
-  (physical design document, section 7).
+  RTL, and the smallest margin of ``lhs_top`` on the release RTL is 71.2 ps
+  (``part_clk_1``, physical design document, section 6).
 
 4 Deliberate deviations
 =======================

@@ -281,8 +281,36 @@ shared machine with 4 threads.
      - 421 s
      - 291 s
 
-Every clock of every block now has positive slack, so ``lhs_top`` is
-signed off at synthesis. The smallest margin is 52.8 ps, at ``part_clk_18``.
+The RTL of this release carries further changes made after those runs: the
+fixes of rows 31 to 35 of the design review table, the padded array reads of
+the session checker, and a retimed freshness check of the raise amount in
+``lhs_pwr_sess``. That last change was made because the first run of
+``lhs_top`` on the release RTL failed by -58.7 ps from the tables in force
+(``u_regs.u_tables.force_q``) through the grant decision to
+``u_pwr.u_sess.raise_fresh_q``. The check now compares the holding with its
+copy of the cycle before instead of with the next holding, and the equivalence
+passes of Yosys proved the retimed unit equal to the one before. The following
+table gives ``make synth`` on the release RTL.
+
+=========================  ===========  ============  ==============
+Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
+=========================  ===========  ============  ==============
+Cells                      23,262       249,611       802,193
+Registers                  6,222        50,715        200,027
+Area (um2)                 6,599.9      38,694.9      197,402.0
+Worst slack ``clk`` (ps)   +162.2       +307.4        +127.2
+Worst slack of the         (``clk``)    none          +71.2 to
+partition clocks (ps)                                 +350.6
+Worst slack ``tck`` (ps)   +11,096.3    +1,875.2      +9,348.1
+Total negative slack (ps)  0            0             0
+Layout estimate            met by 67    met by 27 ps  met by 20 ps
+                           ps
+Run time                   5 s          114 s         556 s
+=========================  ===========  ============  ==============
+
+Every clock of every block has positive slack on the release RTL, so
+``lhs_top`` is signed off at synthesis. The smallest margin is 71.2 ps, at
+``part_clk_1``.
 The spread between the partition clocks of ``lhs_top`` comes from the
 synthesis of each copy, because the engines share their RTL and differ only
 in ``PART``. The report of ``lhs_top`` lists only its 5,000 worst endpoints,
