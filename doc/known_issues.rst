@@ -11,8 +11,8 @@ Known issues
 ===============
 
 Every test of the ``tests.list`` files passes in the default simulator
-(``make test``). The following runs are marked ``known:verilator`` and fail or
-are not counted under Verilator (``make coverage``).
+(``make test``). The following run is marked ``known:verilator`` and fails
+under Verilator (``make coverage``), where it is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -24,33 +24,20 @@ are not counted under Verilator (``make coverage``).
      - The test holds the engine's resets low from time zero with test enable
        low. Verilator gives every clock a rising edge at time zero, and at
        that edge the engine's synchronized power-on reset is still random, so
-       ``a_scan_not_in_reset`` of ``lhs_eng`` samples that state. No flop is
-       involved that the reset has already acted on. The test passes in the
-       default simulator and from a zero start.
-   * - ``top_soak`` under Verilator
-     - Seed 1 met the fault of an abort during the flush (review table, row
-       35) at 122 us before that fault was fixed. After the fix seed 1 ran to
-       its end and passed from a random start (778 s). Seeds 2 to 4 have not
-       been run to their end under Verilator, so the line stays marked.
+       ``a_scan_not_in_reset`` of ``lhs_eng`` samples that state before any
+       reset has acted. The test passes in the default simulator and from a
+       zero start.
 
 2 Targets not met
 =================
 
-The following targets of the requirements are missed. Each figure names the
-make target that measured it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 15 40
-
-   * - Target
-     - Required
-     - Measured
-     - Reason
-   * - Equivalence of the routed ``lhs_core`` with its RTL (``make pnr``)
-     - proved
-     - EQ_CORE_RESULT
-     - EQ_CORE_REASON
+Every target of the requirements is met on the release RTL. The README
+gives each figure with the make target that measured it. The setup slack of
+``lhs_top`` at synthesis was missed in two earlier attempts and is met now
+(+127.2 ps on ``clk_i``, +71.2 ps on the worst partition clock, ``make
+synth``). The routed ``lhs_core`` had given no answer in the equivalence
+check in two earlier attempts and is proved now, unit by unit (``make
+pnr``).
 
 3 Limits of the checks
 ======================

@@ -660,40 +660,35 @@ DRC violation, negative slack at either corner or any equivalence proof that
 did not pass.
 
 ``make pnr`` synthesizes, lays out and proves each block in turn, then runs
-the check. The following table gives its results on the final RTL. Its steps
-were run one at a time (``make pnr-synth-<block>``, ``pnr-<block>`` and
-``eq-<block>``) on a machine that other jobs loaded far beyond its cores, so
-the run times are several times those of a quiet machine (the flat
-``lhs_core`` took 711 s to lay out earlier on the same day). ``lhs_core`` is
-laid out whole, with its units flattened, and needs no split. Its chain of
-proofs did not pass in full (section 10), so ``make pnr`` has not passed for
-``lhs_core``.
+the check. The following table gives its results on the release RTL. Its
+steps were run one at a time (``make pnr-synth-<block>``, ``pnr-<block>``
+and ``eq-<block>``), followed by ``syn/check_layout.py``, which passed for
+both blocks. ``lhs_core`` is laid out whole, with its units flattened, and
+needs no split.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             22,970       263,443
-Registers                      6,136        53,091
-Standard cells after layout    29,488       326,133
+Cells at synthesis             23,262       263,264
+Registers                      6,222        53,451
+Standard cells after layout    29,006       323,619
 Macros                         3            0
-Utilization                    42.7%        45.0%
-Signal nets routed             27,974 of    341,010 of
-                               27,974       341,010
+Utilization                    42.5%        44.7%
+Signal nets routed             27,979 of    338,344 of
+                               27,979       338,344
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +492.3       +882.8
-Worst setup slack ``BC`` (ps)  +691.0       +1,497.2
-Worst hold slack ``WC`` (ps)   +55.1        +50.5
-Worst hold slack ``BC`` (ps)   +14.4        +18.6
+Worst setup slack ``WC`` (ps)  +523.9       +1,046.6
+Worst setup slack ``BC`` (ps)  +682.6       +1,514.6
+Worst hold slack ``WC`` (ps)   +57.7        +37.0
+Worst hold slack ``BC`` (ps)   +8.4         +15.4
 Slew, capacitance, fan-out     none         none
 violations
-Equivalence of the routed      proved       not proved
-netlist                                     (one unit
-                                            open)
-Run time: synthesis, layout,   37 s,        231 s,
-equivalence                    330 s,       3,248 s,
-                               42 s         1,574 s,
-                                            stopped
+Equivalence of the routed      proved       proved
+netlist
+Run time: synthesis, layout,   29 s,        82 s,
+equivalence                    204 s,       347 s,
+                               21 s         236 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -716,14 +711,13 @@ finds a difference, gives no answer or cannot run fails ``make pnr``, and all
 proofs of one block share one time budget of one hour.
 
 The engine is proved whole, with the stages of its synthesis as hints, and
-its routed netlist of section 9 was proved equal in 42 s. The central
+its routed netlist of section 9 was proved equal in 21 s. The central
 controller is proved as a chain of the following proofs, and its result is a
 pass only if every one of them passes. ``layout`` compares the two netlists
 register by register from the first frame, with no reset, which is
-stricter than the other proofs. The routed netlist lacks 1,530 registers of
-the synthesized one, on which no output depends and which the checker
-therefore leaves unpaired (for example ``u_tap.u_access_sync`` data bits
-32 and 33), and the proof pairs the other 51,561 registers one to one.
+stricter than the other proofs. Registers of the synthesized netlist on
+which no output depends may be missing from the routed one. The checker
+leaves them unpaired and pairs every other register one to one.
 
 ===================  ============================  ===========================
 Proof                Golden                        Candidate
@@ -746,83 +740,39 @@ black boxes of ``top`` and of ``lhs_sess`` are exactly the modules that the
 other proofs take, so no logic is left out of the chain. ``tools/equiv.py``
 fails the block if the netlist holds a module that is not a kept unit.
 
-The following table gives the results of the chain of ``lhs_core`` in the
-run of section 9. Its last proof was stopped by hand after 1,012 s to close
-this report, with 2,017 s of the budget left, so the chain wrote no result
-and the layout check fails for ``lhs_core``. Proofs against the RTL set ``unset_registers:
-chosen_after_reset``, so a register that no reset sets (data registers such
-as the link storage) may hold any value that the RTL leaves open, picked
-once the reset is seen. ``lhs_dma`` and ``lhs_sess`` prove only with it.
+Proofs against the RTL set ``unset_registers: chosen_after_reset``, so a
+register that no reset sets (data registers such as the link storage) may
+hold any value that the RTL leaves open, picked once the reset is seen.
+``lhs_dma`` and ``lhs_sess`` prove only with it. The following table gives
+the results of the chain of ``lhs_core`` in the run of section 9. All 34
+proofs passed in 236 s of the budget of 3,600 s.
 
-================================  ===========  =========  ====================
+================================  ===========  =========  ==========
 Proof                             Exit status  Seconds    Result
-================================  ===========  =========  ====================
-``layout``                        0            124        proved
-``top``                           0            2          proved
-``lhs_tap``                       0            2          proved
-``lhs_log``                       0            11         proved
-``lhs_sched``                     0            18         proved
-``lhs_regs``                      0            38         proved
-``lhs_sess_link``, 24 variants    0 each       60 in all  proved
-``lhs_pwr``                       0            226        proved
-``lhs_dma``                       0            17         proved
-``lhs_sess``                      0            58         proved
-``lhs_sess_check``                none         1,012      stopped by hand, no
-                                                          answer
-================================  ===========  =========  ====================
+================================  ===========  =========  ==========
+``layout``                        0            10         proved
+``top``                           0            1          proved
+``lhs_tap``                       0            0          proved
+``lhs_log``                       0            3          proved
+``lhs_sched``                     0            5          proved
+``lhs_regs``                      0            19         proved
+``lhs_sess_link``, 24 variants    0 each       19 in all  proved
+``lhs_pwr``                       0            112        proved
+``lhs_dma``                       0            14         proved
+``lhs_sess``                      0            44         proved
+``lhs_sess_check``                0            8          proved
+================================  ===========  =========  ==========
 
-``lhs_sess_check`` (8,865 cells and 2,105 registers in the run of section 8)
-is the only unit that has not been proved. The following table lists every
-attempt on it, each against the same netlist module, by its setting of
-``unset_registers``.
-
-=========================================  ========  =====================
-Settings                                   Seconds   Result
-=========================================  ========  =====================
-``fixed``                                  2,258     no answer, no
-                                                     relation between the
-                                                     registers found
-``chosen_after_reset``                     1,402     no answer, the same
-``fixed``, with the stages of a synthesis  900       no answer (budget)
-of the unit alone as hints
-``fixed``, x of the RTL as don't care      600       stopped by hand, no
-                                                     answer
-``chosen_after_reset``, ``mode: reset``    1,124     no answer, the same,
-                                                     and no difference
-                                                     found by the search
-=========================================  ========  =====================
-
-The RTL of these runs read past the end of four arrays (a 5-entry slot word
-array with a 3-bit index, and 24-entry per-partition inputs with 5-bit
-indices), which the reference writes as x. The indices come from its own
-registers and never reach the missing entries, but a proof of that needs an
-invariant over those registers. The RTL now reads these arrays through copies
-padded with zeros to the full range of each index, and the proof has not been
-run again on it. Splitting the unit further (its two ``lhs_sess_arb``
-instances) or hints that fit the kept module have not been tried.
-
-The whole-block check was tried before the chain, on the flat layout of the
-final RTL. The following table lists those attempts.
-
-==========================================  ========  ====================
-Settings                                    Seconds   Result
-==========================================  ========  ====================
-Earlier RTL, resets not held                2,290     no answer, 5,750
-                                                      registers without a
-                                                      partner
-Final RTL, resets held for 4 cycles,        3,600     no answer (budget),
-``unset_registers: fixed``                            5,258 registers
-                                                      without a partner
-Final RTL, resets held for 4 cycles,        1,202     no answer (budget of
-``chosen_after_reset``, stages as hints,              1,200 s), hints given
-4 threads                                             up after their share,
-                                                      562 s of CPU on the
-                                                      loaded machine
-Seven units kept (``lhs_sess`` whole),      1,524     no answer for
-``unset_registers: fixed``                            ``lhs_sess``; top and
-                                                      the other units
-                                                      proved
-==========================================  ========  ====================
+``lhs_sess_check`` had given no answer in five earlier attempts of up to
+2,258 s each, with every setting of ``unset_registers``, with hints and with
+``mode: reset``. Its RTL then read past the end of four arrays (a 5-entry
+slot word array with a 3-bit index, and 24-entry per-partition inputs with
+5-bit indices), which the reference writes as x and which the netlist must
+match for every value. The RTL now reads these arrays through copies padded
+with zeros to the full range of each index, and the unit proves in seconds.
+Before the chain was built, the check of the whole flat block gave no answer
+within 2,290 s (resets not held) and within its budget of 3,600 s (resets
+held), with about 5,300 registers without a partner.
 
 To show that the chain can fail, one inverter of ``lhs_sched`` in a copy of
 the routed netlist (``u_sched/_15940_``) was replaced by a buffer. The

@@ -206,7 +206,11 @@ Test                Finding  Case and checks
 4 Results
 =========
 
-The following table gives the figures measured on the design as it stands. The
+The following table gives the figures measured on the design as it stands.
+The rows of ``cut_latency``, ``utilization`` and ``ramp_release`` were taken
+on the release RTL, in the test step of ``.ci/run`` and by ``make
+utilization``. The other rows come from the same tests on the RTL before the
+last changes of the engine and the token manager. The
 tests are registered in ``dv/targets/tests.list`` under the names
 ``targets_<test>`` and run with ``make test`` (``make test TESTS=targets_``
 runs them alone). The 200,000-cycle utilization figure was measured by ``make
@@ -216,17 +220,17 @@ utilization``. Ramp cost rises are the largest within 256 central cycles
 ==================  =====  ====================================================  ======
 Test                Seed   Figure                                                Result
 ==================  =====  ====================================================  ======
-``cut_latency``     1      Worst 38.7 partition cycles over 14 cuts, all 14      pass
+``cut_latency``     1      Worst 33.8 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``cut_latency``     2      Worst 34.4 partition cycles over 14 cuts, all 14      pass
+``cut_latency``     2      Worst 37.8 partition cycles over 14 cuts, all 14      pass
                            above the new budget at the request (limit 64)
-``utilization``     1      0.9702 of the budget over a 10,000-cycle window,      pass
-                           8 to 12 commands waiting, 7 aged (longest wait
-                           4,041 cycles), all 8 base costs admitted
-``utilization``     1      0.9585 over 200,000 cycles (``make utilization``,     pass
-                           56,604 samples), 8 to 12 commands waiting, 206
-                           aged (longest wait 4,938 cycles), all 8 base costs
-                           admitted, 16,916 samples with the oldest command
+``utilization``     1      0.9574 of the budget over a 10,000-cycle window,      pass
+                           9 to 12 commands waiting, 6 aged (longest wait
+                           3,909 cycles), all 8 base costs admitted
+``utilization``     1      0.9565 over 200,000 cycles (``make utilization``,     pass
+                           56,655 samples), 8 to 12 commands waiting, 174
+                           aged (longest wait 4,794 cycles), all 8 base costs
+                           admitted, 16,212 samples with the oldest command
                            not fitting and a younger one fitting
 ``ramp_release``    1      93 current steps, at most 100 in any 256-cycle        pass
                            window, ramp cost rise 100 (RAMP_STEP 100). Every

@@ -500,8 +500,7 @@ x_mask_reseed       Mask mode crossed with reseeding                            
 ========
 
 Every test of section 3 was run in the simulator on the seeds of
-``dv/top/tests.list`` and passes. ``top_soak`` is marked ``known:verilator``
-(the known-issues list gives the reason).
+``dv/top/tests.list`` and passes.
 
 The following table gives the chain-input toggle rates that top_toggle_rate
 measured at the partition ports over whole sessions of 64 cells and 8
@@ -836,14 +835,18 @@ the four-state simulator, so a seed reaches different cases in each.
 --------------------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean clone, from a zero start state, on the seeds of the lists, with
-eight runs in parallel. Line and branch points are summed over 250 passing
-runs. The two runs of ``targets_cut_latency`` are marked ``known:verilator``
-and are not counted, because under Verilator they do not end within the
-run's limit of 1,800 s (the known-issues list gives the reason). Every other
-listed run passed.
+on a clean clone, from a random start state, on the seeds of the lists, with
+eight runs in parallel. Line and branch points are summed over 280 passing
+runs. ``eng_reset_zero`` is marked ``known:verilator`` and not counted. Three
+runs failed in that run and were fixed in the testbench afterwards:
+``sig_buf`` seeds 1 and 3, whose testbench still let its reset fall after
+time zero, and ``eng_flush_abort`` seed 2, whose idle-gap check did not allow
+for a pause taken at the end of the flush. Both testbenches were then run
+again under Verilator from a random start and passed, but the coverage
+figures below do not include them. ``targets_cut_latency`` and ``top_soak``
+ran to their end and passed (``top_soak`` in 796 s to 1,143 s per seed).
 
-The total is 99.5 % of 1,693 lines and 98.2 % of 1,084 branches. Every
+The total is 99.8 % of 1,739 lines and 99.0 % of 1,106 branches. Every
 module of ``rtl/lhs_top.f`` reaches 90 % of both. The following table lists
 the modules below 100 %. The uncovered lines of each are written to
 ``holes.txt``.
@@ -852,14 +855,11 @@ the modules below 100 %. The uncovered lines of each are written to
 Module                Lines     Branches
 ====================  ========  ==========
 ``lhs_cmd_queue``     98.3 %    95.2 %
-``lhs_eng_ctrl``      98.2 %    95.3 %
-``lhs_eng_link``      100 %     97.8 %
-``lhs_link_resync``   90.0 %    90.9 %
-``lhs_pwr_sess``      99.1 %    94.4 %
-``lhs_sched``         100 %     93.3 %
-``lhs_sess_check``    100 %     96.3 %
+``lhs_eng_ctrl``      100 %     97.7 %
+``lhs_eng_link``      100 %     98.0 %
+``lhs_pwr_sess``      99.1 %    96.3 %
+``lhs_sess_check``    100 %     98.1 %
 ``lhs_sess_row``      100 %     98.7 %
-``lhs_sig_buf``       100 %     97.4 %
 ``lhs_tap_ctrl``      95.0 %    94.1 %
 ====================  ========  ==========
 

@@ -77,8 +77,9 @@ targets.
 Outside CI, `make grade` grades the scheduler for stuck-at faults,
 `make utilization` measures utilization over 200,000 central cycles,
 `make model` runs the Murphi protocol models, `make synth` synthesizes the
-engine, the central controller and the whole top, `make pnr` lays out and
-proves `lhs_eng` and `lhs_core` (both whole), and `make gates` runs the
+engine, the central controller and the whole top, `make pnr` lays out
+`lhs_eng` and `lhs_core` (both whole) and proves them equal to the RTL
+(`lhs_core` unit by unit), and `make gates` runs the
 synthesized netlists from X and the top-level `plain_smoke` test with
 `lhs_core` as its netlist. The tools behind each step and their versions are
 given in `tools/README.rst`.
@@ -89,20 +90,20 @@ The following figures were measured by the make targets named.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
-| Active cost at or below a new budget after a cut | 64 partition cycles | worst 40.3 | `make test` (`targets_cut_latency`) |
-| Granted tokens with six or more sessions waiting, 200,000 central cycles | 85 % of the budget | 96.02 % | `make utilization` |
-| The same over 10,000 cycles | 85 % of the budget | 97.31 % | `make test` (`targets_utilization`) |
+| Active cost at or below a new budget after a cut | 64 partition cycles | worst 37.8 | `make test` (`targets_cut_latency`) |
+| Granted tokens with six or more sessions waiting, 200,000 central cycles | 85 % of the budget | 95.65 % | `make utilization` |
+| The same over 10,000 cycles | 85 % of the budget | 95.74 % | `make test` (`targets_utilization`) |
 | Ramp amounts in any 256 central cycles, at the ports | RAMP_STEP (100) | 100 | `make test` (`targets_ramp_release`) |
-| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.55 % at `lhs_stim`, 10.65 % to 12.12 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
+| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.45 % to 12.55 % at `lhs_stim`, 10.65 % to 12.12 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.34 % | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) | `make grade` |
-| Line and branch coverage per module | 90 % | every module 90 % or more, total 99.5 % of lines and 98.2 % of branches, every cover point hit (the two `targets_cut_latency` runs are known under Verilator) | `make coverage` |
+| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.8 % of lines and 99.0 % of branches, every cover point hit | `make coverage` |
 | Proofs of `lhs_iso`, `lhs_occ` and `lhs_pwr` | pass | 4 of 4 (`lhs_pwr` bounded) | `make formal` |
-| Mutants | every one killed, at most two waived | 27 killed, 1 equivalent, 2 waived of 30 | `make mutants` |
-| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +154.4 ps, `lhs_core` +47.5 ps, `lhs_top` -152.2 ps (missed) | `make synth` |
-| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +492.3 ps, +14.4 ps, 0 | `make pnr` |
-| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +990.3 ps, +22.1 ps, 0 | `make pnr` |
-| Routed netlists equal to the RTL | proved | `lhs_eng` proved, `lhs_core` no answer after 3,600 s (missed) | `make pnr` |
+| Mutants | every one killed, at most two waived | 66 killed, 2 equivalent (proved), 2 waived of 70 | `make mutants` |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +162.2 ps, `lhs_core` +307.4 ps, `lhs_top` +127.2 ps (`clk_i`) and +71.2 ps (worst partition clock) | `make synth` |
+| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +523.9 ps, +8.4 ps, 0 | `make pnr` |
+| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +1,046.6 ps, +15.4 ps, 0 | `make pnr` |
+| Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 proofs) | `make pnr` |
 | Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass | `make gates` |
 | Protocol models | no error | both pass | `make model` |
 
