@@ -805,7 +805,9 @@ ends.
 The second is the top-level test ``plain_smoke`` (plain mode, one session
 end to end, checked against the reference model) on ``lhs_top`` with
 ``lhs_core`` as its netlist and the 24 engines as RTL. The whole
-``lhs_top`` netlist (815,545 cells) was not simulated.
+``lhs_top`` netlist (802,193 cells) was not simulated. The testbench holds
+``test_en_i`` high for the first 9 ps with its resets (verification plan,
+section 7.3), which reaches the netlist as it does the RTL.
 
 The following table gives the results.
 
@@ -815,7 +817,7 @@ Test                   Result    Notes
 Reset from X           passed    0 errors. In the last checked cycle 7,096
                                  bits of data outputs were unknown, none of
                                  them qualified.
-``plain_smoke``        passed    5,442 checks, 1 record, 0 errors.
+``plain_smoke``        passed    5,431 checks, 1 record, 0 errors.
 =====================  ========  =============================================
 
-These results are from the final RTL.
+These results are from the netlists of the release RTL.
