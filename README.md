@@ -84,6 +84,13 @@ synthesized netlists from X and the top-level `plain_smoke` test with
 `lhs_core` as its netlist. The tools behind each step and their versions are
 given in `tools/README.rst`.
 
+## Release
+
+This is release 1.0. The VERSION register reads major 1, minor 0, as does
+the C header in `sw/`. Every target of the requirements is met on this RTL
+(below), and `doc/known_issues.rst` lists the limits of the checks, the
+deliberate deviations and the one run that fails under Verilator.
+
 ## Measured results
 
 The following figures were measured by the make targets named.
