@@ -835,18 +835,14 @@ the four-state simulator, so a seed reaches different cases in each.
 --------------------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean clone, from a random start state, on the seeds of the lists, with
-eight runs in parallel. Line and branch points are summed over 280 passing
-runs. ``eng_reset_zero`` is marked ``known:verilator`` and not counted. Three
-runs failed in that run and were fixed in the testbench afterwards:
-``sig_buf`` seeds 1 and 3, whose testbench still let its reset fall after
-time zero, and ``eng_flush_abort`` seed 2, whose idle-gap check did not allow
-for a pause taken at the end of the flush. Both testbenches were then run
-again under Verilator from a random start and passed, but the coverage
-figures below do not include them. ``targets_cut_latency`` and ``top_soak``
-ran to their end and passed (``top_soak`` in 796 s to 1,143 s per seed).
+on a clean clone of the release, from a random start state, on the seeds of
+the lists, with eight runs in parallel. Line and branch points are summed over
+283 passing runs, and no run failed. ``eng_reset_zero`` is marked
+``known:verilator`` and not counted. ``targets_cut_latency`` and ``top_soak``
+ran to their end and passed (``top_soak`` in about 770 s to 1,150 s per
+seed).
 
-The total is 99.8 % of 1,739 lines and 99.0 % of 1,106 branches. Every
+The total is 99.8 % of 1,740 lines and 99.0 % of 1,106 branches. Every
 module of ``rtl/lhs_top.f`` reaches 90 % of both. The following table lists
 the modules below 100 %. The uncovered lines of each are written to
 ``holes.txt``.
