@@ -72,6 +72,10 @@ The following checks run with limits that the reader should know.
   up equal in both copies.
 - The same seed draws different random values in Verilator and in the
   default simulator, so a seed reaches different cases in each.
+- ``.ci/run`` took 45 minutes on a clean clone with eight cores, not the half
+  hour it aims at. The coverage step (2,158 s) is set by the Verilator builds
+  and by the four ``top_soak`` runs under Verilator, of 770 s to 1,150 s
+  each.
 - Engine paths move by up to about 100 ps between synthesis runs of the same
   RTL, and the smallest margin of ``lhs_top`` on the release RTL is 71.2 ps
   (``part_clk_1``, physical design document, section 6).
