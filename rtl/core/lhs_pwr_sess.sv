@@ -118,7 +118,6 @@ module lhs_pwr_sess
   logic [NUM_SESS-1:0]             raise_fresh;
   logic [NUM_SESS-1:0][COST_W-1:0] held_last_q;
   logic [NUM_SESS-1:0]             price_written_q;
-  logic                            fresh_armed_q;
   logic [NUM_SESS-1:0][COST_W-1:0] raise_held;
   logic [NUM_SESS-1:0][COST_W-1:0] now_held;
   logic [NUM_SESS-1:0][COST_W-1:0] slow_held;
@@ -175,18 +174,16 @@ module lhs_pwr_sess
       raise_amount_q  <= '0;
       held_last_q     <= '0;
       price_written_q <= '0;
-      fresh_armed_q   <= 1'b0;
     end else begin
       raise_amount_q  <= raise_amount;
       held_last_q     <= held_q;
       price_written_q <= price_write_i;
-      fresh_armed_q   <= 1'b1;
     end
   end
 
   always_comb begin
     for (int s = 0; s < NUM_SESS; s++) begin
-      raise_fresh[s] = fresh_armed_q && (held_q[s] == held_last_q[s]) && !price_written_q[s];
+      raise_fresh[s] = (held_q[s] == held_last_q[s]) && !price_written_q[s];
     end
   end
 
