@@ -294,7 +294,9 @@ RST-5
 
 .. include:: interface/datapath.rst
 
-11 Concurrent requests
+.. include:: interface/mbist.rst
+
+12 Concurrent requests
 ======================
 
 Where two requests can meet on one address or resource, the outcome is fixed

@@ -142,7 +142,13 @@ package lhs_pkg;
   // Session command
   // ===========================================================================
 
+  typedef enum logic {
+    KIND_LOGIC  = 1'b0,
+    KIND_MEMORY = 1'b1
+  } sess_kind_e;
+
   typedef struct packed {
+    sess_kind_e            kind;
     logic [AXI_ADDR_W-1:0] desc_addr;
     logic [DIV_W-1:0]      target_div;
     toggle_mode_e          mode;
@@ -261,6 +267,218 @@ package lhs_pkg;
     logic [PART_W-1:0]    part;
   } lhs_record_t;
 
+
+  // ===========================================================================
+  // Memory BIST descriptor: four header words, then two words per memory
+  // ===========================================================================
+
+  localparam logic [15:0] MDESC_MAGIC = 16'h4D42;
+  localparam int unsigned MDESC_HEADER_WORDS = 4;
+  localparam int unsigned MDESC_ENTRY_WORDS = 2;
+  localparam int unsigned MEM_MAX = 16;
+  localparam int unsigned MEM_IDX_W = 4;
+  localparam int unsigned MEM_COUNT_W = 5;
+  localparam int unsigned MEM_ADDR_W = 16;
+  localparam int unsigned MEM_ADDR_BITS_W = 5;
+  localparam int unsigned MEM_DATA_W = 64;
+  localparam int unsigned MEM_WIDTH_W = 7;
+  localparam int unsigned MEM_BIT_W = 6;
+  localparam int unsigned MEM_LAT_MAX = 4;
+  localparam int unsigned MEM_LAT_W = 3;
+  localparam int unsigned MEM_SPARES_MAX = 2;
+  localparam int unsigned MARCH_MAX = 8;
+  localparam int unsigned MARCH_IDX_W = 3;
+  localparam int unsigned MARCH_OPS_MAX = 6;
+  localparam int unsigned MARCH_OP_IDX_W = 3;
+  localparam int unsigned NUM_BACKGROUNDS = 4;
+  localparam int unsigned FAIL_COUNT_W = 16;
+  localparam int unsigned MDESC_MAX_WORDS = MDESC_HEADER_WORDS + MDESC_ENTRY_WORDS * MEM_MAX;
+
+  // Seed memory layout in a memory session
+  localparam int unsigned MEM_ENTRY_BASE = 0;
+  localparam int unsigned MEM_RESULT_BASE = 32;
+
+  typedef enum logic [1:0] {
+    BG_SOLID   = 2'd0,
+    BG_CHECKER = 2'd1,
+    BG_ROW     = 2'd2,
+    BG_COLUMN  = 2'd3
+  } background_e;
+
+  typedef enum logic {
+    ORDER_COLUMN_FAST = 1'b0,
+    ORDER_ROW_FAST    = 1'b1
+  } addr_order_e;
+
+  // One March operation: read or write, of the background or its inverse
+  typedef struct packed {
+    logic write;
+    logic invert;
+  } march_op_t;
+
+  // One March element: direction (1 down), operation count 1 to 6, and the
+  // operations, op[0] first
+  typedef struct packed {
+    march_op_t [MARCH_OPS_MAX-1:0] op;
+    logic [MARCH_OP_IDX_W-1:0]     count;
+    logic                          down;
+  } march_elem_t;
+
+  // Header word 0
+  typedef struct packed {
+    logic [27:0]                reserved;
+    logic [3:0]                 elements;
+    logic [NUM_BACKGROUNDS-1:0] backgrounds;
+    logic                       reserved_b;
+    addr_order_e                order;
+    logic                       repair;
+    logic [MEM_COUNT_W-1:0]     count;
+    logic [3:0]                 reserved_c;
+    logic [15:0]                magic;
+  } mdesc_w0_t;
+
+  // Header words 1 and 2 hold elements 0 to 3 and 4 to 7, element 4n in bits
+  // 15:0. Header word 3 is reserved.
+  typedef struct packed {march_elem_t [3:0] elem;} mdesc_march_t;
+
+  // Memory entry, first word
+  typedef struct packed {
+    logic [24:0]                reserved;
+    logic [MEM_LAT_W-1:0]       latency;
+    logic [1:0]                 reserved_b;
+    logic [1:0]                 spare_ios;
+    logic [1:0]                 reserved_c;
+    logic [1:0]                 spare_rows;
+    logic [1:0]                 reserved_d;
+    logic [1:0]                 col_mux_log2;
+    logic                       reserved_e;
+    logic [MEM_WIDTH_W-1:0]     width;
+    logic [2:0]                 reserved_f;
+    logic [MEM_ADDR_BITS_W-1:0] addr_bits;
+    logic [3:0]                 reserved_g;
+    logic [MEM_IDX_W-1:0]       id;
+  } mdesc_entry_t;
+
+  // ===========================================================================
+  // Repair word: two spare rows, two spare IOs, entry n uses spare n
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                  valid;
+    logic [MEM_ADDR_W-1:0] row;
+  } repair_row_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [MEM_BIT_W-1:0] bit_index;
+  } repair_io_t;
+
+  typedef struct packed {
+    repair_io_t [MEM_SPARES_MAX-1:0]  io;
+    repair_row_t [MEM_SPARES_MAX-1:0] row;
+  } lhs_repair_t;
+
+  localparam int unsigned REPAIR_W = $bits(lhs_repair_t);
+
+  // Spare mask order: row 0, row 1, IO 0, IO 1
+  localparam int unsigned SPARE_MASK_W = 4;
+
+  // Session header as held by an engine in a memory session
+  typedef struct packed {
+    march_elem_t [MARCH_MAX-1:0] elem;
+    logic [3:0]                  elements;
+    logic [NUM_BACKGROUNDS-1:0]  backgrounds;
+    addr_order_e                 order;
+    logic                        repair;
+    logic [MEM_COUNT_W-1:0]      count;
+  } lhs_mbist_cfg_t;
+
+  // ===========================================================================
+  // Memory results
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    MEM_PASS         = 2'd0,
+    MEM_REPAIRED     = 2'd1,
+    MEM_UNREPAIRABLE = 2'd2,
+    MEM_FAIL         = 2'd3
+  } mem_outcome_e;
+
+  // A memory record in the ring, four beats. The engine sends the same four
+  // words as MEM_RESULT messages with PART, KIND and TAG zero.
+  typedef struct packed {
+    // beat 3
+    logic [63:0]               reserved3;
+    // beat 2
+    logic [MEM_DATA_W-1:0]     fail_bits;
+    // beat 1
+    lhs_repair_t               repair;
+    logic [SPARE_MASK_W-1:0]   bad_spares;
+    logic [2:0]                reruns;
+    logic                      reserved1;
+    background_e               fail_background;
+    logic [MARCH_OP_IDX_W-1:0] fail_op;
+    logic [MARCH_IDX_W-1:0]    fail_element;
+    // beat 0
+    logic [MEM_ADDR_W-1:0]     fail_addr;
+    logic [FAIL_COUNT_W-1:0]   fail_count;
+    logic [3:0]                reserved0;
+    logic [MEM_IDX_W-1:0]      index;
+    logic [1:0]                reserved0b;
+    mem_outcome_e              outcome;
+    logic [MEM_IDX_W-1:0]      id;
+    logic [3:0]                tag;
+    logic [3:0]                reserved0c;
+    logic [1:0]                reserved0d;
+    sess_kind_e                kind;
+    logic [PART_W-1:0]         part;
+  } lhs_mem_record_t;
+
+  // The session record of a memory session, four beats
+  typedef struct packed {
+    // beat 3
+    logic [58:0]            reserved3;
+    logic [MEM_COUNT_W-1:0] written;
+    // beat 2
+    logic [10:0]            reserved2;
+    logic                   unverified_valid;
+    logic [MEM_IDX_W-1:0]   unverified_index;
+    lhs_repair_t            unverified;
+    // beat 1
+    logic [15:0]            stalls;
+    logic [15:0]            throttles;
+    logic [31:0]            cycles;
+    // beat 0
+    logic [2:0]             reserved0;
+    logic [MEM_COUNT_W-1:0] failed;
+    logic [2:0]             reserved0b;
+    logic [MEM_COUNT_W-1:0] unrepairable;
+    logic [2:0]             reserved0c;
+    logic [MEM_COUNT_W-1:0] repaired;
+    logic [2:0]             reserved0d;
+    logic [MEM_COUNT_W-1:0] tested;
+    logic [9:0]             reserved0e;
+    logic                   not_pass_valid;
+    logic [MEM_IDX_W-1:0]   first_not_pass;
+    logic                   pass;
+    logic [3:0]             tag;
+    status_e                status;
+    logic [1:0]             reserved0f;
+    sess_kind_e             kind;
+    logic [PART_W-1:0]      part;
+  } lhs_mem_sess_record_t;
+
+  // Payload of REPAIR, sent before a new repair word is loaded
+  typedef struct packed {
+    logic [11:0]          reserved;
+    logic [MEM_IDX_W-1:0] index;
+    lhs_repair_t          word;
+  } repair_msg_t;
+
+  // Payload of DONE and ABORTED in a memory session: bits 4:0 of ABORTED keep
+  // their logic-session meaning
+  localparam int unsigned MEM_RESULTS_LSB = 8;
+
   // ===========================================================================
   // Link messages
   // ===========================================================================
@@ -278,7 +496,8 @@ package lhs_pkg;
     DN_START    = 4'd4,
     DN_SET_RATE = 4'd5,
     DN_ABORT    = 4'd6,
-    DN_RELEASE  = 4'd7
+    DN_RELEASE  = 4'd7,
+    DN_MEM_CRED = 4'd8
   } dn_kind_e;
 
   typedef enum logic [3:0] {
@@ -290,7 +509,9 @@ package lhs_pkg;
     UP_RESULT     = 4'd5,
     UP_DONE       = 4'd6,
     UP_ABORTED    = 4'd7,
-    UP_LOADED     = 4'd8
+    UP_LOADED     = 4'd8,
+    UP_MEM_RESULT = 4'd9,
+    UP_REPAIR     = 4'd10
   } up_kind_e;
 
   typedef struct packed {
@@ -406,6 +627,7 @@ package lhs_pkg;
   // ===========================================================================
 
   typedef struct packed {
+    logic [NUM_PART-1:0][BASE_W-1:0]     mbase;
     logic [NUM_PART-1:0][BASE_W-1:0]     base;
     logic [NUM_MODES-1:0][FACTOR_W-1:0]  factor;
     logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget;
