@@ -471,3 +471,95 @@ Bits       Field
 220:219    Outcome of the last memory finished
 223:221    0
 =========  ==================================================================
+
+11.12 Engine units
+------------------
+
+Two units of the engine carry the memory BIST. Their signals are given here
+because the unit testbenches check them. Both run on the datapath clock and are
+reset by the engine reset.
+
+``lhs_bira`` analyzes the fails of one memory as in 11.7. The following table
+lists its signals.
+
+================  ===  =====  ===================================================================
+Signal            Dir  Width  Description
+================  ===  =====  ===================================================================
+init_i            in   1      Start a memory's analysis from ``prior_i``, ``spare_rows_i``,
+                              ``spare_ios_i`` and ``bad_i``, which are held until the next
+                              ``init_i``. No fail is given in the same cycle
+prior_i           in   48     PRIOR (``lhs_repair_t``)
+spare_rows_i      in   2      SPARE_ROWS
+spare_ios_i       in   2      SPARE_IOS
+bad_i             in   4      Spares marked bad: row 0, row 1, IO 0, IO 1 in bits 0 to 3
+fail_valid_i      in   1      A fail in this cycle. At most one per cycle, in any cycle
+fail_row_i        in   16     Row of the fail
+fail_bits_i       in   64     Failing bits, not 0 with ``fail_valid_i``
+idle_o            out  1      Every fail given has reached the result
+found_o           out  1      A live analyzer exists, valid while ``idle_o`` is high
+word_o            out  48     The repair word of 11.7 while ``found_o`` is high, else PRIOR
+================  ===  =====  ===================================================================
+
+MBS-25
+  ``idle_o`` is low from the cycle after a fail is given until that fail has
+  reached ``found_o`` and ``word_o``, at most four cycles after it is given. It
+  is high in the cycle after ``init_i`` when no fail follows.
+
+``lhs_mbist`` runs 11.6 to 11.9 and owns the seed memory in a memory session.
+Its memory and repair outputs are registers, gated by the partition sequencer
+as MBS-4 gives before they reach the ports. The following table lists its
+signals.
+
+==================  ===  =====  =================================================================
+Signal              Dir  Width  Description
+==================  ===  =====  =================================================================
+cfg_i               in   97     Header fields (``lhs_mbist_cfg_t``), stable from the last
+                                CONFIG word until the next configuration
+load_i              in   1      A new configuration begins. Clears the entry count, the result
+                                queue and the test state, and sets the credit to 1
+entry_wr_valid_i    in   1      A CONFIG word of the memory entries (word 4 on), in order
+entry_wr_data_i     in   64     The word
+run_i               in   1      READY and the start grant seen. Testing runs while it is high
+stop_i              in   1      Abort. Testing stops at the next edge and never resumes.
+                                Queued results are still sent
+done_o              out  1      Testing has ended (every memory has its result). Stays high
+                                until ``load_i``
+results_o           out  5      Results queued so far, complete results only
+rate_i              in   6      Rate requested (``rate_t``)
+rate_wait_i         in   1      A SET_RATE waits to be taken
+rate_o              out  6      Rate in force
+apply_o             out  1      Rate point: ``rate_o`` takes ``rate_i`` at this edge
+ram_req_o           out  1      Seed memory request
+ram_we_o            out  1      Write
+ram_addr_o          out  9      Word address
+ram_wdata_o         out  64     Write data
+ram_rdata_i         in   64     Read data, in the cycle after a read request
+mem_en_o            out  1      Memory port, before the sequencer gate
+mem_id_o            out  4
+mem_addr_o          out  16
+mem_we_o            out  1
+mem_re_o            out  1
+mem_wdata_o         out  64
+mem_rdata_i         in   64     Memory read data from the port
+rep_we_o            out  1      Repair write request, one cycle
+rep_id_o            out  4
+rep_data_o          out  48
+rep_msg_valid_o     out  1      REPAIR message waiting, held until taken
+rep_msg_o           out  64     Its payload (``repair_msg_t``)
+rep_msg_ready_i     in   1      The link takes the message at this edge
+credit_i            in   1      MEM_CRED received
+credit_count_i      in   8      Its count
+res_valid_o         out  1      A MEM_RESULT word waiting, held until taken
+res_data_o          out  64     The word
+res_ready_i         in   1      The link takes the word at this edge
+res_pending_o       out  1      Results are queued and not all sent
+dbg_o               out  48     Bits 223:176 of the debug segment (11.11)
+==================  ===  =====  =================================================================
+
+MBS-26
+  ``apply_o`` is high in every cycle that is a rate point (MBS-15), and in
+  every cycle while ``run_i`` is low. ``rate_o`` resets to a pause at divider
+  16. The memory port registers are 0 while ``run_i`` is low or after
+  ``stop_i``. The seed memory holds the entries from word ``MEM_ENTRY_BASE``
+  (two words per memory) and the results from word ``MEM_RESULT_BASE`` (four
+  words per memory).
