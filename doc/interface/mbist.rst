@@ -513,7 +513,7 @@ signals.
 ==================  ===  =====  =================================================================
 Signal              Dir  Width  Description
 ==================  ===  =====  =================================================================
-cfg_i               in   97     Header fields (``lhs_mbist_cfg_t``), stable from the last
+cfg_i               in   143    Header fields (``lhs_mbist_cfg_t``), stable from the last
                                 CONFIG word until the next configuration
 load_i              in   1      A new configuration begins. Clears the entry count, the result
                                 queue and the test state, and sets the credit to 1
