@@ -356,7 +356,8 @@ MBS-18
   credit. The engine sends a result only while it holds a credit, and spends
   one on the result's first word. The central row holds one result slot, and
   sends MEM_CRED with a count of 1 each time the log takes the memory record of
-  the slot.
+  the slot, also after the last result, so a MEM_CRED may find no result left
+  to send and is then ignored.
 
 MBS-19
   Before it loads a word other than PRIOR, the engine sends REPAIR
@@ -380,7 +381,7 @@ MBS-21
   ABORTED has been taken by the log, then hands the session record to the log.
   If the link goes down first, the row writes the memory records it holds and
   then the session record, with status ENGINE_RESET and WRITTEN giving the
-  count written. A session ended before START (BAD_DESCRIPTOR, AXI_ERROR,
+  count written. A result of which only some words had arrived is dropped. A session ended before START (BAD_DESCRIPTOR, AXI_ERROR,
   SOFTWARE_ABORT) has only its session record.
 
 MBS-22
