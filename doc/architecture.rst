@@ -153,3 +153,50 @@ once no seed read or seed credit is in flight, because the link, which stays
 clocked, would otherwise read a credit pulse held by the stopped clock. The
 assertion ``a_gate_stops_quiet`` checks that every such pulse of the datapath is
 low while the gate is closed.
+
+6 Memory BIST
+=============
+
+A memory session uses the same queue, scheduler, token manager, session row,
+link, sequencer and DMA as a logic session. What differs is the engine's
+datapath and the number of records. In the engine, ``lhs_mbist`` takes the
+place of ``lhs_occ``, ``lhs_stim`` and ``lhs_resp``, which stay idle, and the
+memory port stays idle in a logic session. Both datapaths sit behind the same
+clock gate.
+
+.. code-block:: text
+
+   lhs_eng
+   +-- lhs_mbist                      memory sequencing, repair flow, results
+       +-- March generator            elements, addresses, data, pacing
+       +-- compare pipeline           fixed length per read latency, first fail
+       +-- lhs_bira                   pre-stage and up to six analyzers
+       +-- result queue               seed memory words 32 to 95, credit sender
+
+The descriptor's memory entries and the memory results are kept in the seed
+memory, which a memory session does not otherwise use. The entries take words
+0 to 31 and the results words 32 to 95, four words per memory. Testing
+therefore never waits for the record ring. The engine reports DONE, and the
+token manager releases the tokens, as soon as the last memory is tested. The
+queued results follow under a credit of one result, which the session row
+returns each time the log takes its single result slot. The credit protocol,
+with results before and after DONE, an abort, and a link loss that cuts a
+result in half, is checked by the model ``lhs_mem_result.m``.
+
+An address step issues its operations on consecutive cycles, and at divider 4
+the next step follows at once, across element and background boundaries too.
+At a slower divider the idle cycles owed by a step follow it. A rate change
+waits only for the step's reads to be compared, so the analyzers and the fail
+counters never hold a read in flight across a pause.
+
+``lhs_bira`` sees each fail reduced to its row and its lowest four failing
+bits. Because a memory has at most two spare IOs, a fail with more failing
+bits can only be covered by a row, and the reduction loses nothing. Each
+analyzer holds a copy of the repair word and the position in its fixed order
+of spares, so one fail per cycle is sustained.
+
+The repair outputs are registers on the partition's power-on reset, with
+inputs that the engine reset forces low. An engine reset therefore ends a
+repair write at the next edge instead of cutting it within the cycle, and a
+repair loaded before the reset stays in the partition, as does the partition's
+own repair register.
