@@ -94,6 +94,16 @@ def check_resets(registers, fields):
             sys.exit(f"{name}: map reset 0x{reset:08X}, fields give 0x{composed:08X}")
 
 
+def fields_of(name, fields):
+    """Fields of a register. An in-force view (NAME_IF) without a table of its
+    own has the fields of the shadow register it mirrors."""
+    if name in fields:
+        return fields[name]
+    if name.endswith("_IF"):
+        return fields.get(name[:-len("_IF")], [])
+    return []
+
+
 # =============================================================================
 # Header text
 # =============================================================================
@@ -121,7 +131,7 @@ def render(registers, fields):
         else:
             out.append(f"#define {prefix + '_OFFSET':<40} 0x{offset:03X}u")
         out.append(f"#define {prefix + '_RESET':<40} 0x{reset:08X}u")
-        for bits, field, _, _ in fields.get(name, []):
+        for bits, field, _, _ in fields_of(name, fields):
             high, low = bit_range(bits)
             mask = ((1 << (high - low + 1)) - 1) << low
             out.append(f"#define {prefix + '_' + field + '_SHIFT':<40} {low}u")

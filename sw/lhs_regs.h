@@ -16,7 +16,7 @@
 
 /* VERSION: RO */
 #define LHS_VERSION_OFFSET                       0x004u
-#define LHS_VERSION_RESET                        0x00010000u
+#define LHS_VERSION_RESET                        0x00010001u
 #define LHS_VERSION_MINOR_SHIFT                  0u
 #define LHS_VERSION_MINOR_MASK                   0x0000FFFFu
 #define LHS_VERSION_MAJOR_SHIFT                  16u
@@ -69,12 +69,14 @@
 #define LHS_IRQ_STATUS_PUSH_REFUSED_MASK         0x00000040u
 #define LHS_IRQ_STATUS_TRIGGER_DROPPED_SHIFT     7u
 #define LHS_IRQ_STATUS_TRIGGER_DROPPED_MASK      0x00000080u
+#define LHS_IRQ_STATUS_RECORD_WRITTEN_SHIFT      8u
+#define LHS_IRQ_STATUS_RECORD_WRITTEN_MASK       0x00000100u
 
 /* IRQ_ENABLE: RW */
 #define LHS_IRQ_ENABLE_OFFSET                    0x014u
 #define LHS_IRQ_ENABLE_RESET                     0x00000000u
 #define LHS_IRQ_ENABLE_ENABLE_SHIFT              0u
-#define LHS_IRQ_ENABLE_ENABLE_MASK               0x000000FFu
+#define LHS_IRQ_ENABLE_ENABLE_MASK               0x000001FFu
 
 /* FAULT_STATUS: W1C */
 #define LHS_FAULT_STATUS_OFFSET                  0x018u
@@ -107,6 +109,8 @@
 #define LHS_CMD_PUSH_PART_MASK                   0x0000001Fu
 #define LHS_CMD_PUSH_MODE_SHIFT                  8u
 #define LHS_CMD_PUSH_MODE_MASK                   0x00000300u
+#define LHS_CMD_PUSH_KIND_SHIFT                  12u
+#define LHS_CMD_PUSH_KIND_MASK                   0x00001000u
 #define LHS_CMD_PUSH_DIV_SHIFT                   16u
 #define LHS_CMD_PUSH_DIV_MASK                    0x001F0000u
 
@@ -254,12 +258,21 @@
 #define LHS_RING_TAIL_INDEX_SHIFT                0u
 #define LHS_RING_TAIL_INDEX_MASK                 0x0000FFFFu
 
+/* MEM_BASE_COST: RW */
+#define LHS_MEM_BASE_COST_OFFSET(n)              (0x140u + 4u * (n))
+#define LHS_MEM_BASE_COST_COUNT                  24u
+#define LHS_MEM_BASE_COST_RESET                  0x00000040u
+#define LHS_MEM_BASE_COST_TOKENS_SHIFT           0u
+#define LHS_MEM_BASE_COST_TOKENS_MASK            0x000003FFu
+
 /* TEMPLATE_CMD: RW */
 #define LHS_TEMPLATE_CMD_OFFSET(n)               (0x200u + 4u * (n))
 #define LHS_TEMPLATE_CMD_COUNT                   24u
 #define LHS_TEMPLATE_CMD_RESET                   0x00100000u
 #define LHS_TEMPLATE_CMD_MODE_SHIFT              8u
 #define LHS_TEMPLATE_CMD_MODE_MASK               0x00000300u
+#define LHS_TEMPLATE_CMD_KIND_SHIFT              12u
+#define LHS_TEMPLATE_CMD_KIND_MASK               0x00001000u
 #define LHS_TEMPLATE_CMD_DIV_SHIFT               16u
 #define LHS_TEMPLATE_CMD_DIV_MASK                0x001F0000u
 
@@ -288,6 +301,8 @@
 #define LHS_PART_STATUS_PAUSED_MASK              0x00002000u
 #define LHS_PART_STATUS_DIV_SHIFT                14u
 #define LHS_PART_STATUS_DIV_MASK                 0x0007C000u
+#define LHS_PART_STATUS_KIND_SHIFT               19u
+#define LHS_PART_STATUS_KIND_MASK                0x00080000u
 
 /* PART_TOKENS: RO */
 #define LHS_PART_TOKENS_OFFSET(n)                (0x380u + 4u * (n))
@@ -306,24 +321,41 @@
 /* RAMP_STEP_IF: RO */
 #define LHS_RAMP_STEP_IF_OFFSET                  0x650u
 #define LHS_RAMP_STEP_IF_RESET                   0x000003FFu
+#define LHS_RAMP_STEP_IF_TOKENS_SHIFT            0u
+#define LHS_RAMP_STEP_IF_TOKENS_MASK             0x000003FFu
 
 /* BUDGET_CAP_IF: RO */
 #define LHS_BUDGET_CAP_IF_OFFSET                 0x654u
 #define LHS_BUDGET_CAP_IF_RESET                  0x000003FFu
+#define LHS_BUDGET_CAP_IF_TOKENS_SHIFT           0u
+#define LHS_BUDGET_CAP_IF_TOKENS_MASK            0x000003FFu
 
 /* LEVEL_BUDGET_IF: RO */
 #define LHS_LEVEL_BUDGET_IF_OFFSET(n)            (0x660u + 4u * (n))
 #define LHS_LEVEL_BUDGET_IF_COUNT                8u
 #define LHS_LEVEL_BUDGET_IF_RESET                0x000003FFu
+#define LHS_LEVEL_BUDGET_IF_TOKENS_SHIFT         0u
+#define LHS_LEVEL_BUDGET_IF_TOKENS_MASK          0x000003FFu
 
 /* BASE_COST_IF: RO */
 #define LHS_BASE_COST_IF_OFFSET(n)               (0x680u + 4u * (n))
 #define LHS_BASE_COST_IF_COUNT                   24u
 #define LHS_BASE_COST_IF_RESET                   0x00000040u
+#define LHS_BASE_COST_IF_TOKENS_SHIFT            0u
+#define LHS_BASE_COST_IF_TOKENS_MASK             0x000003FFu
 
 /* MODE_FACTOR_IF: RO */
 #define LHS_MODE_FACTOR_IF_OFFSET(n)             (0x6E0u + 4u * (n))
 #define LHS_MODE_FACTOR_IF_COUNT                 4u
 #define LHS_MODE_FACTOR_IF_RESET                 0x00000008u
+#define LHS_MODE_FACTOR_IF_EIGHTHS_SHIFT         0u
+#define LHS_MODE_FACTOR_IF_EIGHTHS_MASK          0x0000000Fu
+
+/* MEM_BASE_COST_IF: RO */
+#define LHS_MEM_BASE_COST_IF_OFFSET(n)           (0x740u + 4u * (n))
+#define LHS_MEM_BASE_COST_IF_COUNT               24u
+#define LHS_MEM_BASE_COST_IF_RESET               0x00000040u
+#define LHS_MEM_BASE_COST_IF_TOKENS_SHIFT        0u
+#define LHS_MEM_BASE_COST_IF_TOKENS_MASK         0x000003FFu
 
 #endif

@@ -82,7 +82,7 @@ are marked; their values in force can be read at the same offset plus 0x600.
 Offset  Name              Count  Type   Reset       Description
 ======  ================  =====  =====  ==========  ==============================================
 0x000   ID                1      RO     0x4C485342  Block identifier
-0x004   VERSION           1      RO     0x00010000  Register map version
+0x004   VERSION           1      RO     0x00010001  Register map version
 0x008   CTRL              1      RW     0x00000000  Control
 0x00C   STATUS            1      RO     0x00000040  Status
 0x010   IRQ_STATUS        1      W1C    0x00000000  Sticky interrupt causes
@@ -113,6 +113,7 @@ Offset  Name              Count  Type   Reset       Description
 0x124   RING_SIZE         1      RW     0x00000000  Record ring size in records
 0x128   RING_HEAD         1      RO     0x00000000  Record ring head
 0x12C   RING_TAIL         1      RW     0x00000000  Record ring tail
+0x140   MEM_BASE_COST     24     RW     0x00000040  Memory session cost of each partition (shadow)
 0x200   TEMPLATE_CMD      24     RW     0x00100000  Periodic command template
 0x280   TEMPLATE_ADDR     24     RW     0x00000000  Periodic descriptor address
 0x300   PART_STATUS       24     RO     0x00000000  Session table row of each partition
@@ -123,13 +124,15 @@ Offset  Name              Count  Type   Reset       Description
 0x660   LEVEL_BUDGET_IF   8      RO     0x000003FF  Level budgets in force
 0x680   BASE_COST_IF      24     RO     0x00000040  Base costs in force
 0x6E0   MODE_FACTOR_IF    4      RO     0x00000008  Toggle-mode factors in force
+0x740   MEM_BASE_COST_IF  24     RO     0x00000040  Memory base costs in force
 ======  ================  =====  =====  ==========  ==============================================
 
 The reset values of MODE_FACTOR and MODE_FACTOR_IF are 8, 4, 2 and 1 for modes 0
 to 3 (plain, and low-toggle with weights 1/2, 1/4 and 1/8). The reset value of
 STATUS shows an empty queue, and that of QUEUE_STATUS likewise. The per-partition
 registers are placed in blocks of 32 words, so the 24 periods start at 0x400
-rather than after the held tokens.
+rather than after the held tokens. MEM_BASE_COST, added in release 1.1, fills
+the free words from 0x140 and crosses the block boundary at 0x180.
 
 4.3 Register fields
 -------------------
@@ -140,13 +143,14 @@ element.
 4.3.1 VERSION
 ~~~~~~~~~~~~~
 
-VERSION gives the release of the register map. It reads 0x00010000 for release
-1.0, which this document describes.
+VERSION gives the release of the register map. It reads 0x00010001 for release
+1.1, which this document describes. Release 1.1 adds memory sessions (section
+11) and keeps every field of release 1.0 in place.
 
 =====  ========  ====  =====  ===================================================================
 Bits   Field     Type  Reset  Description
 =====  ========  ====  =====  ===================================================================
-15:0   MINOR     RO    0      Minor release. Raised for additions that keep every field in place
+15:0   MINOR     RO    1      Minor release. Raised for additions that keep every field in place
 31:16  MAJOR     RO    1      Major release. Raised when a field moves or changes its meaning
 =====  ========  ====  =====  ===================================================================
 
@@ -190,6 +194,8 @@ Bits  Field             Type  Reset  Description
 5     RECORD_LOST       W1C   0      A record write got an AXI error
 6     PUSH_REFUSED      W1C   0      A CMD_PUSH write was refused
 7     TRIGGER_DROPPED   W1C   0      A periodic trigger found the queue full
+8     RECORD_WRITTEN    W1C   0      The write response of a record arrived, memory records
+                                     included (MBS-24)
 ====  ================  ====  =====  ============================================================
 
 4.3.5 IRQ_ENABLE
@@ -198,7 +204,7 @@ Bits  Field             Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
 Bits  Field     Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
-7:0   ENABLE    RW    0      Enable of each IRQ_STATUS bit
+8:0   ENABLE    RW    0      Enable of each IRQ_STATUS bit
 ====  ========  ====  =====  ====================================================================
 
 4.3.6 FAULT_STATUS
@@ -239,7 +245,9 @@ Bits   Field     Type  Reset  Description
 Bits   Field     Type  Reset  Description
 =====  ========  ====  =====  ===================================================================
 4:0    PART      WO    0      Partition, 0 to 23
-9:8    MODE      WO    0      Toggle mode: 0 plain, 1 weight 1/2, 2 weight 1/4, 3 weight 1/8
+9:8    MODE      WO    0      Toggle mode: 0 plain, 1 weight 1/2, 2 weight 1/4, 3 weight 1/8.
+                              Not used for the price of a memory command
+12     KIND      WO    0      Session kind: 0 logic, 1 memory (section 11)
 20:16  DIV       WO    0      Target shift divider, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
@@ -448,17 +456,28 @@ Bits  Field     Type  Reset  Description
 15:0  INDEX     RW    0      Index of the next record software reads
 ====  ========  ====  =====  ====================================================================
 
-4.3.32 TEMPLATE_CMD
+4.3.32 MEM_BASE_COST
+~~~~~~~~~~~~~~~~~~~~
+
+====  ========  ====  =====  ====================================================================
+Bits  Field     Type  Reset  Description
+====  ========  ====  =====  ====================================================================
+9:0   TOKENS    RW    64     Cost of a memory session of partition ``n`` at divider 16 (MBS-8)
+====  ========  ====  =====  ====================================================================
+
+4.3.33 TEMPLATE_CMD
 ~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
 Bits   Field     Type  Reset  Description
 =====  ========  ====  =====  ===================================================================
 9:8    MODE      RW    0      Toggle mode of partition ``n``'s periodic command
+12     KIND      RW    0      Session kind of partition ``n``'s periodic command: 0 logic,
+                              1 memory
 20:16  DIV       RW    16     Target divider of partition ``n``'s periodic command, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
-4.3.33 TEMPLATE_ADDR
+4.3.34 TEMPLATE_ADDR
 ~~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -467,7 +486,7 @@ Bits   Field     Type  Reset  Description
 31:6   ADDR      RW    0      Bits 31:6 of partition ``n``'s periodic descriptor address
 =====  ========  ====  =====  ===================================================================
 
-4.3.34 PART_STATUS
+4.3.35 PART_STATUS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -481,9 +500,10 @@ Bits   Field     Type  Reset  Description
 12     LINK_UP   RO    0      The link of engine ``n`` is up
 13     PAUSED    RO    0      The session is paused
 18:14  DIV       RO    0      Shift divider the session runs at
+19     KIND      RO    0      Session kind of the row: 0 logic, 1 memory
 =====  ========  ====  =====  ===================================================================
 
-4.3.35 PART_TOKENS
+4.3.36 PART_TOKENS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -492,7 +512,7 @@ Bits   Field     Type  Reset  Description
 12:0   TOKENS    RO    0      Tokens held by partition ``n``, as the token manager counts them
 =====  ========  ====  =====  ===================================================================
 
-4.3.36 PERIOD
+4.3.37 PERIOD
 ~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -501,7 +521,7 @@ Bits   Field     Type  Reset  Description
 31:0   CYCLES    RW    0      Period of partition ``n``'s timer in central cycles. 0 stops it
 =====  ========  ====  =====  ===================================================================
 
-The in-force views (RAMP_STEP_IF to MODE_FACTOR_IF) have the fields of the
+The in-force views (RAMP_STEP_IF to MEM_BASE_COST_IF) have the fields of the
 registers they mirror, with type RO.
 
 4.4 Status and interrupts
@@ -525,13 +545,14 @@ REG-9
 -----------------
 
 The queue holds up to 16 session commands in entries 0 to 15. Each command holds
-a partition, a toggle mode, a target divider and a descriptor address. The
-scheduler admits commands from it in age order and removes each admitted entry.
+a partition, a session kind, a toggle mode, a target divider and a descriptor
+address. The scheduler admits commands from it in age order and removes each
+admitted entry.
 
 REG-10
-  A CMD_PUSH write that is not refused enters a command with the PART, MODE and DIV
-  fields of the write and the address in CMD_ADDR at that edge. It takes the
-  lowest-numbered free entry. The new entry is younger than every entry present.
+  A CMD_PUSH write that is not refused enters a command with the PART, KIND, MODE
+  and DIV fields of the write and the address in CMD_ADDR at that edge. It takes
+  the lowest-numbered free entry. The new entry is younger than every entry present.
   An entry freed at an execution edge can be taken again from the next edge on.
 
 REG-11
@@ -564,29 +585,32 @@ REG-14
   reaches the queue at the second rising edge after its expiry.
 
 REG-15
-  A trigger for a partition that already has a queued entry, or whose trigger is
-  still pending, is merged: it adds no entry and increments TRIG_MERGED. Entries
+  A trigger for a partition that already has a queued entry of the same kind as
+  its template, or whose trigger is still pending, is merged: it adds no entry
+  and increments TRIG_MERGED. A queued entry of the other kind does not merge
+  it, so a partition can hold a logic and a memory command together. Entries
   that leave the queue at the same edge (by admission or cancel) do not count as
   queued.
 
 REG-16
   A trigger that is not merged takes the highest-numbered free entry, with the
-  template's mode, divider and address. If no entry is free it is dropped,
-  increments TRIG_DROPPED and sets IRQ_STATUS.TRIGGER_DROPPED.
+  template's kind, mode, divider and address. If no entry is free it is
+  dropped, increments TRIG_DROPPED and sets IRQ_STATUS.TRIGGER_DROPPED.
 
 REG-17
   When a CMD_PUSH and a trigger reach the queue at the same edge, both take effect
   if two entries are free, and the push is the older of the two. With one entry
   free the push takes it and the trigger is dropped. A trigger for the partition
-  of a push at the same edge merges into it.
+  of a push at the same edge merges into it when the push has the template's
+  kind. A push of the other kind does not merge it.
 
 4.7 Shadow tables and commit
 ----------------------------
 
-RAMP_STEP, BUDGET_CAP, LEVEL_BUDGET, BASE_COST and MODE_FACTOR are shadow
-registers. Reads return the shadow value, and the values in force are read at the
-offset plus 0x600. The token manager applies a commit when it is safe under the
-budget (section 8).
+RAMP_STEP, BUDGET_CAP, LEVEL_BUDGET, BASE_COST, MODE_FACTOR and MEM_BASE_COST
+are shadow registers. Reads return the shadow value, and the values in force are
+read at the offset plus 0x600. The token manager applies a commit when it is
+safe under the budget (section 8).
 
 REG-18
   A write of 1 to COMMIT.PENDING sets it. At the edge where the token manager

@@ -114,10 +114,14 @@ module fv_lhs_pwr
   // Environment
   // ===========================================================================
 
-  // Start cost of a command (TOK-3)
+  // Start cost of a command: TOK-3 for a logic command, the memory base cost
+  // for a memory command (MBS-8)
   function automatic logic [COST_W-1:0] start_cost(input lhs_tables_t t, input lhs_cmd_t cmd);
     logic [FACTOR_W-1:0]                  factor;
     logic [BASE_W+FACTOR_W+RATE_W-1:0]    product;
+    if (cmd.kind == KIND_MEMORY) begin
+      return COST_W'(t.mbase[cmd.part]);
+    end
     factor  = (t.factor[cmd.mode] >= t.factor[TOGGLE_PLAIN]) ? t.factor[cmd.mode] :
               t.factor[TOGGLE_PLAIN];
     product = (BASE_W+FACTOR_W+RATE_W)'(t.base[cmd.part]) * factor * RATE_TABLE[DIV_MAX];
@@ -186,7 +190,7 @@ module fv_lhs_pwr
       assume (!(pending_q && !apply_q) || commit_pending);
     end
 
-    // Session selection offers a command at its start cost (TOK-3)
+    // Session selection offers a command of either kind at its start cost
     assume (!offer_valid || (offer_cost == start_cost(tables, offer_cmd)));
 
     // An engine reports a complete load or a stall only once it shifts, so
@@ -199,6 +203,8 @@ module fv_lhs_pwr
     for (int p = 0; p < NUM_PART; p++) begin
       assume (tables.base[p] <= BASE_W'(BASE_MAX));
       assume (shadow.base[p] <= BASE_W'(BASE_MAX));
+      assume (tables.mbase[p] <= BASE_W'(BASE_MAX));
+      assume (shadow.mbase[p] <= BASE_W'(BASE_MAX));
     end
   end
 

@@ -64,6 +64,15 @@ module lhs_pwr_props
     return COST_W'((product + PRODUCT_W'(127)) >> 7);
   endfunction
 
+  // A memory session costs ceil(mbase x rate(d) / 16), with no flush factor
+  function automatic logic [COST_W-1:0] memory_price_of(
+      input logic [BASE_W-1:0]  mbase,
+      input logic [DIV_W-1:0]   div);
+    logic [PRODUCT_W-1:0] product;
+    product = PRODUCT_W'(mbase) * PRODUCT_W'(rate_of(div));
+    return COST_W'((product + PRODUCT_W'(15)) >> 4);
+  endfunction
+
   function automatic logic [TOTAL_W-1:0] budget_of(
       input lhs_tables_t        tables,
       input logic [LEVEL_W-1:0] level);
@@ -138,6 +147,7 @@ module lhs_pwr_props
 
   logic         [NUM_SESS-1:0]            live_q;
   logic         [NUM_SESS-1:0]            loaded_q;
+  sess_kind_e   [NUM_SESS-1:0]            kind_q;
   toggle_mode_e [NUM_SESS-1:0]            mode_q;
   logic         [NUM_SESS-1:0][DIV_W-1:0] covered_q;
   logic         [NUM_SESS-1:0]            waiting_q;
@@ -148,6 +158,7 @@ module lhs_pwr_props
   logic         [NUM_SESS-1:0]            admit_now;
   logic         [NUM_SESS-1:0]            live_now;
   logic         [NUM_SESS-1:0]            loaded_now;
+  sess_kind_e   [NUM_SESS-1:0]            kind_now;
   toggle_mode_e [NUM_SESS-1:0]            mode_now;
   logic         [NUM_SESS-1:0][DIV_W-1:0] covered_now;
   logic         [NUM_SESS-1:0]            confirm;
@@ -160,13 +171,16 @@ module lhs_pwr_props
       admit_now[s]   = admit_o && (admit_part_o == PART_W'(s));
       live_now[s]    = admit_now[s] || live_q[s];
       loaded_now[s]  = !admit_now[s] && loaded_q[s];
+      kind_now[s]    = admit_now[s] ? admit_cmd_o.kind : kind_q[s];
       mode_now[s]    = admit_now[s] ? admit_cmd_o.mode : mode_q[s];
       covered_now[s] = admit_now[s] ? DIV_SLOW : covered_q[s];
       confirm[s]     = rate_done_i[s] && waiting_q[s] && !admit_now[s] &&
                        (rate_done_msg_i[s].seq == seq_q[s]) && !rate_done_msg_i[s].no_effect;
       raise[s]       = rate_req_o[s] && !rate_msg_o[s].start && !rate_msg_o[s].rate.pause &&
                        (rate_msg_o[s].rate.div != DIV_SLOW);
-      price[s]       = price_of(tables_i, tables_i.base[s], mode_now[s], loaded_now[s],
+      price[s]       = (kind_now[s] == KIND_MEMORY) ?
+                       memory_price_of(tables_i.mbase[s], covered_now[s]) :
+                       price_of(tables_i, tables_i.base[s], mode_now[s], loaded_now[s],
                                 covered_now[s]);
     end
   end
@@ -175,6 +189,7 @@ module lhs_pwr_props
     if (!rst_ni) begin
       live_q          <= '0;
       loaded_q        <= '0;
+      kind_q          <= {NUM_SESS{KIND_LOGIC}};
       mode_q          <= {NUM_SESS{TOGGLE_PLAIN}};
       covered_q       <= {NUM_SESS{DIV_SLOW}};
       waiting_q       <= '0;
@@ -185,6 +200,7 @@ module lhs_pwr_props
       for (int s = 0; s < NUM_SESS; s++) begin
         live_q[s]    <= live_now[s];
         loaded_q[s]  <= loaded_now[s] || loaded_i[s];
+        kind_q[s]    <= kind_now[s];
         mode_q[s]    <= mode_now[s];
         covered_q[s] <= covered_now[s];
         if (admit_now[s]) begin

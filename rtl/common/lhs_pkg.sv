@@ -56,6 +56,9 @@ package lhs_pkg;
   localparam int unsigned WAIT_BOUND_W = 24;
   localparam int unsigned QUIESCE_TO_W = 16;
 
+  // A memory session is priced as a plain logic session at factor 8 eighths
+  localparam logic [FACTOR_W-1:0] MEM_FACTOR = 4'd8;
+
   // rate(d) = ceil(256 / d) for d = 4 .. 16
   localparam logic [RATE_W-1:0] RATE_TABLE[DIV_MIN:DIV_MAX] = '{
       7'd64,  // 4
@@ -383,6 +386,40 @@ package lhs_pkg;
   // Spare mask order: row 0, row 1, IO 0, IO 1
   localparam int unsigned SPARE_MASK_W = 4;
 
+  // ===========================================================================
+  // Repair analysis
+  // ===========================================================================
+
+  // One analyzer per ordering of two rows and two IOs, four letters at most,
+  // and four failing bits kept per fail
+  localparam int unsigned SPARE_COUNT_W = 2;
+  localparam int unsigned SPARE_IDX_W = 1;
+  localparam int unsigned BIRA_ANALYZERS = 6;
+  localparam int unsigned BIRA_LETTERS = 2 * MEM_SPARES_MAX;
+  localparam int unsigned BIRA_USED_W = 3;
+  localparam int unsigned BIRA_BITS = 4;
+
+  typedef enum logic [1:0] {
+    LETTER_NONE = 2'd0,
+    LETTER_ROW  = 2'd1,
+    LETTER_IO   = 2'd2
+  } bira_letter_e;
+
+  // A letter of an analyzer's sequence and the spare that it assigns
+  typedef struct packed {
+    bira_letter_e           letter;
+    logic [SPARE_IDX_W-1:0] spare;
+  } bira_step_t;
+
+  // A fail as the analyzers see it: row, lowest failing bits in increasing
+  // order, and whether more bits fail
+  typedef struct packed {
+    logic [MEM_ADDR_W-1:0]               row;
+    logic [BIRA_BITS-1:0]                bit_valid;
+    logic [BIRA_BITS-1:0][MEM_BIT_W-1:0] bit_index;
+    logic                                more;
+  } bira_fail_t;
+
   // Session header as held by an engine in a memory session
   typedef struct packed {
     march_elem_t [MARCH_MAX-1:0] elem;
@@ -478,6 +515,9 @@ package lhs_pkg;
   // Payload of DONE and ABORTED in a memory session: bits 4:0 of ABORTED keep
   // their logic-session meaning
   localparam int unsigned MEM_RESULTS_LSB = 8;
+
+  // Count field of MEM_CRED, payload bits 7:0
+  localparam int unsigned MEM_CREDIT_W = 8;
 
   // ===========================================================================
   // Link messages
@@ -656,6 +696,7 @@ package lhs_pkg;
 
   // Readback of one session-table row
   typedef struct packed {
+    sess_kind_e       kind;
     logic [DIV_W-1:0] div;
     logic             paused;
     logic             link_up;
@@ -686,6 +727,7 @@ package lhs_pkg;
 
   // What a session's prices depend on besides the tables
   typedef struct packed {
+    sess_kind_e       kind;
     toggle_mode_e     mode;
     logic             loaded;
     logic [DIV_W-1:0] div;
@@ -693,6 +735,7 @@ package lhs_pkg;
 
   // One-cycle hardware set pulses for the sticky status registers
   typedef struct packed {
+    logic record_written;
     logic session_done;
     logic session_fail;
     logic bad_descriptor;

@@ -198,20 +198,11 @@ module lhs_cmd_queue
   // ===========================================================================
 
   logic     [QUEUE_DEPTH-1:0] staying_match;
+  logic                       push_match;
   logic                       trig_merge;
   logic                       trig_insert;
   logic                       trig_drop;
   lhs_cmd_t                   trig_cmd;
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      staying_match[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q);
-    end
-  end
-
-  assign trig_merge  = trig_valid_q && ((|staying_match) || (push_i && (push_cmd_i.part == trig_part_q)));
-  assign trig_insert = trig_valid_q && !trig_merge && any_free && !(push_i && (low_free == high_free));
-  assign trig_drop = trig_valid_q && !trig_merge && !trig_insert;
 
   always_comb begin
     trig_cmd = '0;
@@ -222,6 +213,20 @@ module lhs_cmd_queue
     end
     trig_cmd.part = trig_part_q;
   end
+
+  // A trigger merges only with a command of its own partition and kind
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      staying_match[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q) &&
+                         (cmd_q[i].kind == trig_cmd.kind);
+    end
+  end
+
+  assign push_match  = push_i && (push_cmd_i.part == trig_part_q) &&
+                       (push_cmd_i.kind == trig_cmd.kind);
+  assign trig_merge = trig_valid_q && ((|staying_match) || push_match);
+  assign trig_insert = trig_valid_q && !trig_merge && any_free && !(push_i && (low_free == high_free));
+  assign trig_drop = trig_valid_q && !trig_merge && !trig_insert;
 
   // ===========================================================================
   // Entry update and age matrix
@@ -344,6 +349,20 @@ module lhs_cmd_queue
   `LHS_COVER(c_pending_merge, pend_merge, clk_i, rst_ni)
   `LHS_COVER(c_trigger_drop, trig_drop, clk_i, rst_ni)
   `LHS_COVER(c_cancel_blocked, cancel_conflict_o && (cancel_match != '0), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // A trigger that finds only a command of the other kind for its partition
+  logic [QUEUE_DEPTH-1:0] other_kind;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      other_kind[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q) &&
+                      (cmd_q[i].kind != trig_cmd.kind);
+    end
+  end
+
+  `LHS_COVER(c_trigger_other_kind, trig_insert && (other_kind != '0), clk_i, rst_ni)
+`endif
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_age_check
     for (genvar j = i + 1; j < QUEUE_DEPTH; j++) begin : g_pair

@@ -83,6 +83,7 @@ module lhs_pwr
   logic            [NUM_SESS-1:0]               paused;
   logic            [NUM_SESS-1:0]               outstanding;
   logic            [NUM_SESS-1:0]               waited;
+  sess_kind_e      [NUM_SESS-1:0]               sess_kind;
   toggle_mode_e    [NUM_SESS-1:0]               mode;
   logic            [NUM_SESS-1:0]               loaded;
   logic            [NUM_SESS-1:0][   DIV_W-1:0] div;
@@ -152,6 +153,7 @@ module lhs_pwr
     .grant_start_i   (grant_start),
     .grant_raise_i   (grant_raise),
     .admit_i         (admit_hot),
+    .admit_kind_i    (offer_cmd_i.kind),
     .admit_mode_i    (offer_cmd_i.mode),
     .admit_target_i  (offer_cmd_i.target_div),
     .admit_cost_i    (offer_cost_i),
@@ -174,6 +176,7 @@ module lhs_pwr
     .paused_o        (paused),
     .outstanding_o   (outstanding),
     .waited_o        (waited),
+    .sess_kind_o     (sess_kind),
     .mode_o          (mode),
     .loaded_o        (loaded),
     .div_o           (div),
@@ -199,13 +202,16 @@ module lhs_pwr
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .base_i       (tables_i.base),
+    .mbase_i      (tables_i.mbase),
     .factor_i     (tables_i.factor),
     .live_i       (live),
+    .kind_i       (sess_kind),
     .mode_i       (mode),
     .loaded_i     (loaded),
     .div_i        (div),
     .load_i       (commit_apply),
     .load_base_i  (shadow_i.base),
+    .load_mbase_i (shadow_i.mbase),
     .load_factor_i(shadow_i.factor),
     .load_prices_i(shadow_prices),
     .load_keys_i  (shadow_keys),
@@ -224,13 +230,16 @@ module lhs_pwr
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .base_i       (shadow_i.base),
+    .mbase_i      (shadow_i.mbase),
     .factor_i     (shadow_i.factor),
     .live_i       (live),
+    .kind_i       (sess_kind),
     .mode_i       (mode),
     .loaded_i     (loaded),
     .div_i        (div),
     .load_i       (1'b0),
     .load_base_i  (shadow_i.base),
+    .load_mbase_i (shadow_i.mbase),
     .load_factor_i(shadow_i.factor),
     .load_prices_i(shadow_prices),
     .load_keys_i  (shadow_keys),

@@ -15,10 +15,12 @@ module lhs_pwr_pricer
 
   // Tables to price with
   input logic [ NUM_PART-1:0][  BASE_W-1:0] base_i,
+  input logic [ NUM_PART-1:0][  BASE_W-1:0] mbase_i,
   input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor_i,
 
   // Session keys
   input logic         [NUM_SESS-1:0]            live_i,
+  input sess_kind_e   [NUM_SESS-1:0]            kind_i,
   input toggle_mode_e [NUM_SESS-1:0]            mode_i,
   input logic         [NUM_SESS-1:0]            loaded_i,
   input logic         [NUM_SESS-1:0][DIV_W-1:0] div_i,
@@ -26,6 +28,7 @@ module lhs_pwr_pricer
   // Copy of another pricer's results, taken with the tables it used
   input logic                                             load_i,
   input logic               [ NUM_PART-1:0][  BASE_W-1:0] load_base_i,
+  input logic               [ NUM_PART-1:0][  BASE_W-1:0] load_mbase_i,
   input logic               [NUM_MODES-1:0][FACTOR_W-1:0] load_factor_i,
   input lhs_pwr_prices_t    [ NUM_SESS-1:0]               load_prices_i,
   input lhs_pwr_price_key_t [ NUM_SESS-1:0]               load_keys_i,
@@ -44,10 +47,14 @@ module lhs_pwr_pricer
   localparam logic [DIV_W-1:0] DIV_SLOW = DIV_W'(DIV_MAX);
   localparam logic [DIV_W-1:0] DIV_FAST = DIV_W'(DIV_MIN);
 
-  // Until the first load is complete a session is priced at no less than plain
+  // Until the first load is complete a logic session is priced at no less
+  // than plain. A memory session has its own base and a fixed factor.
   function automatic logic [FACTOR_W-1:0] factor_of(
-      input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor, input toggle_mode_e mode,
-      input logic loaded);
+      input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor, input sess_kind_e kind,
+      input toggle_mode_e mode, input logic loaded);
+    if (kind == KIND_MEMORY) begin
+      return MEM_FACTOR;
+    end
     return (loaded || factor[mode] >= factor[TOGGLE_PLAIN]) ? factor[mode] : factor[TOGGLE_PLAIN];
   endfunction
 
@@ -60,19 +67,23 @@ module lhs_pwr_pricer
   lhs_pwr_prices_t    [ NUM_SESS-1:0]               prices_q;
   logic               [ NUM_SESS-1:0]               table_ok_q;
   logic               [ NUM_PART-1:0][  BASE_W-1:0] base_last_q;
+  logic               [ NUM_PART-1:0][  BASE_W-1:0] mbase_last_q;
   logic               [NUM_MODES-1:0][FACTOR_W-1:0] factor_last_q;
   logic                                             table_change;
   logic               [ NUM_SESS-1:0]               slow_valid;
   logic               [ NUM_SESS-1:0]               rate_valid;
 
-  assign table_change = (base_i != base_last_q) || (factor_i != factor_last_q);
+  assign table_change = (base_i != base_last_q) || (mbase_i != mbase_last_q) ||
+                        (factor_i != factor_last_q);
 
   always_comb begin
     for (int s = 0; s < NUM_SESS; s++) begin
+      key[s].kind = kind_i[s];
       key[s].mode = mode_i[s];
       key[s].loaded = loaded_i[s];
       key[s].div = div_i[s];
       slow_valid[s] = live_i[s] && table_ok_q[s] && !table_change &&
+                      (done_key_q[s].kind == key[s].kind) &&
                       (done_key_q[s].mode == key[s].mode) &&
                       (done_key_q[s].loaded == key[s].loaded);
       rate_valid[s] = slow_valid[s] && (done_key_q[s].div == key[s].div);
@@ -143,7 +154,7 @@ module lhs_pwr_pricer
       if (pick[s]) begin
         pick_index = SESS_W'(s);
         pick_key   = key[s];
-        pick_base  = base_i[s];
+        pick_base  = (kind_i[s] == KIND_MEMORY) ? mbase_i[s] : base_i[s];
       end
     end
   end
@@ -173,8 +184,8 @@ module lhs_pwr_pricer
   end
 
   // A table change while the factor is looked up here marks the entry stale
-  assign issue_factor = factor_of(factor_i, issue_key_q.mode, issue_key_q.loaded);
-  assign issue_div    = issue_key_q.div;
+  assign issue_factor = factor_of(factor_i, issue_key_q.kind, issue_key_q.mode, issue_key_q.loaded);
+  assign issue_div = issue_key_q.div;
 
   // ===========================================================================
   // Price pipelines
@@ -285,16 +296,19 @@ module lhs_pwr_pricer
       done_key_q    <= '0;
       table_ok_q    <= '0;
       base_last_q   <= '0;
+      mbase_last_q  <= '0;
       factor_last_q <= '0;
     end else begin
       if (load_i) begin
         base_last_q   <= load_base_i;
+        mbase_last_q  <= load_mbase_i;
         factor_last_q <= load_factor_i;
         prices_q      <= load_prices_i;
         done_key_q    <= load_keys_i;
         table_ok_q    <= load_ok_i;
       end else begin
         base_last_q   <= base_i;
+        mbase_last_q  <= mbase_i;
         factor_last_q <= factor_i;
         if (table_change) begin
           table_ok_q <= '0;

@@ -36,6 +36,7 @@ module lhs_pwr_sess
   input  logic         [NUM_SESS-1:0]             grant_start_i,
   input  logic         [NUM_SESS-1:0]             grant_raise_i,
   input  logic         [NUM_SESS-1:0]             admit_i,
+  input  sess_kind_e                              admit_kind_i,
   input  toggle_mode_e                            admit_mode_i,
   input  logic         [   DIV_W-1:0]             admit_target_i,
   input  logic         [  COST_W-1:0]             admit_cost_i,
@@ -64,6 +65,7 @@ module lhs_pwr_sess
   output logic         [NUM_SESS-1:0]               paused_o,
   output logic         [NUM_SESS-1:0]               outstanding_o,
   output logic         [NUM_SESS-1:0]               waited_o,
+  output sess_kind_e   [NUM_SESS-1:0]               sess_kind_o,
   output toggle_mode_e [NUM_SESS-1:0]               mode_o,
   output logic         [NUM_SESS-1:0]               loaded_o,
   output logic         [NUM_SESS-1:0][   DIV_W-1:0] div_o,
@@ -98,6 +100,7 @@ module lhs_pwr_sess
   rate_kind_e [NUM_SESS-1:0] kind_d, kind_q;
   logic [NUM_SESS-1:0][SEQ_W-1:0] seq_d, seq_q;
   logic [NUM_SESS-1:0][SEQ_W-1:0] epoch_d, epoch_q;
+  sess_kind_e [NUM_SESS-1:0] sess_kind_d, sess_kind_q;
   toggle_mode_e [NUM_SESS-1:0] mode_d, mode_q;
   logic [NUM_SESS-1:0][DIV_W-1:0] target_d, target_q;
   logic [NUM_SESS-1:0][DIV_W-1:0] div_d, div_q;
@@ -232,6 +235,7 @@ module lhs_pwr_sess
       kind_d[s] = kind_q[s];
       seq_d[s] = seq_q[s];
       epoch_d[s] = epoch_q[s];
+      sess_kind_d[s] = sess_kind_q[s];
       mode_d[s] = mode_q[s];
       target_d[s] = target_q[s];
       div_d[s] = div_q[s];
@@ -263,6 +267,7 @@ module lhs_pwr_sess
         kind_d[s] = KIND_START;
         seq_d[s] = '1;
         epoch_d[s] = '0;
+        sess_kind_d[s] = admit_kind_i;
         mode_d[s] = admit_mode_i;
         target_d[s]      = (admit_target_i < DIV_FAST) ? DIV_FAST :
                            (admit_target_i > DIV_SLOW) ? DIV_SLOW : admit_target_i;
@@ -417,6 +422,7 @@ module lhs_pwr_sess
       kind_q        <= {NUM_SESS{KIND_START}};
       seq_q         <= '0;
       epoch_q       <= '0;
+      sess_kind_q   <= {NUM_SESS{KIND_LOGIC}};
       mode_q        <= {NUM_SESS{TOGGLE_PLAIN}};
       target_q      <= '0;
       div_q         <= {NUM_SESS{DIV_SLOW}};
@@ -436,6 +442,7 @@ module lhs_pwr_sess
       kind_q        <= kind_d;
       seq_q         <= seq_d;
       epoch_q       <= epoch_d;
+      sess_kind_q   <= sess_kind_d;
       mode_q        <= mode_d;
       target_q      <= target_d;
       div_q         <= div_d;
@@ -451,6 +458,7 @@ module lhs_pwr_sess
   assign paused_o      = paused_q;
   assign outstanding_o = outstanding_q;
   assign waited_o      = waited_q;
+  assign sess_kind_o   = sess_kind_q;
   assign mode_o        = mode_q;
   assign loaded_o      = loaded_q;
   assign div_o         = div_q;

@@ -287,8 +287,8 @@ module lhs_regs
         };
         rd_writable = 1'b0;
       end
-      ADDR_IRQ_STATUS: rd_value = {24'd0, irq_status};
-      ADDR_IRQ_ENABLE: rd_value = {24'd0, irq_enable};
+      ADDR_IRQ_STATUS: rd_value = {23'd0, irq_status};
+      ADDR_IRQ_ENABLE: rd_value = {23'd0, irq_enable};
       ADDR_FAULT_STATUS: rd_value = {28'd0, fault_status};
       ADDR_FAULT_ENABLE: rd_value = {28'd0, fault_enable};
       ADDR_CMD_ADDR: rd_value = {cmd_addr_q, 6'd0};
@@ -425,6 +425,7 @@ module lhs_regs
   assign cancel = wr_ok && (acc_addr == ADDR_CMD_CANCEL);
 
   always_comb begin
+    push_cmd.kind       = sess_kind_e'(acc_wbits[12]);
     push_cmd.desc_addr  = {cmd_addr_q, 6'd0};
     push_cmd.target_div = push_div;
     push_cmd.mode       = toggle_mode_e'(acc_wbits[9:8]);
@@ -448,6 +449,7 @@ module lhs_regs
   assign commit_write = wr_ok && (acc_addr == ADDR_COMMIT) && acc_wbits[0];
 
   assign irq_set = {
+    events_i.record_written,
     trig_drop,
     push_refused,
     events_i.record_lost,
@@ -651,7 +653,7 @@ module lhs_regs
 
   // Unused inputs and bits
   logic unused_bits;
-  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:10],
+  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:13], acc_wbits[11:10],
                          acc_wbits[7:5], ctrl_merged[31:1]};
 
 endmodule

@@ -43,8 +43,10 @@ package lhs_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_SIZE = 12'h124;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_HEAD = 12'h128;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_TAIL = 12'h12C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MEM_BASE_COST = 12'h140;
 
-  // Shadow tables at 0x050..0x0EF, in-force views at the same offsets + 0x600
+  // Shadow tables at 0x050..0x0EF and 0x140..0x19F, in-force views at the same
+  // offsets + 0x600
   localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_OFFSET = 12'h600;
 
   // Word addresses
@@ -53,6 +55,7 @@ package lhs_regs_pkg;
   localparam logic [9:0] WORD_LEVEL_BUDGET = ADDR_LEVEL_BUDGET[APB_ADDR_W-1:2];
   localparam logic [9:0] WORD_BASE_COST = ADDR_BASE_COST[APB_ADDR_W-1:2];
   localparam logic [9:0] WORD_MODE_FACTOR = ADDR_MODE_FACTOR[APB_ADDR_W-1:2];
+  localparam logic [9:0] WORD_MEM_BASE_COST = ADDR_MEM_BASE_COST[APB_ADDR_W-1:2];
   localparam logic [9:0] WORD_CGROUP = ADDR_CGROUP[APB_ADDR_W-1:2];
 
   // Word-address blocks of 32 words holding one register per partition
@@ -65,7 +68,7 @@ package lhs_regs_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4C48_5342;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [15:0] VERSION_MINOR = 16'd1;
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // ===========================================================================
@@ -73,18 +76,20 @@ package lhs_regs_pkg;
   // ===========================================================================
 
   localparam logic [BASE_W-1:0] BASE_RESET = 10'd64;
+  localparam logic [BASE_W-1:0] MEM_BASE_RESET = 10'd64;
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = 10'd1023;
   localparam logic [WAIT_BOUND_W-1:0] WAIT_RESET = 24'h10_0000;
   localparam logic [DIV_W-1:0] TEMPLATE_DIV_RESET = 5'd16;
   localparam logic [3:0] FAULT_EN_RESET = 4'hF;
 
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned FAULT_W = 4;
 
   function automatic lhs_tables_t tables_reset();
     lhs_tables_t t;
     for (int p = 0; p < NUM_PART; p++) begin
-      t.base[p] = BASE_RESET;
+      t.base[p]  = BASE_RESET;
+      t.mbase[p] = MEM_BASE_RESET;
     end
     t.factor[TOGGLE_PLAIN] = 4'd8;
     t.factor[TOGGLE_HALF]  = 4'd4;
@@ -104,7 +109,13 @@ package lhs_regs_pkg;
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  // Reads one shadow-table register at offsets 0x050..0x0EF
+  // Word address of the memory base cost of partition 0 to 23, which straddles
+  // two 32-word blocks
+  function automatic logic mem_base_hit(input logic [9:0] word);
+    return (word >= WORD_MEM_BASE_COST) && (word < WORD_MEM_BASE_COST + 10'(NUM_PART));
+  endfunction
+
+  // Reads one shadow-table register
   function automatic logic [32:0] table_read(input lhs_tables_t t, input logic [9:0] word);
     logic [32:0] result;
     result = '0;
@@ -122,6 +133,12 @@ package lhs_regs_pkg;
       end
     end else if (word[9:2] == WORD_MODE_FACTOR[9:2]) begin
       result = {1'b1, 28'd0, t.factor[word[1:0]]};
+    end else if (mem_base_hit(word)) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (word == WORD_MEM_BASE_COST + 10'(p)) begin
+          result = {1'b1, 22'd0, t.mbase[p]};
+        end
+      end
     end
     return result;
   endfunction
@@ -131,7 +148,7 @@ package lhs_regs_pkg;
     return (word == WORD_RAMP_STEP) || (word == WORD_BUDGET_CAP)
            || (word[9:3] == WORD_LEVEL_BUDGET[9:3])
            || ((word[9:5] == BLOCK_BASE_COST) && (word[4:0] < 5'(NUM_PART)))
-           || (word[9:2] == WORD_MODE_FACTOR[9:2]);
+           || (word[9:2] == WORD_MODE_FACTOR[9:2]) || mem_base_hit(word);
   endfunction
 
   // Hit and writable flags of an address, as the read decode gives them

@@ -66,6 +66,11 @@ module lhs_regs_tables
           shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), wr_data_i, wr_mask_i));
         end
       end
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (wr_word_i == WORD_MEM_BASE_COST + 10'(p)) begin
+          shadow_d.mbase[p] = BASE_W'(lane_merge(32'(shadow_q.mbase[p]), wr_data_i, wr_mask_i));
+        end
+      end
     end
   end
 

@@ -86,11 +86,12 @@ module lhs_sched
 
   logic [QUEUE_DEPTH-1:0][     PART_W-1:0] part;
   logic [QUEUE_DEPTH-1:0][            1:0] mode;
+  logic [QUEUE_DEPTH-1:0]                  kind;
   logic [QUEUE_DEPTH-1:0][   NUM_PART-1:0] part_hot;
   logic [QUEUE_DEPTH-1:0][NUM_CGROUPS-1:0] entry_groups;
   logic [QUEUE_DEPTH-1:0]                  part_valid;
 
-  // In test mode every bit of the partition and mode fields is flipped by the
+  // In test mode every bit of the partition, mode and kind fields is flipped by the
   // same bit of another entry, a different one for each bit. Low-toggle scan
   // loads hold neighboring cells equal, so without this the decoders would
   // see little more than partitions 0 and 31.
@@ -102,6 +103,7 @@ module lhs_sched
       for (int b = 0; b < 2; b++) begin
         mode[e][b] = q_cmd_i[e].mode[b] ^ (test_en_i & q_cmd_i[(e+b+1)%QUEUE_DEPTH].mode[b]);
       end
+      kind[e] = q_cmd_i[e].kind ^ (test_en_i & q_cmd_i[(e+3)%QUEUE_DEPTH].kind);
     end
   end
 
@@ -121,7 +123,7 @@ module lhs_sched
   // Start cost at divider 16
   // ===========================================================================
 
-  localparam int unsigned COST_KEY_W = PART_W + 2;
+  localparam int unsigned COST_KEY_W = PART_W + 3;
 
   logic [QUEUE_DEPTH-1:0][    COST_W-1:0] cost;
   logic [QUEUE_DEPTH-1:0][COST_KEY_W-1:0] cost_key;
@@ -132,17 +134,18 @@ module lhs_sched
     logic [FACTOR_W-1:0] plain;
     logic [FACTOR_W-1:0] factor;
 
+    // A memory command is priced from its memory base cost at factor 8, and a
+    // logic command with the plain factor when that is higher, for the flush
     always_comb begin
       base = '0;
       for (int p = 0; p < NUM_PART; p++) begin
-        base = base | (part_hot[e][p] ? tables_i.base[p] : '0);
+        base = base | (part_hot[e][p] ? (kind[e] ? tables_i.mbase[p] : tables_i.base[p]) : '0);
       end
     end
 
-    // Priced with the plain factor when that is higher, for the flush
     assign own    = tables_i.factor[mode[e]];
     assign plain  = tables_i.factor[TOGGLE_PLAIN];
-    assign factor = (own >= plain) ? own : plain;
+    assign factor = kind[e] ? MEM_FACTOR : (own >= plain) ? own : plain;
 
     lhs_pwr_price #(
       .KEY_W(COST_KEY_W)
@@ -152,7 +155,7 @@ module lhs_sched
       .base_i  (base),
       .factor_i(factor),
       .div_i   (DIV_SLOW),
-      .key_i   ({q_cmd_i[e].part, q_cmd_i[e].mode}),
+      .key_i   ({q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind}),
       .cost_o  (cost[e]),
       .key_o   (cost_key[e])
     );
@@ -620,7 +623,8 @@ module lhs_sched
 
   // Price freshness and command stability
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
-    `LHS_ASSERT(a_cost_fresh, ready[e] |-> (cost_key[e] == {q_cmd_i[e].part, q_cmd_i[e].mode}),
+    `LHS_ASSERT(a_cost_fresh,
+                ready[e] |-> (cost_key[e] == {q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind}),
                 clk_i, rst_ni)
     `LHS_ASSERT(a_cmd_held, q_valid_i[e] && !q_alloc_i[e] |-> $stable(q_cmd_i[e]), clk_i, rst_ni)
   end

@@ -123,6 +123,13 @@ module tb_pwr;
     return (is_loaded || own >= plain) ? own : plain;
   endfunction
 
+  // A memory session costs ceil(mbase x rate(d) / 16) at divider d (MBS-8)
+  function automatic int mem_price(int mbase, int d);
+    int rate;
+    rate = (256 + d - 1) / d;
+    return (mbase * rate + 15) / 16;
+  endfunction
+
   function automatic int budget_of(lhs_tables_t t, int level);
     int entry;
     entry = int'(t.level_budget[level]);
@@ -132,6 +139,7 @@ module tb_pwr;
   // Per-partition view kept by the testbench
   bit       live      [NUM_PART];
   int       order     [NUM_PART];
+  bit       sess_kind [NUM_PART];
   int       mode      [NUM_PART];
   int       target    [NUM_PART];
   bit       is_loaded [NUM_PART];
@@ -170,11 +178,22 @@ module tb_pwr;
   localparam int KIND_THROTTLE = 4;
   localparam int KIND_PAUSE    = 5;
 
-  function automatic int sess_price(int p, int d);
-    return price(int'(tables.base[p]), factor_eff(tables, mode[p], is_loaded[p]), d);
+  function automatic int table_price(lhs_tables_t t, int p, int d);
+    if (sess_kind[p]) begin
+      return mem_price(int'(t.mbase[p]), d);
+    end
+    return price(int'(t.base[p]), factor_eff(t, mode[p], is_loaded[p]), d);
   endfunction
 
-  function automatic int start_cost(lhs_tables_t t, int p, int m);
+  function automatic int sess_price(int p, int d);
+    return table_price(tables, p, d);
+  endfunction
+
+  // TOK-3 for a logic command, the memory base cost for a memory command
+  function automatic int start_cost(lhs_tables_t t, int p, int m, bit k = 1'b0);
+    if (k) begin
+      return int'(t.mbase[p]);
+    end
     return price(int'(t.base[p]), factor_eff(t, m, 1'b0), DIV_MAX);
   endfunction
 
@@ -183,6 +202,7 @@ module tb_pwr;
   // ===========================================================================
 
   int unsigned p_offer;
+  int unsigned p_memory;
   int unsigned p_ready;
   int unsigned p_stall;
   int unsigned p_abort;
@@ -192,6 +212,7 @@ module tb_pwr;
   int unsigned run_max;
   bit          random_traffic;
   int          forced_part;
+  bit          forced_kind;
   int          forced_mode;
   int          forced_target;
 
@@ -218,6 +239,8 @@ module tb_pwr;
   int n_late_rise;
   int max_cut_latency;
   int max_window_charge;
+  int n_memory;
+  int mem_raises [DIV_MIN:DIV_MAX];
 
   // ===========================================================================
   // Power controller model
@@ -573,6 +596,7 @@ module tb_pwr;
         live[p]         = 1'b1;
         order[p]        = admissions;
         admissions++;
+        sess_kind[p]    = offer_cmd.kind == KIND_MEMORY;
         mode[p]         = int'(offer_cmd.mode);
         target[p]       = (offer_cmd.target_div < DIV_MIN) ? DIV_MIN :
                           (offer_cmd.target_div > DIV_MAX) ? DIV_MAX : int'(offer_cmd.target_div);
@@ -596,6 +620,7 @@ module tb_pwr;
         expect_held[p]  = 1'b1;
         expect_value[p] = int'(offer_cost);
         n_admit++;
+        n_memory += int'(sess_kind[p]);
       end
 
       // Rate messages from the DUT
@@ -648,6 +673,9 @@ module tb_pwr;
             end
             newest_kind[p]  = KIND_RAISE;
             cov_div[p]      = int'(m.rate.div);
+            if (sess_kind[p]) begin
+              mem_raises[cov_div[p]]++;
+            end
             expect_held[p]  = !other_event[p];
             expect_value[p] = (sess_price(p, cov_div[p]) > int'(held[p])) ? sess_price(p, cov_div[p]) :
                               int'(held[p]);
@@ -683,7 +711,7 @@ module tb_pwr;
         for (int p = 0; p < NUM_PART; p++) begin
           automatic int value = 0;
           if (live[p] && held[p] != 0) begin
-            value = price(int'(shadow.base[p]), factor_eff(shadow, mode[p], is_loaded[p]), cov_div[p]);
+            value = table_price(shadow, p, cov_div[p]);
           end
           repriced += value;
           if (live[p] && !other_event[p] && !rate_req[p]) begin
@@ -826,7 +854,7 @@ module tb_pwr;
             end else if (m.start) begin
               eng_started[p] = 1'b1;
               eng_div[p]     = DIV_MAX;
-              loaded_at[p]   = auto_load ? cycle + 10 + $urandom_range(0, 200) : -1;
+              loaded_at[p]   = (auto_load && !sess_kind[p]) ? cycle + 10 + $urandom_range(0, 200) : -1;
             end else if (m.rate.pause) begin
               eng_paused[p] = 1'b1;
             end else begin
@@ -902,11 +930,12 @@ module tb_pwr;
         if (!live[forced_part] && !offer_take) begin
           automatic lhs_cmd_t c = '0;
           c.part       = PART_W'(forced_part);
+          c.kind       = sess_kind_e'(forced_kind);
           c.mode       = toggle_mode_e'(forced_mode);
           c.target_div = DIV_W'(forced_target);
           offer_valid <= 1'b1;
           offer_cmd   <= c;
-          offer_cost  <= COST_W'(start_cost(tables, forced_part, forced_mode));
+          offer_cost  <= COST_W'(start_cost(tables, forced_part, forced_mode, forced_kind));
           offer_reserved <= reserve_valid;
         end
       end else if (random_traffic && !offer_valid && !commit_apply &&
@@ -915,11 +944,12 @@ module tb_pwr;
         if (!live[p] && cycle > idle_until[p]) begin
           automatic lhs_cmd_t c = '0;
           c.part       = PART_W'(p);
+          c.kind       = sess_kind_e'($urandom_range(0, 99) < p_memory);
           c.mode       = toggle_mode_e'($urandom_range(0, 3));
           c.target_div = DIV_W'($urandom_range(DIV_MIN, DIV_MAX));
           offer_valid <= 1'b1;
           offer_cmd   <= c;
-          offer_cost  <= COST_W'(start_cost(tables, p, int'(c.mode)));
+          offer_cost  <= COST_W'(start_cost(tables, p, int'(c.mode), c.kind));
         end
       end
     end
@@ -954,7 +984,8 @@ module tb_pwr;
     lhs_tables_t t;
     t = '0;
     for (int p = 0; p < NUM_PART; p++) begin
-      t.base[p] = BASE_W'($urandom_range(8, base_max));
+      t.base[p]  = BASE_W'($urandom_range(8, base_max));
+      t.mbase[p] = BASE_W'($urandom_range(8, base_max));
     end
     t.factor[TOGGLE_PLAIN] = 4'd8;
     t.factor[TOGGLE_HALF]  = FACTOR_W'($urandom_range(3, 10));
@@ -1052,6 +1083,9 @@ module tb_pwr;
           for (int p = 0; p < NUM_PART; p++) begin
             if ($urandom_range(0, 2) == 0) begin
               next.base[p] = BASE_W'($urandom_range(8, 400));
+            end
+            if ($urandom_range(0, 2) == 0) begin
+              next.mbase[p] = BASE_W'($urandom_range(8, 400));
             end
           end
           for (int l = 0; l < NUM_LEVELS; l++) begin
@@ -1687,6 +1721,7 @@ module tb_pwr;
   endtask
 
   `include "tb_pwr_paused_age.svh"
+  `include "tb_pwr_memory.svh"
 
   // ===========================================================================
   // Main
@@ -1708,6 +1743,7 @@ module tb_pwr;
     admissions        = 0;
     fit_cycles        = 0;
     forced_part       = -1;
+    forced_kind       = 1'b0;
     forced_mode       = 0;
     forced_target     = 16;
     random_traffic    = 1'b0;
@@ -1715,6 +1751,8 @@ module tb_pwr;
     max_window_charge = 0;
     {n_admit, n_start, n_raise, n_throttle, n_pause, n_resume} = '0;
     {n_stall, n_commit, n_cut, n_rise, n_reset, n_late_cut, n_late_rise} = '0;
+    n_memory   = 0;
+    mem_raises = '{default: 0};
     n_done_with_send = '{default: 0};
     quiet          = 1'b0;
     in_reset_check = 1'b0;
@@ -1739,6 +1777,7 @@ module tb_pwr;
       cycles = 60000;
     end
     p_offer          = 20;
+    p_memory         = 30;
     p_ready          = 90;
     iso_delay_max    = 60;
     p_stall          = 8;
@@ -1814,6 +1853,11 @@ module tb_pwr;
         p_ready = 100;
         run_throttle_pause();
       end
+      "memory": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_memory();
+      end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end
@@ -1830,9 +1874,10 @@ module tb_pwr;
     end
 
     // The checks above only count if the traffic reached them
+    $display("memory sessions %0d, memory raises checked per divider %p", n_memory, mem_raises);
     if (scenario == "random") begin
       if (n_admit < 20 || n_raise < 20 || n_throttle == 0 || n_pause == 0 || n_resume == 0 ||
-          n_stall == 0 || n_commit == 0 || n_cut == 0 || n_rise == 0) begin
+          n_stall == 0 || n_commit == 0 || n_cut == 0 || n_rise == 0 || n_memory < 5) begin
         fail("random traffic did not reach every kind of event");
       end
     end

@@ -47,20 +47,32 @@ module tb_pwr_price;
     return (b * f * rate + 127) / 128;
   endfunction
 
+  // A memory session at divider d costs ceil(mbase x rate(d) / 16) (MBS-8)
+  function automatic int unsigned memory_price(int unsigned mbase, int unsigned d);
+    int unsigned rate;
+    rate = (256 + d - 1) / d;
+    return (mbase * rate + 15) / 16;
+  endfunction
+
   int unsigned expect_q[$];
   int unsigned errors;
   int unsigned checked;
   int unsigned sent;
   int unsigned largest;
 
-  task automatic drive(int unsigned b, int unsigned f, int unsigned d);
+  task automatic drive_expect(int unsigned b, int unsigned f, int unsigned d,
+                             int unsigned expected);
     base   <= BASE_W'(b);
     factor <= FACTOR_W'(f);
     div    <= DIV_W'(d);
     key_in <= sent + 1;
-    expect_q.push_back(model_price(b, f, d));
+    expect_q.push_back(expected);
     sent++;
     @(posedge clk);
+  endtask
+
+  task automatic drive(int unsigned b, int unsigned f, int unsigned d);
+    drive_expect(b, f, d, model_price(b, f, d));
   endtask
 
   // Compare every result with the price queued for its key
@@ -110,6 +122,13 @@ module tb_pwr_price;
         for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
           drive(bases[i], f, d);
         end
+      end
+    end
+
+    // Every memory base cost at every divider, through the fixed factor
+    for (int b = 0; b < 1024; b++) begin
+      for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
+        drive_expect(b, MEM_FACTOR, d, memory_price(b, d));
       end
     end
 

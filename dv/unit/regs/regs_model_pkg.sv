@@ -51,6 +51,7 @@ package regs_model_pkg;
   localparam int RING_SIZE    = 'h124;
   localparam int RING_HEAD    = 'h128;
   localparam int RING_TAIL    = 'h12C;
+  localparam int MEM_BASE     = 'h140;
   localparam int TEMPLATE_CMD = 'h200;
   localparam int TEMPLATE_ADR = 'h280;
   localparam int PART_STATUS  = 'h300;
@@ -109,20 +110,21 @@ package regs_model_pkg;
       return (addr == RAMP_STEP) || (addr == BUDGET_CAP)
           || (addr >= LEVEL_BUDGET && addr < LEVEL_BUDGET + 4 * NUM_LEVELS)
           || (addr >= BASE_COST && addr < BASE_COST + 4 * NUM_PART)
-          || (addr >= MODE_FACTOR && addr < MODE_FACTOR + 4 * NUM_MODES);
+          || (addr >= MODE_FACTOR && addr < MODE_FACTOR + 4 * NUM_MODES)
+          || (addr >= MEM_BASE && addr < MEM_BASE + 4 * NUM_PART);
     endfunction
 
     function void build();
       add(ID,           ACC_RO,  32'hFFFF_FFFF, 32'h4C48_5342);
-      add(VERSION,      ACC_RO,  32'hFFFF_FFFF, 32'h0001_0000);
+      add(VERSION,      ACC_RO,  32'hFFFF_FFFF, 32'h0001_0001);
       add(CTRL,         ACC_RW,  32'h0000_0001, 32'h0);
       add(STATUS,       ACC_RO,  32'h0000_1FFF, 32'h0);
-      add(IRQ_STATUS,   ACC_W1C, 32'h0000_00FF, 32'h0);
-      add(IRQ_ENABLE,   ACC_RW,  32'h0000_00FF, 32'h0);
+      add(IRQ_STATUS,   ACC_W1C, 32'h0000_01FF, 32'h0);
+      add(IRQ_ENABLE,   ACC_RW,  32'h0000_01FF, 32'h0);
       add(FAULT_STATUS, ACC_W1C, 32'h0000_000F, 32'h0);
       add(FAULT_ENABLE, ACC_RW,  32'h0000_000F, 32'hF);
       add(CMD_ADDR,     ACC_RW,  32'hFFFF_FFC0, 32'h0);
-      add(CMD_PUSH,     ACC_WO,  32'h001F_031F, 32'h0);
+      add(CMD_PUSH,     ACC_WO,  32'h001F_131F, 32'h0);
       add(CMD_CANCEL,   ACC_WO,  32'h0000_001F, 32'h0);
       add(QUEUE_STATUS, ACC_RO,  32'h0000_031F, 32'h0);
       add(ABORT,        ACC_WO,  32'h0000_001F, 32'h0);
@@ -142,11 +144,12 @@ package regs_model_pkg;
       end
       for (int p = 0; p < NUM_PART; p++) begin
         add(BASE_COST + 4 * p,    ACC_RW, 32'h3FF, 32'd64);
-        add(TEMPLATE_CMD + 4 * p, ACC_RW, 32'h001F_0300, 32'h0010_0000);
+        add(TEMPLATE_CMD + 4 * p, ACC_RW, 32'h001F_1300, 32'h0010_0000);
         add(TEMPLATE_ADR + 4 * p, ACC_RW, 32'hFFFF_FFC0, 32'h0);
         add(PERIOD + 4 * p,       ACC_RW, 32'hFFFF_FFFF, 32'h0);
-        add(PART_STATUS + 4 * p,  ACC_RO, 32'h0007_FFFF, 32'h0);
+        add(PART_STATUS + 4 * p,  ACC_RO, 32'h000F_FFFF, 32'h0);
         add(PART_TOKENS + 4 * p,  ACC_RO, 32'h0000_1FFF, 32'h0);
+        add(MEM_BASE + 4 * p,     ACC_RW, 32'h3FF, 32'd64);
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         add(MODE_FACTOR + 4 * m, ACC_RW, 32'hF, 32'(8 >> m));
@@ -343,6 +346,7 @@ package regs_model_pkg;
           for (int i = 0; i < QUEUE_DEPTH; i++) begin
             if (!q_valid[i]) begin
               q_valid[i]            = 1;
+              q_cmd[i].kind         = sess_kind_e'(wbits[12]);
               q_cmd[i].part         = PART_W'(part);
               q_cmd[i].mode         = toggle_mode_e'(wbits[9:8]);
               q_cmd[i].target_div   = DIV_W'(div);
@@ -396,6 +400,7 @@ package regs_model_pkg;
       irq[5]   = ev.record_lost;
       irq[6]   = push_refused;
       irq[7]   = drop;
+      irq[8]   = ev.record_written;
       fault    = '0;
       fault[0] = ev.axi_error;
       fault[1] = ev.engine_reset;
@@ -413,6 +418,17 @@ package regs_model_pkg;
         end
       end
       commit_pending = 0;
+    endfunction
+
+    // A periodic trigger merges with a queued command of its partition and
+    // kind (REG-15, MBS-9)
+    function bit trigger_merges(int part, sess_kind_e kind, int except = -1);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (i != except && q_valid[i] && int'(q_cmd[i].part) == part && q_cmd[i].kind == kind) begin
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     function void remove(int idx);
@@ -438,7 +454,8 @@ package regs_model_pkg;
         t.level_budget[l] = BUDGET_W'(get(LEVEL_BUDGET + 4 * l + off));
       end
       for (int p = 0; p < NUM_PART; p++) begin
-        t.base[p] = BASE_W'(get(BASE_COST + 4 * p + off));
+        t.base[p]  = BASE_W'(get(BASE_COST + 4 * p + off));
+        t.mbase[p] = BASE_W'(get(MEM_BASE + 4 * p + off));
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         t.factor[m] = FACTOR_W'(get(MODE_FACTOR + 4 * m + off));

@@ -187,8 +187,12 @@ module tb_lhs_regs;
         trigger_inserts[q_cmd[i].part]++;
         if (q_cmd[i].target_div !== DIV_W'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][20:16])
             || q_cmd[i].mode !== toggle_mode_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][9:8])
+            || q_cmd[i].kind !== sess_kind_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][12])
             || q_cmd[i].desc_addr !== model.value[TEMPLATE_ADR + 4 * q_cmd[i].part]) begin
           fail($sformatf("trigger entry %0d does not hold the template", i));
+        end
+        if (model.trigger_merges(int'(q_cmd[i].part), q_cmd[i].kind, i)) begin
+          fail($sformatf("trigger entry %0d inserted beside a queued command of its kind", i));
         end
       end
     end
@@ -378,8 +382,8 @@ module tb_lhs_regs;
     rst_n = 1'b1;
   endtask
 
-  function automatic bit [31:0] push_word(int part, int mode, int div);
-    return (32'(div) << 16) | (32'(mode) << 8) | 32'(part);
+  function automatic bit [31:0] push_word(int part, int mode, int div, int kind = 0);
+    return (32'(div) << 16) | (32'(kind) << 12) | (32'(mode) << 8) | 32'(part);
   endfunction
 
   // ===========================================================================
@@ -399,7 +403,7 @@ module tb_lhs_regs;
     apb_read(ID, d, 0);
     if (d !== 32'h4C48_5342) fail("ID");
     apb_read(VERSION, d, 0);
-    if (d !== 32'h0001_0000) fail("VERSION");
+    if (d !== 32'h0001_0001) fail("VERSION");
   endtask
 
   task automatic test_access();
@@ -508,6 +512,25 @@ module tb_lhs_regs;
     idle(3);
     if (irq !== 1'b0 || fault !== 1'b0) fail("irq/fault after clear");
 
+    // A record written raises RECORD_WRITTEN, bit 8, in its own byte lane
+    apb_write(IRQ_ENABLE, 32'h100, 4'hF, 0);
+    @(negedge clk);
+    events = '0;
+    events.record_written = 1'b1;
+    @(negedge clk);
+    events = '0;
+    idle(3);
+    if (irq !== 1'b1) fail("irq after record_written");
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 32'h100) fail($sformatf("IRQ_STATUS %08h after record_written", d));
+    apb_write(IRQ_STATUS, 32'h100, 4'h1, 0);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[8] !== 1'b1) fail("RECORD_WRITTEN cleared with byte lane 1 off");
+    apb_write(IRQ_STATUS, 32'h100, 4'h2, 0);
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 0) fail("RECORD_WRITTEN clear");
+    apb_write(IRQ_ENABLE, 32'hFF, 4'hF, 0);
+
     // Random event traffic against random clears
     repeat (300) begin
       fork
@@ -517,7 +540,7 @@ module tb_lhs_regs;
         end
         begin
           @(negedge clk);
-          events = lhs_events_t'(10'($urandom() & $urandom()));
+          events = lhs_events_t'(11'($urandom() & $urandom()));
           @(negedge clk);
           events = '0;
         end
@@ -601,7 +624,7 @@ module tb_lhs_regs;
           if (r < 5) begin
             apb_write(CMD_ADDR, $urandom());
             apb_write(CMD_PUSH, push_word($urandom_range(0, 25), $urandom_range(0, 3),
-                                          $urandom_range(3, 17)), 4'hF);
+                                          $urandom_range(3, 17), $urandom_range(0, 1)), 4'hF);
           end else if (r < 7) begin
             apb_write(CMD_CANCEL, $urandom_range(0, 24));
           end else if (r < 8) begin
@@ -786,14 +809,127 @@ module tb_lhs_regs;
         || q_older[3][9] !== 1'b1) begin
       fail("push and trigger in the same cycle with two entries free");
     end
-    apb_write(IRQ_STATUS, 32'hFF);
+    apb_write(IRQ_STATUS, 32'h1FF);
     model.value[IRQ_STATUS] = '0;
     idle(3);
     triggers_on = 0;
   endtask
 
-  task automatic test_commit();
+  // Removes every queued entry of a partition, one per cycle
+  task automatic remove_part(int part);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i] && int'(q_cmd[i].part) == part) begin
+        @(negedge clk);
+        q_remove     = 1'b1;
+        q_remove_idx = 4'(i);
+        @(negedge clk);
+        q_remove = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic int queued(int part, int kind);
+    int count = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i] && int'(q_cmd[i].part) == part && int'(q_cmd[i].kind) == kind) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic test_kind();
     bit [31:0] d;
+    longint    w0;
+    longint    w1;
+    longint    s0;
+    longint    s1;
+    int        e0;
+    int        e1;
+    int        inserts;
+    inflight_tb = '0;
+    drain_queue();
+    triggers_on = 1;
+    foreach (trigger_inserts[p]) trigger_inserts[p] = 0;
+
+    // KIND of a push and of a template
+    apb_write(CMD_PUSH, push_word(4, 1, 8, 0), 4'hF, 0);
+    apb_write(CMD_PUSH, push_word(9, 2, 6, 1), 4'hF, 0);
+    if (queued(4, 0) != 1 || queued(9, 1) != 1) fail("pushed kinds");
+    apb_write(TEMPLATE_CMD + 4 * 4, push_word(0, 3, 12, 1), 4'hF, 0);
+    apb_read(TEMPLATE_CMD + 4 * 4, d, 0);
+    if (d !== push_word(0, 3, 12, 1)) fail($sformatf("TEMPLATE_CMD %08h with KIND", d));
+    apb_write(TEMPLATE_ADR + 4 * 4, 32'h3000_0040, 4'hF, 0);
+    apb_write(TEMPLATE_CMD + 4 * 9, push_word(0, 0, 16, 0), 4'hF, 0);
+    apb_write(TEMPLATE_ADR + 4 * 9, 32'h3000_0080, 4'hF, 0);
+
+    // Each partition holds a command of the other kind, so its first trigger
+    // inserts and the later ones merge into that entry (MBS-9)
+    apb_write(PERIOD + 4 * 4, 32'd40, 4'hF, 0);
+    w0 = last_exec_cycle;
+    apb_write(PERIOD + 4 * 9, 32'd25, 4'hF, 0);
+    w1 = last_exec_cycle;
+    idle(400);
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    s0 = last_exec_cycle;
+    apb_write(PERIOD + 4 * 9, 32'd0, 4'hF, 0);
+    s1 = last_exec_cycle;
+    idle(40);
+    e0 = expiries(w0, s0, 40);
+    e1 = expiries(w1, s1, 25);
+    if (trigger_inserts[4] != 1 || trigger_inserts[9] != 1) begin
+      fail($sformatf("trigger inserts %0d/%0d beside the other kind, expected 1/1",
+                     trigger_inserts[4], trigger_inserts[9]));
+    end
+    if (queued(4, 0) != 1 || queued(4, 1) != 1 || queued(9, 0) != 1 || queued(9, 1) != 1) begin
+      fail("each partition should hold one command of each kind");
+    end
+    model.merged = 16'(model.merged + (e0 - 1) + (e1 - 1));
+    apb_read(TRIG_MERGED, d, 0);
+
+    // A push at the trigger's edge of the other kind stays apart, and the
+    // push is the older of the two
+    remove_part(4);
+    remove_part(9);
+    apb_write(PERIOD + 4 * 4, 32'd50, 4'hF, 0);
+    w1 = last_exec_cycle;
+    inserts = trigger_inserts[4];
+    apb_at(w1 + 51 + 2, 1, CMD_PUSH, push_word(4, 0, 8, 0));
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    idle(4);
+    if (trigger_inserts[4] != inserts + 1 || queued(4, 0) != 1 || queued(4, 1) != 1) begin
+      fail("push and trigger of different kinds at the same edge");
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (q_valid[i] && q_valid[j] && q_cmd[i].part == 5'd4 && q_cmd[j].part == 5'd4
+            && q_cmd[i].kind == KIND_LOGIC && q_cmd[j].kind == KIND_MEMORY && q_older[i][j] !== 1'b1) begin
+          fail("push not older than the trigger of the same edge");
+        end
+      end
+    end
+    apb_read(TRIG_MERGED, d, 0);
+
+    // A push of the same kind at the trigger's edge takes the trigger
+    remove_part(4);
+    apb_write(PERIOD + 4 * 4, 32'd50, 4'hF, 0);
+    w1 = last_exec_cycle;
+    inserts = trigger_inserts[4];
+    apb_at(w1 + 51 + 2, 1, CMD_PUSH, push_word(4, 2, 5, 1));
+    apb_write(PERIOD + 4 * 4, 32'd0, 4'hF, 0);
+    idle(4);
+    if (trigger_inserts[4] != inserts || queued(4, 1) != 1 || queued(4, 0) != 0) begin
+      fail("trigger not merged into a push of its kind at the same edge");
+    end
+    model.merged = model.merged + 1;
+    apb_read(TRIG_MERGED, d, 0);
+
+    drain_queue();
+    idle(3);
+    triggers_on = 0;
+  endtask
+
+  task automatic test_commit();
+    bit [31:0]         d;
+    logic [BASE_W-1:0] in_force;
     apb_write(BASE_COST + 4 * 7, 32'd300, 4'hF, 0);
     apb_write(LEVEL_BUDGET + 4 * 2, 32'd500, 4'hF, 0);
     apb_write(MODE_FACTOR + 4 * 1, 32'd5, 4'hF, 0);
@@ -828,6 +964,53 @@ module tb_lhs_regs;
       end
     join
     if (tables.base[7] !== 10'd300 || shadow.base[7] !== 10'd400) fail("same-cycle shadow write");
+
+    // Memory base costs take the same shadow and commit
+    in_force = tables.mbase[7];
+    apb_write(MEM_BASE + 4 * 7, 32'd0, 4'hF, 0);
+    apb_write(MEM_BASE + 4 * 7, 32'd5, 4'h1, 0);
+    apb_write(MEM_BASE + 4 * 23, 32'hFFFF_FFFF, 4'hF, 0);
+    apb_write(MEM_BASE + 4 * 0, 32'd0, 4'hF, 0);
+    apb_write(MEM_BASE + 4 * 0, 32'h0000_0355, 4'h2, 0);
+    if (tables.mbase[7] !== in_force || shadow.mbase[7] !== 10'd5 || shadow.mbase[23] !== 10'd1023
+        || shadow.mbase[0] !== 10'h300) begin
+      fail("memory base shadow writes");
+    end
+    apb_read(MEM_BASE + FORCE_VIEW + 4 * 7, d, 0);
+    if (d !== 32'(in_force)) fail("memory base in-force view before the commit");
+    apb_read(MEM_BASE + 4 * 23, d, 0);
+    if (d !== 32'd1023) fail("memory base shadow readback");
+    apb_write(MEM_BASE + FORCE_VIEW + 4 * 7, 32'd1, 4'hF, 1);
+    apb_read(MEM_BASE + 4 * NUM_PART, d, 1);
+    apb_read(MEM_BASE - 4, d, 1);
+    apb_read(MEM_BASE + FORCE_VIEW + 4 * NUM_PART, d, 1);
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    idle(3);
+    @(negedge clk);
+    commit_apply = 1'b1;
+    @(negedge clk);
+    commit_apply = 1'b0;
+    if (tables.mbase[7] !== 10'd5 || tables.mbase[23] !== 10'd1023 || tables.mbase[0] !== 10'h300
+        || tables.base[7] !== 10'd400) begin
+      fail("commit did not apply the memory base costs");
+    end
+    apb_read(MEM_BASE + FORCE_VIEW + 4 * 23, d, 0);
+    if (d !== 32'd1023) fail("memory base in-force view after the commit");
+
+    // A memory base write in the apply cycle goes with the next commit
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    fork
+      apb_write(MEM_BASE + 4 * 7, 32'd400, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        commit_apply = 1'b1;
+        @(negedge clk);
+        commit_apply = 1'b0;
+      end
+    join
+    if (tables.mbase[7] !== 10'd5 || shadow.mbase[7] !== 10'd400) begin
+      fail("same-cycle memory base shadow write");
+    end
 
     // COMMIT written in the apply cycle stays pending
     apb_write(COMMIT, 32'd1, 4'hF, 0);
@@ -906,7 +1089,10 @@ module tb_lhs_regs;
       bit [31:0] v = $urandom();
       if (a == ID || a == VERSION) a = $urandom_range(0, 4095);
       if (a >= TEMPLATE_CMD && a < TEMPLATE_CMD + 4 * NUM_PART) v[20:16] = 5'($urandom_range(3, 17));
-      if (a == CMD_PUSH) v = push_word($urandom_range(0, 25), $urandom_range(0, 3), $urandom_range(3, 17));
+      if (a == CMD_PUSH) begin
+        v = push_word($urandom_range(0, 25), $urandom_range(0, 3), $urandom_range(3, 17),
+                      $urandom_range(0, 1));
+      end
       if (a >= PERIOD && a < PERIOD + 4 * NUM_PART) v = 0;
       apb(w, a, v, 4'($urandom()));
     end
@@ -963,8 +1149,8 @@ module tb_lhs_regs;
         random_traffic(1);
         begin
           @(negedge clk);
-          events = ($urandom_range(0, 3) == 0) ? lhs_events_t'(10'($urandom())) : '0;
-          part_status[$urandom_range(0, NUM_PART - 1)] = lhs_part_status_t'(19'($urandom()));
+          events = ($urandom_range(0, 3) == 0) ? lhs_events_t'(11'($urandom())) : '0;
+          part_status[$urandom_range(0, NUM_PART - 1)] = lhs_part_status_t'(20'($urandom()));
           part_tokens[$urandom_range(0, NUM_PART - 1)] = COST_W'($urandom());
           pwr_status = lhs_pwr_status_t'(44'({$urandom(), $urandom()}));
           ring_head  = 16'($urandom());
@@ -1012,6 +1198,7 @@ module tb_lhs_regs;
     if (name == "w1c" || name == "all") test_w1c();
     if (name == "queue" || name == "all") test_queue();
     if (name == "periodic" || name == "all") test_periodic();
+    if (name == "kind" || name == "all") test_kind();
     if (name == "commit" || name == "all") test_commit();
     if (name == "lock" || name == "all") test_lock();
     if (name == "reset" || name == "all") test_reset();

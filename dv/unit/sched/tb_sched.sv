@@ -87,14 +87,23 @@ module tb_sched;
   // Reference model
   // ===========================================================================
 
-  function automatic int start_cost(int p, int m);
+  // A logic command's start cost follows TOK-3, and a memory command's is its
+  // memory base cost, whatever its mode (MBS-8)
+  function automatic int start_cost(int p, int m, int k = 0);
     int own;
     int plain;
     int f;
+    if (k == int'(KIND_MEMORY)) begin
+      return int'(tables.mbase[p]);
+    end
     own   = int'(tables.factor[m]);
     plain = int'(tables.factor[TOGGLE_PLAIN]);
     f     = (own >= plain) ? own : plain;
     return (int'(tables.base[p]) * f * 16 + 127) / 128;
+  endfunction
+
+  function automatic int cmd_cost(lhs_cmd_t c);
+    return start_cost(int'(c.part), int'(c.mode), int'(c.kind));
   endfunction
 
   function automatic bit share_group(int a, int b);
@@ -136,7 +145,7 @@ module tb_sched;
 
   function automatic bit fundable(int e);
     int c;
-    c = start_cost(int'(q_cmd[e].part), int'(q_cmd[e].mode));
+    c = cmd_cost(q_cmd[e]);
     return c <= int'(tables.ramp_step) && c <= int'(budget);
   endfunction
 
@@ -147,7 +156,7 @@ module tb_sched;
 
   function automatic bit fundable_recently(int e);
     int c;
-    c = start_cost(int'(q_cmd[e].part), int'(q_cmd[e].mode));
+    c = cmd_cost(q_cmd[e]);
     if (c > int'(tables.ramp_step)) begin
       return 1'b0;
     end
@@ -279,7 +288,7 @@ module tb_sched;
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (settled(e) && partition_free(int'(q_cmd[e].part)) && !age_blocked(e)) begin
           model_free[e] = 1'b1;
-          if (fundable(e) && start_cost(int'(q_cmd[e].part), int'(q_cmd[e].mode)) <= room_now) begin
+          if (fundable(e) && cmd_cost(q_cmd[e]) <= room_now) begin
             model_elig[e] = 1'b1;
           end
         end
@@ -311,8 +320,7 @@ module tb_sched;
           !take_hist[1]) begin
         if (model_reserve_hist[2] >= 0) begin
           automatic int r = model_reserve_hist[2];
-          if (!reserve_valid || int'(reserve_cost) !=
-              start_cost(int'(q_cmd[r].part), int'(q_cmd[r].mode))) begin
+          if (!reserve_valid || int'(reserve_cost) != cmd_cost(q_cmd[r])) begin
             fail($sformatf("entry %0d should reserve", r));
           end
         end else if (reserve_valid) begin
@@ -335,8 +343,8 @@ module tb_sched;
         if (e < 0) begin
           fail("offer matches no queued command in flight");
         end else begin
-          if (int'(offer_cost) != start_cost(p, int'(offer_cmd.mode))) begin
-            fail($sformatf("offer cost %0d, model %0d", offer_cost, start_cost(p, int'(offer_cmd.mode))));
+          if (int'(offer_cost) != cmd_cost(offer_cmd)) begin
+            fail($sformatf("offer cost %0d, model %0d", offer_cost, cmd_cost(offer_cmd)));
           end
           if (!partition_free(p)) begin
             fail($sformatf("offer for partition %0d whose partition or group is busy", p));
@@ -443,6 +451,7 @@ module tb_sched;
           automatic lhs_cmd_t c = '0;
           c.part       = PART_W'($urandom_range(0, NUM_PART - 1));
           c.mode       = toggle_mode_e'($urandom_range(0, 3));
+          c.kind       = sess_kind_e'($urandom_range(0, 2) == 0);
           c.target_div = DIV_W'($urandom_range(DIV_MIN, DIV_MAX));
           c.desc_addr  = $urandom;
           valid_next[e]  = 1'b1;
@@ -451,7 +460,7 @@ module tb_sched;
           alloc_cycle[e] = cycle + 1;
           serial[e]      = next_serial;
           next_serial++;
-          if (start_cost(int'(c.part), int'(c.mode)) > int'(tables.ramp_step)) begin
+          if (cmd_cost(c) > int'(tables.ramp_step)) begin
             n_unfundable_cmds++;
           end
           break;
@@ -500,7 +509,8 @@ module tb_sched;
   function automatic void random_tables(int base_max, int step);
     tables = '0;
     for (int p = 0; p < NUM_PART; p++) begin
-      tables.base[p] = BASE_W'($urandom_range(4, base_max));
+      tables.base[p]  = BASE_W'($urandom_range(4, base_max));
+      tables.mbase[p] = BASE_W'($urandom_range(4, base_max));
     end
     tables.factor[TOGGLE_PLAIN] = 4'd8;
     tables.factor[TOGGLE_HALF]  = 4'd12;
@@ -628,6 +638,52 @@ module tb_sched;
         end
       end
 
+      // A memory command fits and is funded by its memory base cost alone
+      "memory": begin
+        cfg.wait_bound = 24'd100000;
+        random_tables(200, 1023);
+        tables.factor[TOGGLE_EIGHT] = 4'd15;
+        tables.base[20]  = 10'd520;
+        tables.base[3]   = 10'd500;
+        tables.mbase[3]  = 10'd40;
+        tables.base[5]   = 10'd300;
+        tables.mbase[5]  = 10'd70;
+        tables.base[7]   = 10'd10;
+        tables.mbase[7]  = 10'd200;
+        tables.base[9]   = 10'd10;
+        tables.mbase[9]  = 10'd700;
+        cfg.cgroup = '0;
+        budget = BUDGET_W'(budget_now);
+        p_push   = 0;
+        p_cancel = 0;
+        p_refuse = 0;
+        run_min  = 100000;
+        run_max  = 100000;
+        reset_dut();
+        repeat (2) @(posedge clk);
+        // Partition 20 takes 520 of 600 tokens, which leaves 80
+        push(0, 20, TOGGLE_PLAIN, KIND_LOGIC);
+        repeat (30) @(posedge clk);
+        if (!occupied[20]) begin
+          fail("logic command of partition 20 not admitted");
+        end
+        push(1, 3, TOGGLE_PLAIN, KIND_LOGIC);
+        push(2, 7, TOGGLE_EIGHT, KIND_MEMORY);
+        push(3, 5, TOGGLE_EIGHT, KIND_MEMORY);
+        push(4, 9, TOGGLE_PLAIN, KIND_MEMORY);
+        repeat (60) @(posedge clk);
+        if (!occupied[5] || tokens[5] != 70) begin
+          fail($sformatf("memory command of partition 5 not admitted at 70 tokens (%0d)", tokens[5]));
+        end
+        if (occupied[3] || occupied[7] || occupied[9]) begin
+          fail("a command admitted whose start cost does not fit");
+        end
+        if (n_unfundable_pulses != 1) begin
+          fail($sformatf("%0d unfundable pulses, expected 1 for the memory command of partition 9",
+                         n_unfundable_pulses));
+        end
+      end
+
       // An unfundable aged command blocks nothing
       "unfundable": begin
         cfg.wait_bound = 24'd50;
@@ -687,11 +743,12 @@ module tb_sched;
   end
 
   // Directed push into a given slot
-  task automatic push(int e, int p, int m);
+  task automatic push(int e, int p, int m, int k = 0);
     lhs_cmd_t c;
     c            = '0;
     c.part       = PART_W'(p);
     c.mode       = toggle_mode_e'(m);
+    c.kind       = sess_kind_e'(k);
     c.target_div = DIV_W'(DIV_MIN);
     @(negedge clk);
     q_valid[e]     = 1'b1;
