@@ -1,0 +1,3 @@
++incdir+.
+lhs_tb_mem_if.sv
+lhs_mbist_tb_pkg.sv
