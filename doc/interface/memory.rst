@@ -16,9 +16,10 @@ stalls the R channel. The words are forwarded to the partition's engine as its
 link has room.
 
 When a session ends, its result record of four 64-bit words is written to a ring
-of records in memory. Software owns the ring's base, size and tail, and the block
-owns its head. A full ring holds records back until software frees a slot.
-Records are never dropped.
+of records in memory. A memory session (section 11) also writes a record for
+each memory it tested, ahead of its session record. Software owns the ring's
+base, size and tail, and the block owns its head. A full ring holds records back
+until software frees a slot. Records are never dropped.
 
 All words are little endian: bit 0 of a 64-bit word is bit 0 of the byte at the
 word's address. A word's address is a multiple of 8.
@@ -59,13 +60,18 @@ Word  Bits     Field           Description
 ====  =======  ==============  ===============================================================
 
 MEM-1
-  The descriptor address is taken with bits 5:0 cleared, so a descriptor never
-  crosses a 4 KB boundary. The stream addresses SEED_ADDR, MASK_ADDR and
-  EXPECT_ADDR are taken with bits 2:0 cleared.
+  The descriptor address is taken with bits 5:0 cleared, so a logic descriptor
+  and the first eight words of a memory descriptor never cross a 4 KB boundary.
+  The stream addresses SEED_ADDR, MASK_ADDR and EXPECT_ADDR are taken with bits
+  2:0 cleared.
 
 MEM-2
   The descriptor is read as one INCR burst of eight beats (ARLEN 7). Its words
-  reach the session table in order, word 0 first.
+  reach the session table in order, word 0 first. The rest of a memory
+  descriptor is read as MBS-5 gives, and its words follow in order. Every word
+  of a memory descriptor waits in the read buffer until the session table has
+  room for it, so the buffer holds the descriptor rather than the session
+  table.
 
 6.2 Streams
 -----------
@@ -131,7 +137,8 @@ MEM-8
   come back in any order and interleaved beat by beat.
 
 MEM-9
-  A pending descriptor read is issued before any stream read. Stream reads are
+  A pending descriptor read, including every read of the rest of a memory
+  descriptor, is issued before any stream read. Stream reads are
   served round robin among the partitions that have words left and, for seeds and
   expected signatures, credit left. A partition issues at most one read every
   second cycle.
@@ -154,13 +161,16 @@ MEM-9a
 
 A record (``lhs_record_t``) is 32 bytes long and is written as one INCR burst of
 four beats with every byte strobe set. Section 7 gives the meaning and values of
-each field. The following table gives their places.
+each field. The records of a memory session have the same size and the layouts
+of section 11.10, with KIND set. The following table gives the places of the
+fields of a logic session's record.
 
 ====  =======  ==============  ===============================================================
 Beat  Bits     Field           Description
 ====  =======  ==============  ===============================================================
 0     4:0      PART            Partition
-0     7:5      Reserved        0
+0     5        KIND            0
+0     7:6      Reserved        0
 0     11:8     STATUS          Session status (``status_e``)
 0     15:12    TAG             Session tag
 0     16       PASS            Every signature window matched
@@ -190,8 +200,9 @@ RING_HEAD equals RING_TAIL. It holds at most RING_SIZE - 1 records, so a full ri
 never looks empty.
 
 MEM-10
-  Records are written to consecutive slots in the order the sessions' records are
-  accepted, wrapping from slot RING_SIZE - 1 to slot 0. A record is written to slot
+  Records are written to consecutive slots in the order they are accepted,
+  memory records included, wrapping from slot RING_SIZE - 1 to slot 0. A record
+  is written to slot
   ``s`` only if (``s`` + 1) mod RING_SIZE differs from RING_TAIL, counting every
   record already written or in flight. Otherwise it waits, together with every
   record behind it, until software advances RING_TAIL.
@@ -221,20 +232,23 @@ MEM-15
 --------------------------
 
 The block raises one set of events per record when the record's write response
-arrives, and sends RAS reports for the same record at that time. The following
-table gives the events.
+arrives, and sends RAS reports for the same record at that time. A session
+record is the one record of a logic session or the last record of a memory
+session. The following table gives the events (MBS-24).
 
 ==============  ================================================================
-Event           Raised for every record
+Event           Raised for
 ==============  ================================================================
-SESSION_DONE    Always
-SESSION_FAIL    Whose STATUS is not PASS
-RECORD_LOST     Whose write got an error response
+RECORD_WRITTEN  Every record, memory records included
+SESSION_DONE    Every session record
+SESSION_FAIL    Every session record whose STATUS is not PASS
+RECORD_LOST     Every record whose write got an error response
 ==============  ================================================================
 
-A RAS report (``lhs_ras_t``) of event RAS_SESSION is sent for every record whose
-STATUS is not PASS, and one of event RAS_RECORD_LOST for every record whose write
-failed. Both carry the record's partition, tag and status, and carry the record's
+A RAS report (``lhs_ras_t``) of event RAS_SESSION is sent for every session
+record whose STATUS is not PASS, and one of event RAS_RECORD_LOST for every
+session record whose write failed. A memory record sends no report. Both
+reports carry the record's partition, tag and status, and carry the record's
 slot number in bits 11:0 of their INFO field. RAS_SESSION is event code 0 and
 RAS_RECORD_LOST event code 1. No other event code is sent. The following table
 gives the severity of each report.
@@ -256,7 +270,9 @@ RAS_RECORD_LOST         ERROR     The record's write got an error response
 
 MEM-16
   Reports leave in record order. For a record that has both, the RAS_SESSION
-  report comes before the RAS_RECORD_LOST report.
+  report comes before the RAS_RECORD_LOST report. RECORD_WRITTEN,
+  SESSION_DONE, SESSION_FAIL and RECORD_LOST of one record are raised in the
+  same cycle.
 
 MEM-17
   ``ras_valid_o`` stays high with stable ``ras_data_o`` until ``ras_ready_i`` is
@@ -308,7 +324,9 @@ MEM-20
 MEM-21
   An error on a descriptor beat marks that beat and every later beat of the
   descriptor as failed, with data 0. The session ends with status AXI_ERROR before
-  the partition is touched.
+  the partition is touched. In a memory descriptor read as several bursts the
+  marking reaches the end of the failing burst, and the session ends at the
+  first marked word in length (MBS-7).
 
 MEM-22
   An error response to a record write counts the record as lost. Its slot is
@@ -335,10 +353,13 @@ following table lists them.
 =====================  ===  ===============================================================
 Signal                 Dir  Description
 =====================  ===  ===============================================================
-desc_req               in   Fetch the descriptor of a partition at an address. Held until
-                            ``desc_req_ready``
-desc_valid             out  One descriptor word with its partition, index 0 to 7 and error
+desc_req               in   Fetch descriptor words of a partition: the address, the number
+                            of words (1 to 63), the index of the first and whether the
+                            words wait for ``desc_room``. Held until ``desc_req_ready``
+desc_valid             out  One descriptor word with its partition, index 0 to 35 and error
                             flag. Never held back
+desc_room              in   Per partition: a waiting descriptor word may be given in the
+                            next cycle
 stream_start           in   Start a session's streams: tag, and address and length of
                             each stream
 data_valid             out  One stream word as a link message (DN_MASK, DN_SEED or
@@ -358,9 +379,10 @@ MEM-25
 
 MEM-26
   A word offered in the cycle in which ``stream_stop`` is high may still be taken.
-  No word of that session is offered after that cycle. From the next cycle on,
-  ``reads_idle`` counts every read of the session, including one issued in the
-  cycle of the stop.
+  No word of that session is offered after that cycle, and no descriptor word
+  after the next cycle. A descriptor request of the partition that is not yet
+  fully issued is cancelled. From the next cycle on, ``reads_idle`` counts every
+  read of the session, including one issued in the cycle of the stop.
 
 MEM-27
   ``mask_done`` is low while the partition has no live streams and after a read

@@ -36,6 +36,13 @@ A session that runs to completion passes through these steps.
    record is handed to the log, and the row returns to IDLE once the record has
    been taken and no read of the session is outstanding.
 
+A memory session (section 11) takes the same steps with three differences. Its
+descriptor is read and checked word by word, and each word that passes is
+written as a CONFIG word at once (MBS-5 to MBS-7). It starts no stream. Its
+engine sends memory results under credit besides the RESULT word and DONE, and
+the row hands the memory records to the log before the session record
+(MBS-18 to MBS-21).
+
 The row state is readable in PART_STATUS (section 4). The following table gives
 the row states.
 
@@ -43,15 +50,19 @@ the row states.
 State     Code  Meaning                                          Left when
 ========  ====  ===============================================  ==================================
 IDLE      0     No session                                       a command is admitted
-ADMITTED  1     Descriptor requested, read or being checked      the check ends
-STARTING  2     CONFIG, MASK and START being written             ISO_STATUS READY arrives
+ADMITTED  1     Descriptor requested, read or being checked      the check ends, or word 0 of a
+                                                                 memory descriptor passes
+STARTING  2     CONFIG, MASK and START being written. A memory   ISO_STATUS READY arrives
+                descriptor is still read and checked
 RUNNING   3     The engine runs the session                      DONE or ABORTED, or an abort
 ENDING    4     ABORT written or waiting, session still live     ABORTED or DONE arrives
-RECORD    5     Session over, record not yet taken               SES-20 holds
+RECORD    5     Session over, records not yet all taken. A       SES-20 holds
+                memory session waits here for its results
 ========  ====  ===============================================  ==================================
 
 A session is live from its admission until it ends (ADMITTED to ENDING). The
-ACTIVE register shows every row that is not IDLE.
+ACTIVE register shows every row that is not IDLE. PART_STATUS KIND shows the
+kind of the row's current or last session.
 
 SES-1
   A partition is eligible for admission only while its row is IDLE, its link is
@@ -68,30 +79,32 @@ SES-2
 
 SES-3
   Each admission issues exactly one descriptor read, unless its descriptor
-  address fails the first check of section 7.3. Up to four descriptors are read
-  and checked at once, and a session waits in ADMITTED while four are in
-  progress.
+  address fails the first check of section 7.3. A memory descriptor of more
+  than two memories issues one more request for its remaining words once its
+  word 0 has passed (MBS-5). Up to four descriptors are read and checked at
+  once, and a session waits in ADMITTED while four are in progress.
 
 7.2 Messages to the engine
 --------------------------
 
 The session table writes at most one message per cycle into each down FIFO.
-Control messages are ABORT, SET_RATE, START and RELEASE. Data messages are
-CONFIG, MASK, SEED and EXPECTED.
+Control messages are ABORT, SET_RATE, START, RELEASE and MEM_CRED. Data
+messages are CONFIG, MASK, SEED and EXPECTED.
 
 SES-4
   A control message goes into the FIFO ahead of every data word not yet written,
   so it waits only for the entries already in the FIFO. A data word taken in the
   same cycle as the request for the control message may stand ahead of it. When
   several control messages wait, they are written in the order ABORT, SET_RATE,
-  START, RELEASE.
+  START, RELEASE, MEM_CRED.
 
 SES-5
   START is written exactly once per session, after the five CONFIG words and
   all 4 x MASK_COUNT MASK beats (memory mask mode, otherwise none) are in the FIFO,
-  and only while the session is not paused. Its payload holds the command's
-  toggle mode in bits 1:0 and its target divider in bits 6:2. The other bits
-  are 0.
+  and only while the session is not paused. In a memory session the CONFIG
+  words are the 4 + 2 x COUNT descriptor words, and START follows the last
+  entry word (MBS-7). Its payload holds the command's toggle mode in bits 1:0,
+  its target divider in bits 6:2 and its KIND in bit 7. The other bits are 0.
 
 SES-6
   A SET_RATE that the token manager issues before START is in the FIFO is not
@@ -139,25 +152,35 @@ Fields that a mode does not use are not checked: WEIGHT_SEED in plain mode,
 MASK_SEED outside mask PRPG mode, MASK_COUNT and MASK_ADDR outside memory mask
 mode, and SEED_ADDR without RESEED.
 
+A memory command's descriptor is checked by the rules of MBS-6 instead, one
+word at a time as it arrives. The first word that fails ends the session at
+once, and the words before it may already be in the down FIFO. Words of the
+first read past the descriptor's end are not checked, and an error response on
+them is ignored. The session record of a memory session that ends here has the
+layout of section 11.10 with every count 0.
+
 SES-8
   A descriptor that fails a check ends its session with status BAD_DESCRIPTOR. A
   descriptor read with an error response on any beat ends its session with
-  status AXI_ERROR, whatever the checks give.
+  status AXI_ERROR, whatever the checks give. For a memory descriptor the
+  status is that of the first failing word, in word order.
 
 SES-9
-  A passing descriptor starts the session's streams with these lengths in words:
-  seeds PATTERN_COUNT with RESEED set (2 x PATTERN_COUNT with MASK_MODE 2), else
-  0; mask beats 4 x MASK_COUNT in memory mask mode, else 0; expected signatures
-  ceil(PATTERN_COUNT / 2^WINDOW_EXP).
+  A passing logic descriptor starts the session's streams with these lengths in
+  words: seeds PATTERN_COUNT with RESEED set (2 x PATTERN_COUNT with MASK_MODE
+  2), else 0; mask beats 4 x MASK_COUNT in memory mask mode, else 0; expected
+  signatures ceil(PATTERN_COUNT / 2^WINDOW_EXP). A memory session starts no
+  stream.
 
 7.4 Messages from the engine
 ----------------------------
 
 The session table takes a message from every up FIFO in every cycle, whatever the
 state of the log, the memory port or the token manager. Results wait in the row
-until they are written. A message acts on the session only if its tag equals the
-row's tag and the session is live. The following table gives the effect of each
-kind.
+until they are written. A row holds one memory result, and the credit of
+MBS-18 keeps a second one from arriving before the log has taken the first. A
+message acts on the session only if its tag equals the row's tag and the
+session is live. The following table gives the effect of each kind.
 
 ==============  =======================================================================
 Message         Effect
@@ -171,15 +194,22 @@ EXP_CRED        The count in bits 15:0 is added to the expected stream's credit
 LOADED          Reported to the token manager (flush pricing, section 8)
 ISO_STATUS      In STARTING with state READY, the session moves to RUNNING and the
                 token manager is asked for the start grant
-RESULT          Stored as the next of the four engine words of the record
-DONE            Ends the session (SES-18)
-ABORTED         Ends the session (SES-13)
+RESULT          Stored as the next of the four engine words of the record, or in a
+                memory session as the RESULT word of MBS-20
+DONE            Ends the session (SES-18). In a memory session bits 12:8 count its
+                memory results
+ABORTED         Ends the session (SES-13). In a memory session bits 12:8 count its
+                memory results
+MEM_RESULT      Stored as the next of the four words of the memory result
+REPAIR          Kept as the session's unverified repair word (MBS-19)
 ==============  =======================================================================
 
 SES-10
   Credits are taken from the session's admission on. Every other message in the
   table acts only after START has been written. A message with any other tag, or
-  for a partition without a live session, has no effect on the session.
+  for a partition without a live session, has no effect on the session. Apart
+  from that, MEM_RESULT and REPAIR of a memory session are also taken in RECORD
+  until the last result counted by DONE or ABORTED has arrived.
 
 SES-11
   Every ISO_STATUS, whatever its tag, sets HELD to its ``held`` bit and ISO to
@@ -249,6 +279,9 @@ SES-16
   Control messages not yet written are dropped. The ENGINE_RESET event is raised
   with the session's end, and LINK_DOWN with every fall of a link whatever the
   row's state. The engine reports the held state once the link is back up.
+  When the link of a memory session falls in RECORD before its last result,
+  the session's status becomes ENGINE_RESET, the ENGINE_RESET event is raised
+  and the row finishes as MBS-21 gives, without a second end.
 
 SES-17
   A software release (RELEASE register) acts only on a held partition whose link
@@ -258,8 +291,10 @@ SES-17
 7.6 Records
 -----------
 
-Each session hands one record (``lhs_record_t``, section 6.4) to the log. The
-following table gives the source of each field.
+Each logic session hands one record (``lhs_record_t``, section 6.4) to the log.
+A memory session hands one memory record for every result it received, then
+its session record (section 11.10). The following table gives the source of
+each field of a logic session's record.
 
 ==============  ==========================================  ==============================
 Field           PASS and FAIL                               Every other status
@@ -274,16 +309,26 @@ SES-18
   DONE ends the session. The status is the STATUS field of the first RESULT word
   when that is PASS or FAIL and exactly four RESULT words arrived before DONE, and
   INVALID_STATE otherwise. With PASS or FAIL the record's other fields are the
-  RESULT words unchanged, apart from PART, STATUS and TAG.
+  RESULT words unchanged, apart from PART, STATUS and TAG. In a memory session
+  the status is INVALID_STATE unless exactly one RESULT word arrived before
+  DONE, and otherwise follows MBS-23 once every counted result is written.
+
+A memory record is the four words of the engine's result with PART, KIND and
+TAG filled in and every reserved field 0. In a memory session's record,
+UNVERIFIED and UNVERIFIED_INDEX are 0 while UNVERIFIED_VALID is 0. A memory
+session that ends before START writes only its session record.
 
 SES-19
   Records are offered to the log one at a time, round robin among the rows that
   hold one. An offered record stays valid and unchanged until the log takes it.
+  Each memory record takes its own turn, so the records of different
+  partitions interleave, while those of one session keep their order.
 
 SES-20
   A row returns to IDLE only when the log has taken its record, no read of the
   session is outstanding at the memory port, the stop of its streams has been
-  passed on, and its descriptor is no longer being read or written into the link.
+  passed on, its descriptor is no longer being read or written into the link,
+  and any MEM_CRED for the session is in the FIFO or dropped with its link.
   Until then no new session is admitted for the partition.
 
 7.7 Resets

@@ -26,7 +26,10 @@ lhs_dma.sv
 lhs_log.sv
 lhs_sess_arb.sv
 lhs_sess_link.sv
+lhs_sess_rules.sv
 lhs_sess_check.sv
+lhs_sess_cred.sv
+lhs_sess_rec.sv
 lhs_sess_row.sv
 lhs_sess.sv
 lhs_core.sv

@@ -7,6 +7,7 @@
 
 module lhs_core
   import lhs_pkg::*;
+  import lhs_dma_pkg::*;
 (
   // Central clock and reset
   input logic clk_i,
@@ -190,12 +191,16 @@ module lhs_core
   logic                                                    desc_req;
   logic             [         PART_W-1:0]                  desc_req_part;
   logic             [     AXI_ADDR_W-1:0]                  desc_req_addr;
+  logic             [     DESC_IDX_W-1:0]                  desc_req_len;
+  logic             [     DESC_IDX_W-1:0]                  desc_req_first;
+  logic                                                    desc_req_hold;
   logic                                                    desc_req_ready;
   logic                                                    desc_valid;
   logic             [         PART_W-1:0]                  desc_part;
   logic             [               63:0]                  desc_word;
-  logic             [                2:0]                  desc_index;
+  logic             [     DESC_IDX_W-1:0]                  desc_index;
   logic                                                    desc_err;
+  logic             [       NUM_PART-1:0]                  desc_room;
   logic                                                    stream_start;
   logic             [         PART_W-1:0]                  stream_part;
   logic             [          TAG_W-1:0]                  stream_tag;
@@ -223,6 +228,7 @@ module lhs_core
   // Records
   logic                                                    rec_valid;
   lhs_record_t                                             rec;
+  logic                                                    rec_memory;
   logic                                                    rec_ready;
   logic                                                    wr_req_valid;
   logic             [     AXI_ADDR_W-1:0]                  wr_req_addr;
@@ -230,6 +236,7 @@ module lhs_core
   logic                                                    wr_req_ready;
   logic                                                    wr_resp_valid;
   logic                                                    wr_resp_err;
+  logic                                                    record_written;
   logic                                                    session_done;
   logic                                                    session_fail;
   logic                                                    record_lost;
@@ -408,12 +415,16 @@ module lhs_core
     .desc_req_o         (desc_req),
     .desc_req_part_o    (desc_req_part),
     .desc_req_addr_o    (desc_req_addr),
+    .desc_req_len_o     (desc_req_len),
+    .desc_req_first_o   (desc_req_first),
+    .desc_req_hold_o    (desc_req_hold),
     .desc_req_ready_i   (desc_req_ready),
     .desc_valid_i       (desc_valid),
     .desc_part_i        (desc_part),
     .desc_word_i        (desc_word),
     .desc_index_i       (desc_index),
     .desc_err_i         (desc_err),
+    .desc_room_o        (desc_room),
     .stream_start_o     (stream_start),
     .stream_part_o      (stream_part),
     .stream_tag_o       (stream_tag),
@@ -439,6 +450,7 @@ module lhs_core
     .stream_stop_part_o (stream_stop_part),
     .rec_valid_o        (rec_valid),
     .rec_o              (rec),
+    .rec_memory_o       (rec_memory),
     .rec_ready_i        (rec_ready)
   );
 
@@ -485,12 +497,16 @@ module lhs_core
     .desc_req_i         (desc_req),
     .desc_req_part_i    (desc_req_part),
     .desc_req_addr_i    (desc_req_addr),
+    .desc_req_len_i     (desc_req_len),
+    .desc_req_first_i   (desc_req_first),
+    .desc_req_hold_i    (desc_req_hold),
     .desc_req_ready_o   (desc_req_ready),
     .desc_valid_o       (desc_valid),
     .desc_part_o        (desc_part),
     .desc_word_o        (desc_word),
     .desc_index_o       (desc_index),
     .desc_err_o         (desc_err),
+    .desc_room_i        (desc_room),
     .stream_start_i     (stream_start),
     .stream_part_i      (stream_part),
     .stream_tag_i       (stream_tag),
@@ -523,25 +539,27 @@ module lhs_core
   );
 
   lhs_log u_log (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .rec_valid_i    (rec_valid),
-    .rec_i          (rec),
-    .rec_ready_o    (rec_ready),
-    .wr_req_valid_o (wr_req_valid),
-    .wr_req_addr_o  (wr_req_addr),
-    .wr_req_data_o  (wr_req_data),
-    .wr_req_ready_i (wr_req_ready),
-    .wr_resp_valid_i(wr_resp_valid),
-    .wr_resp_err_i  (wr_resp_err),
-    .cfg_i          (cfg),
-    .ring_head_o    (ring_head),
-    .ras_valid_o    (ras_valid_o),
-    .ras_ready_i    (ras_ready_i),
-    .ras_data_o     (ras_data_o),
-    .session_done_o (session_done),
-    .session_fail_o (session_fail),
-    .record_lost_o  (record_lost)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .rec_valid_i     (rec_valid),
+    .rec_i           (rec),
+    .rec_memory_i    (rec_memory),
+    .rec_ready_o     (rec_ready),
+    .wr_req_valid_o  (wr_req_valid),
+    .wr_req_addr_o   (wr_req_addr),
+    .wr_req_data_o   (wr_req_data),
+    .wr_req_ready_i  (wr_req_ready),
+    .wr_resp_valid_i (wr_resp_valid),
+    .wr_resp_err_i   (wr_resp_err),
+    .cfg_i           (cfg),
+    .ring_head_o     (ring_head),
+    .ras_valid_o     (ras_valid_o),
+    .ras_ready_i     (ras_ready_i),
+    .ras_data_o      (ras_data_o),
+    .record_written_o(record_written),
+    .session_done_o  (session_done),
+    .session_fail_o  (session_fail),
+    .record_lost_o   (record_lost)
   );
 
   // ===========================================================================
@@ -549,11 +567,12 @@ module lhs_core
   // ===========================================================================
 
   always_comb begin
-    events              = sess_events;
-    events.session_done = session_done;
-    events.session_fail = session_fail;
-    events.record_lost  = record_lost;
-    events.unfundable   = unfundable;
+    events                = sess_events;
+    events.record_written = record_written;
+    events.session_done   = session_done;
+    events.session_fail   = session_fail;
+    events.record_lost    = record_lost;
+    events.unfundable     = unfundable;
   end
 
   // ===========================================================================
@@ -567,7 +586,7 @@ module lhs_core
   `LHS_ASSERT(a_remove_valid, q_remove |-> q_valid[q_remove_idx], clk_i, rst_n)
   `LHS_ASSERT_STABLE(a_desc_req_held, desc_req, desc_req_ready, {desc_req_part, desc_req_addr},
                      clk_i, rst_n)
-  `LHS_ASSERT_STABLE(a_rec_held, rec_valid, rec_ready, rec, clk_i, rst_n)
+  `LHS_ASSERT_STABLE(a_rec_held, rec_valid, rec_ready, {rec, rec_memory}, clk_i, rst_n)
   `LHS_ASSERT_STABLE(a_wr_req_held, wr_req_valid, wr_req_ready, {wr_req_addr, wr_req_data}, clk_i,
                      rst_n)
   `LHS_ASSERT(a_data_part_range, data_valid |-> (data_part < PART_W'(NUM_PART)), clk_i, rst_n)

@@ -32,11 +32,12 @@ module lhs_dma_buf
   input logic [PART_W-1:0] stream_stop_part_i,
 
   // Descriptor words
-  output logic              desc_valid_o,
-  output logic [PART_W-1:0] desc_part_o,
-  output logic [      63:0] desc_word_o,
-  output logic [       2:0] desc_index_o,
-  output logic              desc_err_o,
+  output logic                  desc_valid_o,
+  output logic [    PART_W-1:0] desc_part_o,
+  output logic [          63:0] desc_word_o,
+  output logic [DESC_IDX_W-1:0] desc_index_o,
+  output logic                  desc_err_o,
+  input  logic [  NUM_PART-1:0] desc_room_i,
 
   // Stream words to the links
   output logic                    data_valid_o,
@@ -166,8 +167,10 @@ module lhs_dma_buf
   // Room indexed by every value of a partition field, so no index runs past
   // the end of data_room_i
   logic     [(1 << PART_W)-1:0] room_all;
+  logic     [(1 << PART_W)-1:0] desc_room_all;
 
   assign room_all = {{((1 << PART_W) - NUM_PART) {1'b0}}, data_room_i};
+  assign desc_room_all = {{((1 << PART_W) - NUM_PART) {1'b0}}, desc_room_i};
 
   // A presented word whose slot has moved on (it was not taken in the cycle
   // before) is withdrawn, so order holds without a combinational room path.
@@ -190,7 +193,7 @@ module lhs_dma_buf
         end
       end
       elig_desc[s] = valid_q[s] && !drop_q[s] && (info_q[s].kind == RD_DESC) && oldest[s] &&
-                     (recv_q[s] > rdptr_q[s]);
+                     (recv_q[s] > rdptr_q[s]) && (!info_q[s].hold || desc_room_all[info_q[s].part]);
       elig_data[s] = valid_q[s] && !drop_q[s] && (info_q[s].kind != RD_DESC) && oldest[s] &&
                      (recv_q[s] > next_ptr[s]) && room_all[info_q[s].part];
     end
@@ -267,7 +270,7 @@ module lhs_dma_buf
       if (pick_desc) begin
         desc_part_o  <= info_q[pick].part;
         desc_word_o  <= pick_err ? '0 : pick_word;
-        desc_index_o <= pick_ptr[2:0];
+        desc_index_o <= info_q[pick].first + DESC_IDX_W'(pick_ptr);
         desc_err_o   <= pick_err;
       end
     end

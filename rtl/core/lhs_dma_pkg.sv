@@ -21,6 +21,7 @@ package lhs_dma_pkg;
   localparam int unsigned EXP_CREDIT_W = 6;
   localparam int unsigned SEED_CREDIT_INIT = SEED_DEPTH;
   localparam int unsigned EXP_CREDIT_INIT = SIG_DEPTH;
+  localparam int unsigned DESC_IDX_W = $clog2(MDESC_MAX_WORDS);
 
   // Fixed AXI attributes: normal non-cacheable non-bufferable, unprivileged,
   // non-secure data access
@@ -46,12 +47,15 @@ package lhs_dma_pkg;
     logic [AXI_ADDR_W-1:0] addr;
   } dma_burst_t;
 
-  // Owner of one read slot
+  // Owner of one read slot. A descriptor read gives the index of its first
+  // word, and holds its words until the session table has room when set.
   typedef struct packed {
-    logic [PART_W-1:0] part;
-    logic [TAG_W-1:0]  tag;
-    rd_kind_e          kind;
-    logic [LEN_W-1:0]  len;
+    logic [PART_W-1:0]     part;
+    logic [TAG_W-1:0]      tag;
+    rd_kind_e              kind;
+    logic [LEN_W-1:0]      len;
+    logic                  hold;
+    logic [DESC_IDX_W-1:0] first;
   } dma_slot_t;
 
   // ===========================================================================
@@ -60,10 +64,35 @@ package lhs_dma_pkg;
 
   // A record whose write response is outstanding
   typedef struct packed {
+    logic              memory;
     logic [PART_W-1:0] part;
     logic [TAG_W-1:0]  tag;
     status_e           status;
     logic [11:0]       slot;
   } log_flight_t;
+
+  // ===========================================================================
+  // Record contents held by a session-table row
+  // ===========================================================================
+
+  // The row keeps the raw words and counts, and the record is laid out after
+  // the row selection. Words 0 to 2 hold a memory result's beats 0 to 2, and
+  // word 3 the RESULT word of a memory session.
+  typedef struct packed {
+    sess_kind_e                    kind;
+    logic                          session;
+    status_e                       status;
+    logic [TAG_W-1:0]              tag;
+    logic [MEM_COUNT_W-1:0]        tested;
+    logic [MEM_COUNT_W-1:0]        repaired;
+    logic [MEM_COUNT_W-1:0]        unrepairable;
+    logic [MEM_COUNT_W-1:0]        failed;
+    logic                          not_pass_valid;
+    logic [MEM_IDX_W-1:0]          first_not_pass;
+    logic                          unverified_valid;
+    logic [MEM_IDX_W-1:0]          unverified_index;
+    lhs_repair_t                   unverified;
+    logic [RECORD_BEATS-1:0][63:0] words;
+  } sess_rec_t;
 
 endpackage

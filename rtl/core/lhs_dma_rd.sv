@@ -16,6 +16,9 @@ module lhs_dma_rd
   input  logic                  desc_req_i,
   input  logic [    PART_W-1:0] desc_req_part_i,
   input  logic [AXI_ADDR_W-1:0] desc_req_addr_i,
+  input  logic [DESC_IDX_W-1:0] desc_req_len_i,
+  input  logic [DESC_IDX_W-1:0] desc_req_first_i,
+  input  logic                  desc_req_hold_i,
   output logic                  desc_req_ready_o,
 
   // Session streams
@@ -68,15 +71,37 @@ module lhs_dma_rd
   // Descriptor request register
   // ===========================================================================
 
+  localparam logic [LEN_W-1:0] MAX_LEN = LEN_W'(AXI_MAX_BURST);
+
+  // Beats left before the next 4 KB boundary, capped at one full burst
+  function automatic logic [LEN_W-1:0] page_len(input logic [11:3] word);
+    return (word[11:7] == 5'b11111) ? (MAX_LEN - LEN_W'(word[6:3])) : MAX_LEN;
+  endfunction
+
+  // A request of more words than one burst takes is issued as several reads,
+  // in address order, each up to the next 4 KB boundary or 16 beats.
   logic                  desc_valid_q;
   logic [    PART_W-1:0] desc_part_q;
   logic [AXI_ADDR_W-1:0] desc_addr_q;
+  logic [DESC_IDX_W-1:0] desc_left_q;
+  logic [DESC_IDX_W-1:0] desc_first_q;
+  logic                  desc_hold_q;
+  logic [     LEN_W-1:0] desc_left_len;
+  logic [     LEN_W-1:0] desc_page_len;
+  logic [     LEN_W-1:0] desc_len;
+  logic                  desc_last;
   logic                  desc_cancel;
   logic                  issue_desc;
 
-  assign desc_req_ready_o    = !desc_valid_q;
-  assign desc_cancel         = stream_stop_i && (stream_stop_part_i == desc_part_q);
-  assign desc_pending_o      = desc_valid_q;
+  assign desc_left_len = (desc_left_q >= DESC_IDX_W'(AXI_MAX_BURST)) ? MAX_LEN
+                                                                      : LEN_W'(desc_left_q);
+  assign desc_page_len = page_len(desc_addr_q[11:3]);
+  assign desc_len = (desc_left_len < desc_page_len) ? desc_left_len : desc_page_len;
+  assign desc_last = (DESC_IDX_W'(desc_len) == desc_left_q);
+
+  assign desc_req_ready_o = !desc_valid_q;
+  assign desc_cancel = stream_stop_i && (stream_stop_part_i == desc_part_q);
+  assign desc_pending_o = desc_valid_q;
   assign desc_pending_part_o = desc_part_q;
 
   // Descriptors are 64-byte aligned
@@ -88,13 +113,24 @@ module lhs_dma_rd
       desc_valid_q <= 1'b0;
       desc_part_q  <= '0;
       desc_addr_q  <= '0;
+      desc_left_q  <= '0;
+      desc_first_q <= '0;
+      desc_hold_q  <= 1'b0;
     end else begin
       if (desc_req_i && desc_req_ready_o) begin
         desc_valid_q <= 1'b1;
         desc_part_q  <= desc_req_part_i;
         desc_addr_q  <= {desc_req_addr_i[AXI_ADDR_W-1:6], 6'b000000};
-      end else if (issue_desc || (desc_valid_q && desc_cancel)) begin
+        desc_left_q  <= desc_req_len_i;
+        desc_first_q <= desc_req_first_i;
+        desc_hold_q  <= desc_req_hold_i;
+      end else if (desc_valid_q && desc_cancel) begin
         desc_valid_q <= 1'b0;
+      end else if (issue_desc) begin
+        desc_valid_q <= !desc_last;
+        desc_addr_q  <= desc_addr_q + AXI_ADDR_W'({desc_len, 3'b000});
+        desc_left_q  <= desc_left_q - DESC_IDX_W'(desc_len);
+        desc_first_q <= desc_first_q + DESC_IDX_W'(desc_len);
       end
     end
   end
@@ -229,15 +265,19 @@ module lhs_dma_rd
 
   always_comb begin
     if (issue_desc) begin
-      alloc_info_o.part = desc_part_q;
-      alloc_info_o.tag  = '0;
-      alloc_info_o.kind = RD_DESC;
-      alloc_info_o.len  = LEN_W'(DESC_WORDS);
+      alloc_info_o.part  = desc_part_q;
+      alloc_info_o.tag   = '0;
+      alloc_info_o.kind  = RD_DESC;
+      alloc_info_o.len   = desc_len;
+      alloc_info_o.hold  = desc_hold_q;
+      alloc_info_o.first = desc_first_q;
     end else begin
-      alloc_info_o.part = grant_part;
-      alloc_info_o.tag  = grant_tag;
-      alloc_info_o.kind = grant_burst.kind;
-      alloc_info_o.len  = grant_burst.len;
+      alloc_info_o.part  = grant_part;
+      alloc_info_o.tag   = grant_tag;
+      alloc_info_o.kind  = grant_burst.kind;
+      alloc_info_o.len   = grant_burst.len;
+      alloc_info_o.hold  = 1'b0;
+      alloc_info_o.first = '0;
     end
   end
 
@@ -296,5 +336,7 @@ module lhs_dma_rd
       clk_i, rst_ni)
   `LHS_ASSERT(a_ar_slot_held, !axi_arvalid_o || !slot_free_i[axi_arid_o], clk_i, rst_ni)
   `LHS_ASSERT(a_desc_part, !desc_valid_q || (desc_part_q < PART_W'(NUM_PART)), clk_i, rst_ni)
+  `LHS_ASSERT(a_desc_req_len, !desc_req_i || (desc_req_len_i != '0), clk_i, rst_ni)
+  `LHS_ASSERT(a_desc_len, !desc_valid_q || (desc_len != '0), clk_i, rst_ni)
 
 endmodule

@@ -12,9 +12,10 @@ module lhs_log
   input logic clk_i,
   input logic rst_ni,
 
-  // Records from the session table
+  // Records from the session table. A memory record is not a session record.
   input  logic        rec_valid_i,
   input  lhs_record_t rec_i,
+  input  logic        rec_memory_i,
   output logic        rec_ready_o,
 
   // Record writes through the AXI manager
@@ -35,6 +36,7 @@ module lhs_log
   output lhs_ras_t ras_data_o,
 
   // Events
+  output logic record_written_o,
   output logic session_done_o,
   output logic session_fail_o,
   output logic record_lost_o
@@ -123,7 +125,14 @@ module lhs_log
                        (flight_count_q < (INFLIGHT_W + 1)'(INFLIGHT)) &&
                        (ras_used <= (RAS_CNT_W + 1)'(RAS_DEPTH - 2));
   assign take = rec_valid_i && rec_ready_o;
-  assign take_need = (rec_i.status != STATUS_PASS) ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
+
+  // A memory record sends no report
+  always_comb begin
+    take_need = '0;
+    if (!rec_memory_i) begin
+      take_need = (rec_i.status != STATUS_PASS) ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
+    end
+  end
   assign slot_addr = {cfg_i.ring_base[AXI_ADDR_W-1:5], 5'd0} + {11'd0, issue_q, 5'd0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +162,7 @@ module lhs_log
   // ===========================================================================
 
   assign done_rec       = flight_q[flight_rptr_q];
-  assign done_fail      = (done_rec.status != STATUS_PASS);
+  assign done_fail      = !done_rec.memory && (done_rec.status != STATUS_PASS);
 
   lhs_ras_t  session_report;
   lhs_ras_t  lost_report;
@@ -191,26 +200,33 @@ module lhs_log
   logic [RAS_CNT_W-1:0] done_need;
 
   assign push_session = wr_resp_valid_i && done_fail;
-  assign push_lost    = wr_resp_valid_i && wr_resp_err_i;
+  assign push_lost    = wr_resp_valid_i && wr_resp_err_i && !done_rec.memory;
   assign push_count   = RAS_CNT_W'(push_session) + RAS_CNT_W'(push_lost);
-  assign done_need    = done_fail ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
+
+  always_comb begin
+    done_need = '0;
+    if (!done_rec.memory) begin
+      done_need = done_fail ? RAS_CNT_W'(2) : RAS_CNT_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q         <= '0;
-      issue_q        <= '0;
-      flight_q       <= '0;
-      flight_wptr_q  <= '0;
-      flight_rptr_q  <= '0;
-      flight_count_q <= '0;
-      ras_q          <= '0;
-      ras_wptr_q     <= '0;
-      ras_rptr_q     <= '0;
-      ras_count_q    <= '0;
-      ras_reserved_q <= '0;
-      session_done_o <= 1'b0;
-      session_fail_o <= 1'b0;
-      record_lost_o  <= 1'b0;
+      head_q           <= '0;
+      issue_q          <= '0;
+      flight_q         <= '0;
+      flight_wptr_q    <= '0;
+      flight_rptr_q    <= '0;
+      flight_count_q   <= '0;
+      ras_q            <= '0;
+      ras_wptr_q       <= '0;
+      ras_rptr_q       <= '0;
+      ras_count_q      <= '0;
+      ras_reserved_q   <= '0;
+      record_written_o <= 1'b0;
+      session_done_o   <= 1'b0;
+      session_fail_o   <= 1'b0;
+      record_lost_o    <= 1'b0;
     end else begin
       // Issue
       if (ring_change) begin
@@ -219,6 +235,7 @@ module lhs_log
         issue_q <= issue_next;
       end
       if (take) begin
+        flight_q[flight_wptr_q].memory <= rec_memory_i;
         flight_q[flight_wptr_q].part   <= rec_i.part;
         flight_q[flight_wptr_q].tag    <= rec_i.tag;
         flight_q[flight_wptr_q].status <= rec_i.status;
@@ -237,9 +254,10 @@ module lhs_log
       end
       flight_count_q <= flight_count_q + (INFLIGHT_W + 1)'(take) - (INFLIGHT_W + 1)'(wr_resp_valid_i);
 
-      session_done_o <= wr_resp_valid_i;
+      record_written_o <= wr_resp_valid_i;
+      session_done_o <= wr_resp_valid_i && !done_rec.memory;
       session_fail_o <= push_session;
-      record_lost_o <= push_lost;
+      record_lost_o <= wr_resp_valid_i && wr_resp_err_i;
 
       // Reports, session report first
       if (push_session) begin

@@ -7,6 +7,7 @@
 
 module lhs_sess
   import lhs_pkg::*;
+  import lhs_dma_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -48,12 +49,16 @@ module lhs_sess
   output logic                  desc_req_o,
   output logic [    PART_W-1:0] desc_req_part_o,
   output logic [AXI_ADDR_W-1:0] desc_req_addr_o,
+  output logic [DESC_IDX_W-1:0] desc_req_len_o,
+  output logic [DESC_IDX_W-1:0] desc_req_first_o,
+  output logic                  desc_req_hold_o,
   input  logic                  desc_req_ready_i,
   input  logic                  desc_valid_i,
   input  logic [    PART_W-1:0] desc_part_i,
   input  logic [          63:0] desc_word_i,
-  input  logic [           2:0] desc_index_i,
+  input  logic [DESC_IDX_W-1:0] desc_index_i,
   input  logic                  desc_err_i,
+  output logic [  NUM_PART-1:0] desc_room_o,
 
   // Memory streams
   output logic                      stream_start_o,
@@ -80,9 +85,11 @@ module lhs_sess
   output logic                      stream_stop_o,
   output logic     [    PART_W-1:0] stream_stop_part_o,
 
-  // Records
+  // Records. A memory record is laid out as lhs_mem_record_t, a memory
+  // session's record as lhs_mem_sess_record_t.
   output logic        rec_valid_o,
   output lhs_record_t rec_o,
+  output logic        rec_memory_o,
   input  logic        rec_ready_i
 );
 
@@ -95,6 +102,7 @@ module lhs_sess
   logic         [NUM_PART-1:0]                 fetch_req;
   logic         [NUM_PART-1:0][AXI_ADDR_W-1:0] fetch_addr;
   toggle_mode_e [NUM_PART-1:0]                 row_mode;
+  sess_kind_e   [NUM_PART-1:0]                 row_kind;
   logic         [NUM_PART-1:0][     TAG_W-1:0] row_tag;
   logic         [NUM_PART-1:0]                 row_admitted;
   logic         [NUM_PART-1:0]                 row_starting;
@@ -106,6 +114,7 @@ module lhs_sess
   logic         [         8:0]                 chk_mask_beats;
   logic         [NUM_PART-1:0]                 cfg_valid;
   logic         [        63:0]                 cfg_word;
+  logic                                        cfg_last;
   logic         [NUM_PART-1:0]                 cfg_ready;
   logic         [NUM_PART-1:0][          15:0] seed_cred;
   logic         [NUM_PART-1:0][          15:0] exp_cred;
@@ -114,7 +123,7 @@ module lhs_sess
   logic         [NUM_PART-1:0]                 stop_pend;
   logic         [NUM_PART-1:0]                 stop_take;
   logic         [NUM_PART-1:0]                 rec_pend;
-  lhs_record_t  [NUM_PART-1:0]                 row_rec;
+  sess_rec_t    [NUM_PART-1:0]                 row_rec;
   logic         [NUM_PART-1:0]                 rec_load;
   logic         [NUM_PART-1:0]                 rec_accept;
   logic         [NUM_PART-1:0]                 ev_bad_desc;
@@ -129,9 +138,7 @@ module lhs_sess
   // ===========================================================================
 
   for (genvar p = 0; p < NUM_PART; p++) begin : g_row
-    lhs_sess_row #(
-      .PART(p)
-    ) u_row (
+    lhs_sess_row u_row (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .admit_i          (admit_i && (admit_part_i == PART_W'(p))),
@@ -154,6 +161,7 @@ module lhs_sess
       .fetch_req_o      (fetch_req[p]),
       .fetch_addr_o     (fetch_addr[p]),
       .mode_o           (row_mode[p]),
+      .kind_o           (row_kind[p]),
       .tag_o            (row_tag[p]),
       .admitted_o       (row_admitted[p]),
       .starting_o       (row_starting[p]),
@@ -165,6 +173,7 @@ module lhs_sess
       .chk_mask_beats_i (chk_mask_beats),
       .cfg_valid_i      (cfg_valid[p]),
       .cfg_word_i       (cfg_word),
+      .cfg_last_i       (cfg_last),
       .cfg_ready_o      (cfg_ready[p]),
       .data_valid_i     (data_valid_i && (data_part_i == PART_W'(p))),
       .data_msg_i       (data_msg_i),
@@ -196,17 +205,14 @@ module lhs_sess
   end
 
   // Arbiter indices read these copies, which read zero past the last partition.
-  logic        [PART_SPAN-1:0][15:0] seed_cred_padded;
-  logic        [PART_SPAN-1:0][15:0] exp_cred_padded;
-  lhs_record_t [PART_SPAN-1:0]       row_rec_padded;
+  logic [PART_SPAN-1:0][15:0] seed_cred_padded;
+  logic [PART_SPAN-1:0][15:0] exp_cred_padded;
 
   always_comb begin
     seed_cred_padded               = '0;
     seed_cred_padded[NUM_PART-1:0] = seed_cred;
     exp_cred_padded                = '0;
     exp_cred_padded[NUM_PART-1:0]  = exp_cred;
-    row_rec_padded                 = '0;
-    row_rec_padded[NUM_PART-1:0]   = row_rec;
   end
 
   // ===========================================================================
@@ -219,6 +225,7 @@ module lhs_sess
     .fetch_req_i        (fetch_req),
     .fetch_addr_i       (fetch_addr),
     .mode_i             (row_mode),
+    .kind_i             (row_kind),
     .tag_i              (row_tag),
     .row_admitted_i     (row_admitted),
     .row_starting_i     (row_starting),
@@ -232,15 +239,20 @@ module lhs_sess
     .cfg_ready_i        (cfg_ready),
     .cfg_valid_o        (cfg_valid),
     .cfg_word_o         (cfg_word),
+    .cfg_last_o         (cfg_last),
     .desc_req_o         (desc_req_o),
     .desc_req_part_o    (desc_req_part_o),
     .desc_req_addr_o    (desc_req_addr_o),
+    .desc_req_len_o     (desc_req_len_o),
+    .desc_req_first_o   (desc_req_first_o),
+    .desc_req_hold_o    (desc_req_hold_o),
     .desc_req_ready_i   (desc_req_ready_i),
     .desc_valid_i       (desc_valid_i),
     .desc_part_i        (desc_part_i),
     .desc_word_i        (desc_word_i),
     .desc_index_i       (desc_index_i),
     .desc_err_i         (desc_err_i),
+    .desc_room_o        (desc_room_o),
     .stream_start_o     (stream_start_o),
     .stream_part_o      (stream_part_o),
     .stream_tag_o       (stream_tag_o),
@@ -374,16 +386,86 @@ module lhs_sess
     end
   end
 
+  // Layout of the record offered by the winning row
+  sess_rec_t            rec_src;
+  lhs_record_t          rec_logic;
+  lhs_mem_record_t      rec_mem;
+  lhs_mem_sess_record_t rec_sess;
+  status_e              mem_status;
+  lhs_record_t          rec_next;
+
+  // The grant is one-hot, so the selection is an AND-OR over the rows
+  always_comb begin
+    rec_src = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (rec_grant[p]) begin
+        rec_src = rec_src | row_rec[p];
+      end
+    end
+  end
+
+  always_comb begin
+    rec_logic = '0;
+    if (rec_src.status == STATUS_PASS || rec_src.status == STATUS_FAIL) begin
+      rec_logic = lhs_record_t'(rec_src.words);
+    end
+    rec_logic.status = rec_src.status;
+    rec_logic.tag    = rec_src.tag;
+    rec_logic.part   = rec_idx;
+
+    rec_mem          = lhs_mem_record_t'({64'd0, rec_src.words[2:0]});
+    rec_mem.kind     = KIND_MEMORY;
+    rec_mem.tag      = rec_src.tag;
+    rec_mem.part     = rec_idx;
+
+    // A session that ended with DONE passes when no memory was UNREPAIRABLE
+    // or FAIL.
+    mem_status       = rec_src.status;
+    if (mem_status == STATUS_PASS && (rec_src.unrepairable != '0 || rec_src.failed != '0)) begin
+      mem_status = STATUS_FAIL;
+    end
+
+    rec_sess                  = '0;
+    rec_sess.part             = rec_idx;
+    rec_sess.kind             = KIND_MEMORY;
+    rec_sess.status           = mem_status;
+    rec_sess.tag              = rec_src.tag;
+    rec_sess.pass             = (mem_status == STATUS_PASS);
+    rec_sess.first_not_pass   = rec_src.first_not_pass;
+    rec_sess.not_pass_valid   = rec_src.not_pass_valid;
+    rec_sess.tested           = rec_src.tested;
+    rec_sess.repaired         = rec_src.repaired;
+    rec_sess.unrepairable     = rec_src.unrepairable;
+    rec_sess.failed           = rec_src.failed;
+    rec_sess.unverified_valid = rec_src.unverified_valid;
+    rec_sess.unverified_index = rec_src.unverified_index;
+    rec_sess.unverified       = rec_src.unverified;
+    rec_sess.written          = rec_src.tested;
+    if (mem_status == STATUS_PASS || mem_status == STATUS_FAIL) begin
+      {rec_sess.stalls, rec_sess.throttles, rec_sess.cycles} = rec_src.words[3];
+    end
+
+    if (rec_src.kind == KIND_LOGIC) begin
+      rec_next = rec_logic;
+    end else if (!rec_src.session) begin
+      rec_next = lhs_record_t'(rec_mem);
+    end else begin
+      rec_next = lhs_record_t'(rec_sess);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_valid_o <= 1'b0;
-      rec_o       <= '0;
-      rec_part_q  <= '0;
+      rec_valid_o  <= 1'b0;
+      rec_o        <= '0;
+      rec_memory_o <= 1'b0;
+      rec_part_q   <= '0;
     end else if (rec_free) begin
       rec_valid_o <= rec_arb_valid;
       if (rec_arb_valid) begin
-        rec_o      <= row_rec_padded[rec_idx];
-        rec_part_q <= rec_idx;
+        rec_o        <= rec_next;
+        rec_memory_o <= (rec_src.kind == KIND_MEMORY) && !rec_src.session;
+        rec_part_q   <= rec_idx;
       end
     end
   end
@@ -406,8 +488,8 @@ module lhs_sess
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_rec_stable, (rec_valid_o && !rec_ready_i) |=> (rec_valid_o && $stable(rec_o)),
-              clk_i, rst_ni)
+  `LHS_ASSERT(a_rec_stable, (rec_valid_o && !rec_ready_i) |=> (rec_valid_o && $stable(rec_o)
+                            && $stable(rec_memory_o)), clk_i, rst_ni)
   `LHS_ASSERT(a_admit_part, admit_i |-> (admit_part_i < PART_W'(NUM_PART)), clk_i, rst_ni)
   `LHS_ASSERT(a_admit_cmd_part, admit_i |-> (admit_cmd_i.part == admit_part_i), clk_i, rst_ni)
   `LHS_ASSERT(a_data_part, data_valid_i |-> (data_part_i < PART_W'(NUM_PART)), clk_i, rst_ni)

@@ -26,6 +26,8 @@ module lhs_sess_link
   output logic             start_wr_o,
   input  logic             release_pend_i,
   output logic             release_wr_o,
+  input  logic             mem_cred_pend_i,
+  output logic             mem_cred_wr_o,
 
   // Configuration words
   input  logic        cfg_valid_i,
@@ -60,16 +62,18 @@ module lhs_sess_link
   logic     down_up;
   logic     up_up;
 
-  assign ctrl_any = abort_pend_i || rate_pend_i || start_pend_i || release_pend_i;
+  assign ctrl_any = abort_pend_i || rate_pend_i || start_pend_i || release_pend_i
+                 || mem_cred_pend_i;
 
   always_comb begin
-    wr_valid     = 1'b0;
-    wr_msg       = '0;
-    wr_msg.tag   = tag_i;
-    abort_wr_o   = 1'b0;
-    rate_wr_o    = 1'b0;
-    start_wr_o   = 1'b0;
-    release_wr_o = 1'b0;
+    wr_valid      = 1'b0;
+    wr_msg        = '0;
+    wr_msg.tag    = tag_i;
+    abort_wr_o    = 1'b0;
+    rate_wr_o     = 1'b0;
+    start_wr_o    = 1'b0;
+    release_wr_o  = 1'b0;
+    mem_cred_wr_o = 1'b0;
 
     if (abort_pend_i) begin
       wr_valid       = 1'b1;
@@ -90,6 +94,11 @@ module lhs_sess_link
       wr_valid     = 1'b1;
       wr_msg.kind  = DN_RELEASE;
       release_wr_o = wr_ready;
+    end else if (mem_cred_pend_i) begin
+      wr_valid       = 1'b1;
+      wr_msg.kind    = DN_MEM_CRED;
+      wr_msg.payload = 64'd1;
+      mem_cred_wr_o  = wr_ready;
     end else if (cfg_valid_i) begin
       wr_valid       = 1'b1;
       wr_msg.kind    = DN_CONFIG;
@@ -135,8 +144,8 @@ module lhs_sess_link
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_one_write, $onehot0({abort_wr_o, rate_wr_o, start_wr_o, release_wr_o}), clk_i,
-              rst_ni)
+  `LHS_ASSERT(a_one_write, $onehot0({abort_wr_o, rate_wr_o, start_wr_o, release_wr_o, mem_cred_wr_o
+                                      }), clk_i, rst_ni)
   `LHS_ASSERT(a_data_not_over_ctrl, (data_valid_i && data_room_o) |-> !ctrl_any, clk_i, rst_ni)
   `LHS_ASSERT(a_cfg_data_apart, !(cfg_valid_i && data_valid_i), clk_i, rst_ni)
   `LHS_ASSERT(

@@ -7,9 +7,8 @@
 
 module lhs_sess_row
   import lhs_pkg::*;
-#(
-  parameter int unsigned PART = 0
-) (
+  import lhs_dma_pkg::*;
+(
   input logic clk_i,
   input logic rst_ni,
 
@@ -38,6 +37,7 @@ module lhs_sess_row
   output logic                          fetch_req_o,
   output logic         [AXI_ADDR_W-1:0] fetch_addr_o,
   output toggle_mode_e                  mode_o,
+  output sess_kind_e                    kind_o,
   output logic         [     TAG_W-1:0] tag_o,
   output logic                          admitted_o,
   output logic                          starting_o,
@@ -49,6 +49,7 @@ module lhs_sess_row
   input  logic         [           8:0] chk_mask_beats_i,
   input  logic                          cfg_valid_i,
   input  logic         [          63:0] cfg_word_i,
+  input  logic                          cfg_last_i,
   output logic                          cfg_ready_o,
 
   // Memory streams
@@ -65,11 +66,11 @@ module lhs_sess_row
   output logic            stop_pend_o,
   input  logic            stop_take_i,
 
-  // Record
-  output logic        rec_pend_o,
-  output lhs_record_t rec_o,
-  input  logic        rec_load_i,
-  input  logic        rec_accept_i,
+  // Records
+  output logic      rec_pend_o,
+  output sess_rec_t rec_o,
+  input  logic      rec_load_i,
+  input  logic      rec_accept_i,
 
   // Events
   output logic ev_bad_desc_o,
@@ -107,17 +108,11 @@ module lhs_sess_row
   logic held_q, held_d;
   logic known_q, known_d;
   iso_state_e iso_q, iso_d;
-  logic [2:0] cfg_cnt_q, cfg_cnt_d;
+  logic cfg_done_q, cfg_done_d;
   logic [8:0] mask_cnt_q, mask_cnt_d;
   logic [8:0] mask_beats_q, mask_beats_d;
-  logic [RESULT_WORDS-1:0][63:0] result_q, result_d;
-  logic [2:0] result_cnt_q, result_cnt_d;
   status_e status_q, status_d;
-  logic rec_loaded_q, rec_loaded_d;
-  logic rec_accepted_q, rec_accepted_d;
   logic stop_pend_q, stop_pend_d;
-  logic [15:0] seed_cred_q, seed_cred_d;
-  logic [15:0] exp_cred_q, exp_cred_d;
   logic            link_up_q;
 
   // ===========================================================================
@@ -131,13 +126,15 @@ module lhs_sess_row
   logic            rate_wr;
   logic            start_wr;
   logic            release_wr;
+  logic            mem_cred_wr;
+  logic            mem_cred_pend;
   logic            link_cfg_ready;
   logic            link_room;
   logic            data_wr;
   logic     [63:0] start_payload;
   logic     [63:0] abort_payload;
 
-  assign start_payload = {57'd0, cmd_q.target_div, cmd_q.mode};
+  assign start_payload = {56'd0, cmd_q.kind, cmd_q.target_div, cmd_q.mode};
   assign abort_payload = {60'd0, abort_status_q};
 
   lhs_sess_link u_link (
@@ -155,6 +152,8 @@ module lhs_sess_row
     .start_wr_o     (start_wr),
     .release_pend_i (release_pend_q),
     .release_wr_o   (release_wr),
+    .mem_cred_pend_i(mem_cred_pend),
+    .mem_cred_wr_o  (mem_cred_wr),
     .cfg_valid_i    (cfg_valid_i),
     .cfg_word_i     (cfg_word_i),
     .cfg_ready_o    (link_cfg_ready),
@@ -175,16 +174,20 @@ module lhs_sess_row
   // ===========================================================================
 
   logic active;
+  logic memory;
   logic start_done;
   logic streaming;
   logic cfg_complete;
   logic mask_complete;
 
+  // A memory session streams no data, so its START waits only for the last
+  // descriptor entry word.
   assign active        = (state_q == ROW_ADMITTED) || (state_q == ROW_STARTING)
                       || (state_q == ROW_RUNNING)  || (state_q == ROW_ENDING);
+  assign memory = (cmd_q.kind == KIND_MEMORY);
   assign start_done = start_sent_q || start_wr;
-  assign cfg_complete = (cfg_cnt_q == 3'(CONFIG_WORDS));
-  assign mask_complete = (mask_cnt_q == mask_beats_q) && mask_done_i;
+  assign cfg_complete = cfg_done_q;
+  assign mask_complete = memory || ((mask_cnt_q == mask_beats_q) && mask_done_i);
   assign streaming = ((state_q == ROW_STARTING) && cfg_complete) || (state_q == ROW_RUNNING);
 
   // ===========================================================================
@@ -204,6 +207,9 @@ module lhs_sess_row
   logic      up_aborted_any;
   logic      up_aborted;
   logic      up_loaded;
+  logic      msg_results;
+  logic      up_mem_result;
+  logic      up_repair;
   iso_msg_t  iso_msg;
   rate_msg_t up_rate;
   status_e   engine_status;
@@ -229,23 +235,41 @@ module lhs_sess_row
   assign up_iso_ready   = up_iso && msg_live && (state_q == ROW_STARTING)
                        && (iso_msg.state == ISO_READY);
 
+  // Memory results and repair words are taken from START until the last
+  // result counted at the session's end has arrived, or the link falls.
+  logic rec_results_done;
+
+  assign msg_results   = up_valid && (up_msg.tag == tag_q) && memory && start_sent_q && link_up
+                      && (active || ((state_q == ROW_RECORD) && !rec_results_done));
+  assign up_mem_result = msg_results && (up_msg.kind == UP_MEM_RESULT);
+  assign up_repair = msg_results && (up_msg.kind == UP_REPAIR);
+
   // ===========================================================================
   // Session end
   // ===========================================================================
 
-  lhs_record_t result_record;
-  status_e     done_status;
-  logic        abort_cause;
-  status_e     cause_status;
-  logic        end_now;
-  status_e     end_status;
-  logic        go_ending;
+  logic        [2:0] result_cnt;
+  lhs_record_t       result_record;
+  status_e           done_status;
+  logic              abort_cause;
+  status_e           cause_status;
+  logic              end_now;
+  logic              end_lost;
+  status_e           end_status;
+  logic              go_ending;
+  logic              rec_link_lost;
 
-  assign result_record = lhs_record_t'(result_q);
+  assign result_record = lhs_record_t'(rec_o.words);
 
+  // A memory session's PASS stands until its results are counted, when the
+  // record turns it to FAIL if a memory was not PASS or REPAIRED.
   always_comb begin
     done_status = STATUS_INVALID_STATE;
-    if (result_cnt_q == 3'(RESULT_WORDS)
+    if (memory) begin
+      if (result_cnt == 3'd1) begin
+        done_status = STATUS_PASS;
+      end
+    end else if (result_cnt == 3'(RESULT_WORDS)
         && (result_record.status == STATUS_PASS || result_record.status == STATUS_FAIL)) begin
       done_status = result_record.status;
     end
@@ -257,9 +281,11 @@ module lhs_sess_row
 
   always_comb begin
     end_now    = 1'b0;
+    end_lost   = 1'b0;
     end_status = STATUS_INVALID_STATE;
     if (active && !link_up) begin
       end_now    = 1'b1;
+      end_lost   = 1'b1;
       end_status = STATUS_ENGINE_RESET;
     end else if (up_done) begin
       end_now    = 1'b1;
@@ -281,6 +307,62 @@ module lhs_sess_row
 
   assign go_ending = !end_now && abort_cause && start_done;
 
+  // A memory session whose link falls while results are still to come
+  assign rec_link_lost = (state_q == ROW_RECORD) && memory && !rec_results_done && link_up_q
+                      && !link_up;
+
+  // ===========================================================================
+  // Credits, records and result slot
+  // ===========================================================================
+
+  logic                   rec_accepted;
+  logic [MEM_COUNT_W-1:0] expect_count;
+
+  lhs_sess_cred u_cred (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    ((state_q == ROW_IDLE) && admit_i),
+    .drop_i     (end_now),
+    .seed_i     (up_seed_cred),
+    .exp_i      (up_exp_cred),
+    .count_i    (up_msg.payload[15:0]),
+    .seed_take_i(seed_take_i),
+    .exp_take_i (exp_take_i),
+    .seed_cred_o(seed_cred_o),
+    .exp_cred_o (exp_cred_o)
+  );
+
+  // DONE and ABORTED of a memory session give the number of its results.
+  // A session that ends before START has none.
+  assign expect_count = (up_done || up_aborted) ? up_msg.payload[MEM_RESULTS_LSB+:MEM_COUNT_W] : '0;
+
+  lhs_sess_rec u_rec (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        ((state_q == ROW_IDLE) && admit_i),
+    .kind_i         (cmd_q.kind),
+    .tag_i          (tag_q),
+    .status_i       (status_q),
+    .record_i       (state_q == ROW_RECORD),
+    .link_up_i      (link_up),
+    .result_i       (up_result),
+    .mem_result_i   (up_mem_result),
+    .repair_i       (up_repair),
+    .payload_i      (up_msg.payload),
+    .expect_i       (end_now && memory && !end_lost),
+    .expect_count_i (expect_count),
+    .lost_i         ((end_lost && memory) || rec_link_lost),
+    .result_cnt_o   (result_cnt),
+    .results_done_o (rec_results_done),
+    .rec_pend_o     (rec_pend_o),
+    .rec_o          (rec_o),
+    .rec_load_i     (rec_load_i),
+    .rec_accept_i   (rec_accept_i),
+    .accepted_o     (rec_accepted),
+    .mem_cred_pend_o(mem_cred_pend),
+    .mem_cred_wr_i  (mem_cred_wr)
+  );
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -294,30 +376,6 @@ module lhs_sess_row
                      && start_done;
 
   assign data_wr = data_valid_i && streaming && (data_msg_i.tag == tag_q);
-
-  // Credits are registered before they are added, because the message comes
-  // straight from the far side's FIFO storage, whose path is held to one
-  // engine period. A session end in the same cycle drops them.
-  logic [15:0] cred_pay_q;
-  logic        seed_pend_q;
-  logic        exp_pend_q;
-  logic [15:0] seed_cred_sum;
-  logic [15:0] exp_cred_sum;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cred_pay_q  <= '0;
-      seed_pend_q <= 1'b0;
-      exp_pend_q  <= 1'b0;
-    end else begin
-      cred_pay_q  <= up_msg.payload[15:0];
-      seed_pend_q <= up_seed_cred && !end_now;
-      exp_pend_q  <= up_exp_cred && !end_now;
-    end
-  end
-
-  assign seed_cred_sum = seed_cred_q + cred_pay_q;
-  assign exp_cred_sum  = exp_cred_q + cred_pay_q;
 
   always_comb begin
     state_d        = state_q;
@@ -337,25 +395,11 @@ module lhs_sess_row
     held_d         = held_q;
     known_d        = known_q;
     iso_d          = iso_q;
-    cfg_cnt_d      = cfg_cnt_q + 3'((cfg_valid_i && cfg_ready_o) ? 1 : 0);
+    cfg_done_d     = cfg_done_q || (cfg_valid_i && cfg_ready_o && cfg_last_i);
     mask_cnt_d     = mask_cnt_q + 9'((data_wr && link_room && data_msg_i.kind == DN_MASK) ? 1 : 0);
     mask_beats_d   = mask_beats_q;
-    result_d       = result_q;
-    result_cnt_d   = result_cnt_q;
     status_d       = status_q;
-    rec_loaded_d   = rec_loaded_q || rec_load_i;
-    rec_accepted_d = rec_accepted_q || rec_accept_i;
     stop_pend_d    = stop_pend_q && !stop_take_i;
-    seed_cred_d    = seed_take_i ? 16'd0 : seed_cred_q;
-    exp_cred_d     = exp_take_i ? 16'd0 : exp_cred_q;
-
-    // A take clears the count, and a registered credit is added after it
-    if (seed_pend_q) begin
-      seed_cred_d = seed_take_i ? cred_pay_q : seed_cred_sum;
-    end
-    if (exp_pend_q) begin
-      exp_cred_d = exp_take_i ? cred_pay_q : exp_cred_sum;
-    end
 
     // Partition state from the engine, whatever the tag
     if (up_iso) begin
@@ -388,16 +432,6 @@ module lhs_sess_row
       paused_d = 1'b1;
     end
 
-    // A fifth RESULT word leaves the count above four, so DONE reports it.
-    if (up_result) begin
-      if (result_cnt_q < 3'(RESULT_WORDS)) begin
-        result_d[result_cnt_q[1:0]] = up_msg.payload;
-      end
-      if (result_cnt_q <= 3'(RESULT_WORDS)) begin
-        result_cnt_d = result_cnt_q + 3'd1;
-      end
-    end
-
     // Software release of a held partition
     if (sw_release_i && held_q && !active && link_up) begin
       release_pend_d = 1'b1;
@@ -418,15 +452,9 @@ module lhs_sess_row
           rate_pend_d    = 1'b0;
           paused_d       = 1'b0;
           div_d          = DIV_W'(DIV_MAX);
-          cfg_cnt_d      = '0;
+          cfg_done_d     = 1'b0;
           mask_cnt_d     = '0;
           mask_beats_d   = '0;
-          result_d       = '0;
-          result_cnt_d   = '0;
-          rec_loaded_d   = 1'b0;
-          rec_accepted_d = 1'b0;
-          seed_cred_d    = '0;
-          exp_cred_d     = '0;
         end
       end
 
@@ -448,8 +476,11 @@ module lhs_sess_row
       end
 
       ROW_RECORD: begin
-        if (rec_accepted_q && reads_idle_i && !stop_pend_q && !slot_owned_i) begin
+        if (rec_accepted && reads_idle_i && !stop_pend_q && !slot_owned_i && !mem_cred_pend) begin
           state_d = ROW_IDLE;
+        end
+        if (rec_link_lost) begin
+          status_d = STATUS_ENGINE_RESET;
         end
       end
 
@@ -471,11 +502,6 @@ module lhs_sess_row
       abort_pend_d = 1'b0;
       rate_pend_d  = 1'b0;
       stop_pend_d  = 1'b1;
-      seed_cred_d  = '0;
-      exp_cred_d   = '0;
-      if (!up_done) begin
-        result_d = '0;
-      end
     end
 
     // Nothing is sent on a link that is down.
@@ -487,25 +513,6 @@ module lhs_sess_row
       abort_pend_d   = 1'b0;
     end
   end
-
-  // The row fills the tag and partition of a record itself, and the
-  // reserved fields are 0, so only the other fields of the engine's result
-  // words are kept.
-  localparam lhs_record_t RESULT_KEEP = '{
-      signature: '1,
-      flush_chain: '1,
-      windows: '1,
-      fail_window: '1,
-      stalls: '1,
-      throttles: '1,
-      cycles: '1,
-      patterns: '1,
-      flush_run: 1'b1,
-      flush_pass: 1'b1,
-      pass: 1'b1,
-      status: status_e'('1),
-      default: '0
-  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -526,17 +533,11 @@ module lhs_sess_row
       held_q         <= 1'b0;
       known_q        <= 1'b0;
       iso_q          <= ISO_IDLE;
-      cfg_cnt_q      <= '0;
+      cfg_done_q     <= 1'b0;
       mask_cnt_q     <= '0;
       mask_beats_q   <= '0;
-      result_q       <= '0;
-      result_cnt_q   <= '0;
       status_q       <= STATUS_PASS;
-      rec_loaded_q   <= 1'b0;
-      rec_accepted_q <= 1'b0;
       stop_pend_q    <= 1'b0;
-      seed_cred_q    <= '0;
-      exp_cred_q     <= '0;
       link_up_q      <= 1'b0;
     end else begin
       state_q        <= state_d;
@@ -556,17 +557,11 @@ module lhs_sess_row
       held_q         <= held_d;
       known_q        <= known_d;
       iso_q          <= iso_d;
-      cfg_cnt_q      <= cfg_cnt_d;
+      cfg_done_q     <= cfg_done_d;
       mask_cnt_q     <= mask_cnt_d;
       mask_beats_q   <= mask_beats_d;
-      result_q       <= result_d & RESULT_KEEP;
-      result_cnt_q   <= result_cnt_d;
       status_q       <= status_d;
-      rec_loaded_q   <= rec_loaded_d;
-      rec_accepted_q <= rec_accepted_d;
       stop_pend_q    <= stop_pend_d;
-      seed_cred_q    <= seed_cred_d;
-      exp_cred_q     <= exp_cred_d;
       link_up_q      <= link_up;
     end
   end
@@ -600,7 +595,7 @@ module lhs_sess_row
       end_o             <= end_now;
       ev_bad_desc_o     <= end_now && (end_status == STATUS_BAD_DESCRIPTOR);
       ev_axi_err_o      <= end_now && (end_status == STATUS_AXI_ERROR);
-      ev_engine_reset_o <= end_now && (end_status == STATUS_ENGINE_RESET);
+      ev_engine_reset_o <= (end_now && (end_status == STATUS_ENGINE_RESET)) || rec_link_lost;
       ev_link_down_o    <= link_up_q && !link_up;
       ev_timeout_o      <= end_now && (end_status == STATUS_QUIESCE_TIMEOUT);
       ev_invalid_o      <= end_now && (end_status == STATUS_INVALID_STATE);
@@ -618,6 +613,7 @@ module lhs_sess_row
   assign fetch_req_o  = (state_q == ROW_ADMITTED) && !fetch_issued_q && !bad_addr_q;
   assign fetch_addr_o = cmd_q.desc_addr;
   assign mode_o       = cmd_q.mode;
+  assign kind_o       = cmd_q.kind;
   assign tag_o        = tag_q;
   // A check that ends in the cycle of an abort or a link fall starts nothing.
   assign admitted_o   = (state_q == ROW_ADMITTED) && link_up && !abort_cause;
@@ -627,22 +623,11 @@ module lhs_sess_row
   // Words of other sessions and words after the end are taken and dropped.
   assign data_room_o  = streaming ? link_room : !((state_q == ROW_STARTING) && !cfg_complete);
 
-  assign seed_cred_o  = seed_cred_q;
-  assign exp_cred_o   = exp_cred_q;
   assign stop_pend_o  = stop_pend_q;
 
   // ===========================================================================
-  // Record and readback
+  // Readback
   // ===========================================================================
-
-  always_comb begin
-    rec_o        = (status_q == STATUS_PASS || status_q == STATUS_FAIL) ? result_record : '0;
-    rec_o.status = status_q;
-    rec_o.tag    = tag_q;
-    rec_o.part   = PART_W'(PART);
-  end
-
-  assign rec_pend_o = (state_q == ROW_RECORD) && !rec_loaded_q;
 
   always_comb begin
     part_status_o         = '0;
@@ -653,6 +638,7 @@ module lhs_sess_row
     part_status_o.iso     = iso_q;
     part_status_o.held    = held_q;
     part_status_o.row     = state_q;
+    part_status_o.kind    = cmd_q.kind;
   end
 
   // ===========================================================================
@@ -661,17 +647,17 @@ module lhs_sess_row
 
   `LHS_ASSERT(a_admit_idle, admit_i |-> (state_q == ROW_IDLE), clk_i, rst_ni)
   `LHS_ASSERT(a_rate_ready, rate_req_i |-> rate_ready_o, clk_i, rst_ni)
-  `LHS_ASSERT(a_start_after_cfg_mask, start_wr |-> (cfg_complete && mask_cnt_q == mask_beats_q),
-              clk_i, rst_ni)
+  `LHS_ASSERT(a_start_after_cfg_mask,
+              start_wr |-> (cfg_complete && (memory || mask_cnt_q == mask_beats_q)), clk_i, rst_ni)
   `LHS_ASSERT(a_start_once, start_wr |-> !start_sent_q, clk_i, rst_ni)
-  `LHS_ASSERT(a_cfg_bound, cfg_cnt_q <= 3'(CONFIG_WORDS), clk_i, rst_ni)
+  `LHS_ASSERT(a_cfg_in_starting, cfg_last_i && cfg_valid_i |-> (state_q == ROW_STARTING), clk_i,
+              rst_ni)
   `LHS_ASSERT(a_mask_bound,
               mask_cnt_q <= mask_beats_q || state_q == ROW_IDLE || state_q == ROW_ADMITTED, clk_i,
               rst_ni)
   `LHS_ASSERT(a_end_from_active, end_now |-> active, clk_i, rst_ni)
   `LHS_ASSERT(a_idle_quiet, (state_q == ROW_IDLE) |-> !(start_req_q || abort_pend_q || rate_pend_q),
               clk_i, rst_ni)
-  `LHS_ASSERT(a_record_stable, (rec_loaded_q && !rec_accepted_q) |-> $stable(rec_o), clk_i, rst_ni)
   `LHS_ASSERT(a_idle_needs_reads, (state_q == ROW_RECORD && state_d == ROW_IDLE) |-> reads_idle_i,
               clk_i, rst_ni)
 

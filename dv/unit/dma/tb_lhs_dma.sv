@@ -77,12 +77,16 @@ module tb_lhs_dma;
   logic                       desc_req = 1'b0;
   logic [PART_W-1:0]          desc_req_part = '0;
   logic [AXI_ADDR_W-1:0]      desc_req_addr = '0;
+  logic [DESC_IDX_W-1:0]      desc_req_len = DESC_IDX_W'(DESC_WORDS);
+  logic [DESC_IDX_W-1:0]      desc_req_first = '0;
+  logic                       desc_req_hold = 1'b0;
   logic                       desc_req_ready;
   logic                       desc_valid;
   logic [PART_W-1:0]          desc_part;
   logic [63:0]                desc_word;
-  logic [2:0]                 desc_index;
+  logic [DESC_IDX_W-1:0]      desc_index;
   logic                       desc_err;
+  logic [NUM_PART-1:0]        desc_room = '0;
 
   logic                       stream_start = 1'b0;
   logic [PART_W-1:0]          stream_part = '0;
@@ -157,12 +161,16 @@ module tb_lhs_dma;
     .desc_req_i          (desc_req),
     .desc_req_part_i     (desc_req_part),
     .desc_req_addr_i     (desc_req_addr),
+    .desc_req_len_i      (desc_req_len),
+    .desc_req_first_i    (desc_req_first),
+    .desc_req_hold_i     (desc_req_hold),
     .desc_req_ready_o    (desc_req_ready),
     .desc_valid_o        (desc_valid),
     .desc_part_o         (desc_part),
     .desc_word_o         (desc_word),
     .desc_index_o        (desc_index),
     .desc_err_o          (desc_err),
+    .desc_room_i         (desc_room),
     .stream_start_i      (stream_start),
     .stream_part_i       (stream_part),
     .stream_tag_i        (stream_tag),
@@ -304,6 +312,14 @@ module tb_lhs_dma;
     bit          err_seen;
     bit          desc_failed;
     bit          stopped;
+
+    // Memory descriptor: memories, words read in all (the first read is
+    // eight words), and the state of the request for the rest: 0 none, 1 to
+    // send, 2 on the request port, 3 taken
+    bit          memory;
+    int unsigned mcount;
+    int unsigned total;
+    int unsigned more_state;
     longint      stop_cycle;
     longint      deadline;
     longint      stop_at;
@@ -397,6 +413,7 @@ module tb_lhs_dma;
     current[p] = new(p, started[p], rng, rng.chance(error_pct));
     order_shape(p);
     forward_shape(p);
+    mdesc_shape(p);
     started[p]++;
     if (current[p].err_kind != 0) begin
       logic [31:0] addr;
@@ -414,19 +431,50 @@ module tb_lhs_dma;
     session_c s;
     logic [63:0] expect_word;
     bit          expect_err;
+    bit          after_err;
     s = current[desc_part];
-    if ((s == null) || (state[desc_part] != P_DESC_WAIT)) begin
-      fail($sformatf("descriptor word for partition %0d not waiting", desc_part));
+    // A descriptor word picked in the cycle of the stop is given in the next
+    if ((s == null) || !((state[desc_part] == P_DESC_WAIT) ||
+                         (s.memory && s.stopped && (cycle <= s.stop_cycle + 1)))) begin
+      fail($sformatf("descriptor word for partition %0d not waiting (state %0d%s)", desc_part,
+                     state[desc_part], (s == null) ? "" :
+                     $sformatf(", memory %0d, word %0d of %0d, stop at %0d, cycle %0d", s.memory,
+                               s.desc_got, s.total, s.stop_cycle, cycle)));
       return;
     end
-    expect_err  = (s.err_kind == 1) && (s.desc_got >= s.err_index);
+    // A held word is given only after a cycle in which the partition had room
+    if (s.memory && !desc_room_prev[desc_part]) begin
+      fail($sformatf("part %0d memory descriptor word %0d given without room", desc_part, s.desc_got));
+    end
+    after_err   = s.memory && (s.err_kind == 1) && (s.desc_got > s.err_index);
+    expect_err  = (s.err_kind == 1) && (s.memory ? (s.desc_got == s.err_index) : (s.desc_got >= s.err_index));
     expect_word = expect_err ? 64'd0 : pattern(s.desc_addr + 32'(s.desc_got * 8));
     checks++;
-    if ((desc_index != 3'(s.desc_got)) || (desc_word != expect_word) || (desc_err != expect_err)) begin
+    if (!after_err && ((desc_index != DESC_IDX_W'(s.desc_got)) || (desc_word != expect_word) ||
+                       (desc_err != expect_err))) begin
       fail($sformatf("part %0d descriptor beat %0d: index %0d word %h err %0d, expected %h err %0d",
                      desc_part, s.desc_got, desc_index, desc_word, desc_err, expect_word, expect_err));
     end
     s.desc_got++;
+    if (s.memory) begin
+      mdesc_words++;
+      if (state[desc_part] != P_DESC_WAIT) begin
+        // A word given in the cycle of the stop
+      end else if (desc_err) begin
+        desc_errors_seen++;
+        s.desc_failed = 1'b1;
+        state[desc_part] = P_STOP;
+      end else begin
+        if ((s.desc_got == 1) && (s.mcount > 2)) begin
+          s.more_state = 1;
+        end
+        if (s.desc_got == s.total) begin
+          mdesc_done++;
+          state[desc_part] = P_STOP;
+        end
+      end
+      return;
+    end
     if (s.desc_got == DESC_WORDS) begin
       if (s.err_kind == 1) begin
         desc_errors_seen++;
@@ -580,6 +628,13 @@ module tb_lhs_dma;
               state[p] = P_DONE;
             end
           end
+          P_DESC_WAIT: begin
+            if (current[p].memory && (cycle > current[p].deadline)) begin
+              fail($sformatf("part %0d memory descriptor stalled after %0d of %0d words", p,
+                             current[p].desc_got, current[p].total));
+              state[p] = P_STOP;
+            end
+          end
           P_RUN: begin
             session_c s;
             s = current[p];
@@ -610,17 +665,37 @@ module tb_lhs_dma;
         endcase
       end
 
-      // One descriptor request, start, stop and credit return per cycle
+      // One descriptor request, start, stop and credit return per cycle. The
+      // rest of a memory descriptor is asked for once its word 0 has come.
+      if (desc_req && desc_req_ready && (more_driving >= 0)) begin
+        current[more_driving].more_state = 3;
+        more_driving = -1;
+      end
       if (!desc_req || desc_req_ready) begin
         for (int k = 0; k < NUM_PART; k++) begin
           int p;
           p = (k + rotate) % NUM_PART;
           if (state[p] == P_DESC_REQ) begin
             // Low address bits below the 64-byte alignment must be ignored
-            desc_req      <= 1'b1;
-            desc_req_part <= PART_W'(p);
-            desc_req_addr <= current[p].desc_addr | (rng.chance(20) ? 32'(rng.range(1, 63)) : 32'd0);
-            state[p]      = P_DESC_WAIT;
+            desc_req       <= 1'b1;
+            desc_req_part  <= PART_W'(p);
+            desc_req_addr  <= current[p].desc_addr | (rng.chance(20) ? 32'(rng.range(1, 63)) : 32'd0);
+            desc_req_len   <= DESC_IDX_W'(DESC_WORDS);
+            desc_req_first <= '0;
+            desc_req_hold  <= current[p].memory;
+            state[p]       = P_DESC_WAIT;
+            current[p].deadline = cycle + 100000;
+            break;
+          end
+          if ((current[p] != null) && (state[p] == P_DESC_WAIT) && (current[p].more_state == 1)) begin
+            desc_req       <= 1'b1;
+            desc_req_part  <= PART_W'(p);
+            desc_req_addr  <= current[p].desc_addr + 32'd64;
+            desc_req_len   <= DESC_IDX_W'(current[p].total - DESC_WORDS);
+            desc_req_first <= DESC_IDX_W'(DESC_WORDS);
+            desc_req_hold  <= 1'b1;
+            current[p].more_state = 2;
+            more_driving = p;
             break;
           end
         end
@@ -647,7 +722,10 @@ module tb_lhs_dma;
       for (int k = 0; k < NUM_PART; k++) begin
         int p;
         p = (k + rotate) % NUM_PART;
-        if (state[p] == P_STOP) begin
+        if ((state[p] == P_STOP) && (current[p].more_state == 1)) begin
+          current[p].more_state = 0;
+        end
+        if ((state[p] == P_STOP) && (current[p].more_state != 2)) begin
           stream_stop         <= 1'b1;
           stream_stop_part    <= PART_W'(p);
           current[p].stopped   = 1'b1;
@@ -678,6 +756,14 @@ module tb_lhs_dma;
             credit_count <= 16'(count);
             break;
           end
+        end
+      end
+
+      // Room for held descriptor words
+      desc_room_prev = desc_room;
+      if (mdesc_test) begin
+        for (int p = 0; p < NUM_PART; p++) begin
+          desc_room[p] <= rng.chance(desc_room_pct);
         end
       end
 
@@ -725,7 +811,9 @@ module tb_lhs_dma;
   // empty AR register, but from cycle A + 2 on the next new read address
   // must be its own.
   typedef struct {
+    int unsigned part;
     logic [31:0] addr;
+    int unsigned words;
     longint      taken;
   } desc_pending_t;
 
@@ -738,9 +826,16 @@ module tb_lhs_dma;
       desc_pending.delete();
       ar_held <= 1'b0;
     end else begin
+      // A request of more words than one read is followed by its other
+      // reads, in address order, before any stream read
       if (arvalid && !ar_held) begin
-        if ((desc_pending.size() != 0) && (araddr == {desc_pending[0].addr[31:6], 6'd0})) begin
-          void'(desc_pending.pop_front());
+        if ((desc_pending.size() != 0) && (araddr == desc_pending[0].addr)) begin
+          if (desc_pending[0].words > int'(arlen) + 1) begin
+            desc_pending[0].words -= int'(arlen) + 1;
+            desc_pending[0].addr  += 32'((int'(arlen) + 1) * 8);
+          end else begin
+            void'(desc_pending.pop_front());
+          end
         end else if ((desc_pending.size() != 0) && (cycle >= desc_pending[0].taken + 2)) begin
           fail($sformatf("stream read %h issued ahead of the descriptor at %h", araddr,
                          desc_pending[0].addr));
@@ -750,9 +845,19 @@ module tb_lhs_dma;
       end
       if (desc_req && desc_req_ready) begin
         desc_pending_t d;
-        d.addr  = desc_req_addr;
+        d.part  = int'(desc_req_part);
+        d.addr  = {desc_req_addr[31:6], 6'd0};
+        d.words = int'(desc_req_len);
         d.taken = cycle;
         desc_pending.push_back(d);
+      end
+      // A stop cancels the reads of a descriptor not yet issued
+      if (stream_stop) begin
+        for (int i = desc_pending.size() - 1; i >= 0; i--) begin
+          if (desc_pending[i].part == int'(stream_stop_part)) begin
+            desc_pending.delete(i);
+          end
+        end
       end
       ar_held <= arvalid && !arready;
     end
@@ -825,6 +930,7 @@ module tb_lhs_dma;
 
   `include "tb_lhs_dma_order.svh"
   `include "tb_lhs_dma_forward.svh"
+  `include "tb_lhs_dma_mdesc.svh"
 
   // ===========================================================================
   // Sequence
@@ -904,6 +1010,12 @@ module tb_lhs_dma;
         sessions           = 1;
         u_mem.r_valid_pct  = 100;
         forward_test       = 1'b1;
+      end
+      "mdesc": begin
+        mdesc_test = 1'b1;
+        error_pct  = 10;
+        stop_pct   = 10;
+        sessions   = 3;
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
@@ -990,6 +1102,7 @@ module tb_lhs_dma;
 
     order_finish();
     forward_finish();
+    mdesc_finish();
     $display("R channel busy %0d of %0d cycles with four or more sessions streaming", busy_beats, busy_cycles);
     $display("%s: %0d sessions, %0d words checked, %0d writes, most reads %0d, read errors %0d, desc errors %0d, write errors %0d, early stops %0d",
              test_name, sessions_done, checks, writes_checked, u_mem.most_reads, read_errors_seen,

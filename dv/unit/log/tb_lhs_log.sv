@@ -29,6 +29,7 @@ module tb_lhs_log;
   int unsigned sw_pct;
   int unsigned sw_pause_pct;
   int unsigned rec_pct;
+  int unsigned mem_pct;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -80,6 +81,7 @@ module tb_lhs_log;
 
   logic                       rec_valid = 1'b0;
   lhs_record_t                rec = '0;
+  logic                       rec_memory = 1'b0;
   logic                       rec_ready;
   logic                       wr_req_valid;
   logic [AXI_ADDR_W-1:0]      wr_req_addr;
@@ -92,6 +94,7 @@ module tb_lhs_log;
   logic                       ras_valid;
   logic                       ras_ready = 1'b0;
   lhs_ras_t                   ras_data;
+  logic                       record_written;
   logic                       session_done;
   logic                       session_fail;
   logic                       record_lost;
@@ -100,7 +103,7 @@ module tb_lhs_log;
   logic                       desc_valid;
   logic [PART_W-1:0]          desc_part;
   logic [63:0]                desc_word;
-  logic [2:0]                 desc_index;
+  logic [DESC_IDX_W-1:0]      desc_index;
   logic                       desc_err;
   logic                       data_valid;
   logic [PART_W-1:0]          data_part;
@@ -115,6 +118,7 @@ module tb_lhs_log;
     .rst_ni          (rst_n),
     .rec_valid_i     (rec_valid),
     .rec_i           (rec),
+    .rec_memory_i    (rec_memory),
     .rec_ready_o     (rec_ready),
     .wr_req_valid_o  (wr_req_valid),
     .wr_req_addr_o   (wr_req_addr),
@@ -127,6 +131,7 @@ module tb_lhs_log;
     .ras_valid_o     (ras_valid),
     .ras_ready_i     (ras_ready),
     .ras_data_o      (ras_data),
+    .record_written_o(record_written),
     .session_done_o  (session_done),
     .session_fail_o  (session_fail),
     .record_lost_o   (record_lost)
@@ -172,12 +177,16 @@ module tb_lhs_log;
     .desc_req_i          (1'b0),
     .desc_req_part_i     ('0),
     .desc_req_addr_i     ('0),
+    .desc_req_len_i      ('0),
+    .desc_req_first_i    ('0),
+    .desc_req_hold_i     (1'b0),
     .desc_req_ready_o    (desc_req_ready),
     .desc_valid_o        (desc_valid),
     .desc_part_o         (desc_part),
     .desc_word_o         (desc_word),
     .desc_index_o        (desc_index),
     .desc_err_o          (desc_err),
+    .desc_room_i         ('0),
     .stream_start_i      (1'b0),
     .stream_part_i       ('0),
     .stream_tag_i        ('0),
@@ -255,7 +264,7 @@ module tb_lhs_log;
   // asserted at the same edge, as at time zero, has acted
   always @(posedge clk) begin
     #0.01;
-    if (!rst_n && (ras_valid || awvalid || wvalid || session_done || session_fail ||
+    if (!rst_n && (ras_valid || awvalid || wvalid || record_written || session_done || session_fail ||
                    record_lost)) begin
       fail("an output is active during reset");
     end
@@ -288,6 +297,7 @@ module tb_lhs_log;
 
   typedef struct {
     lhs_record_t rec;
+    bit          memory;
     int unsigned slot;
     bit          lost;
   } ring_entry_t;
@@ -301,6 +311,9 @@ module tb_lhs_log;
   int unsigned records_read;
   int unsigned records_lost;
   int unsigned fails_expected;
+  int unsigned sessions_expected;
+  int unsigned memory_sent;
+  int unsigned written_seen;
   int unsigned done_seen;
   int unsigned fail_seen;
   int unsigned lost_seen;
@@ -335,6 +348,32 @@ module tb_lhs_log;
     return r;
   endfunction
 
+  // A memory record, or a memory session's record, as the session table
+  // lays it out: KIND set in both. A memory record's bits 11:8 are reserved
+  // and 0, which a session record would read as PASS.
+  function automatic lhs_record_t random_memory_record(input int unsigned serial, input bit session);
+    lhs_mem_record_t      m;
+    lhs_mem_sess_record_t t;
+    if (session) begin
+      t = {rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(),
+           rng.next()};
+      t.part   = PART_W'(rng.range(0, NUM_PART - 1));
+      t.kind   = KIND_MEMORY;
+      t.tag    = 4'(rng.next());
+      t.status = rng.chance(pass_pct) ? STATUS_PASS : status_e'(rng.range(1, 8));
+      t.cycles = 32'(serial);
+      return lhs_record_t'(t);
+    end
+    m = {rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(), rng.next(),
+         rng.next()};
+    m.reserved0c = '0;
+    m.part       = PART_W'(rng.range(0, NUM_PART - 1));
+    m.kind       = KIND_MEMORY;
+    m.tag        = 4'(rng.next());
+    m.fail_count = 16'(serial);
+    return lhs_record_t'(m);
+  endfunction
+
   function automatic void reset_model();
     accepted.delete();
     ras_expected.delete();
@@ -348,12 +387,14 @@ module tb_lhs_log;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      // A memory record raises no report and no session event
       if (rec_valid && rec_ready) begin
         ring_entry_t e;
         lhs_ras_t    report;
-        e.rec  = rec;
-        e.slot = next_slot;
-        e.lost = slot_is_bad(next_slot);
+        e.rec    = rec;
+        e.memory = rec_memory;
+        e.slot   = next_slot;
+        e.lost   = slot_is_bad(next_slot);
         accepted.push_back(e);
         next_slot = (next_slot + 1 == ring_size) ? 0 : next_slot + 1;
         report            = '0;
@@ -361,17 +402,24 @@ module tb_lhs_log;
         report.tag        = rec.tag;
         report.status     = rec.status;
         report.info       = 12'(e.slot);
-        if (rec.status != STATUS_PASS) begin
+        if (!rec_memory && (rec.status != STATUS_PASS)) begin
           report.severity   = expected_severity(rec.status);
           report.event_code = RAS_SESSION;
           ras_expected.push_back(report);
           fails_expected++;
         end
-        if (e.lost) begin
+        if (!rec_memory && e.lost) begin
           report.severity   = SEV_ERROR;
           report.event_code = RAS_RECORD_LOST;
           ras_expected.push_back(report);
+        end
+        if (e.lost) begin
           records_lost++;
+        end
+        if (rec_memory) begin
+          memory_sent++;
+        end else begin
+          sessions_expected++;
         end
         records_sent++;
         rec_valid <= 1'b0;
@@ -382,7 +430,15 @@ module tb_lhs_log;
       if ((!rec_valid || rec_ready) && (records_sent + (rec_valid ? 1 : 0) < records_total) &&
           rng.chance(rec_pct)) begin
         rec_valid <= 1'b1;
-        rec       <= random_record(records_sent + (rec_valid ? 1 : 0));
+        if ((mem_pct != 0) && rng.chance(mem_pct)) begin
+          // Memory records, then now and then the session record behind them
+          automatic bit session = rng.chance(25);
+          rec        <= random_memory_record(records_sent + (rec_valid ? 1 : 0), session);
+          rec_memory <= !session;
+        end else begin
+          rec        <= random_record(records_sent + (rec_valid ? 1 : 0));
+          rec_memory <= 1'b0;
+        end
       end
     end
   end
@@ -453,11 +509,15 @@ module tb_lhs_log;
       if (ras_valid && !ras_ready) begin
         ras_stall_cycles++;
       end
-      done_seen += session_done ? 1 : 0;
-      fail_seen += session_fail ? 1 : 0;
-      lost_seen += record_lost ? 1 : 0;
-      if (record_lost && !session_done) begin
-        fail("record_lost without session_done");
+      written_seen += record_written ? 1 : 0;
+      done_seen    += session_done ? 1 : 0;
+      fail_seen    += session_fail ? 1 : 0;
+      lost_seen    += record_lost ? 1 : 0;
+      if ((record_lost || session_done) && !record_written) begin
+        fail("record_lost or session_done without record_written");
+      end
+      if (session_fail && !session_done) begin
+        fail("session_fail without session_done");
       end
       if (rng.chance(2)) begin
         ras_ready_pct = rng.chance(30) ? 0 : rng.range(5, 100);
@@ -499,6 +559,7 @@ module tb_lhs_log;
     sw_pct        = 40;
     sw_pause_pct  = 0;
     rec_pct       = 30;
+    mem_pct       = 0;
     case (test_name)
       "basic": ;
       "full": begin
@@ -512,11 +573,17 @@ module tb_lhs_log;
         rec_pct  = 60;
       end
       "reset": ;
+      "memory": begin
+        pass_pct = 40;
+        rec_pct  = 60;
+        mem_pct  = 70;
+        sw_pct   = 20;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     start_ring(test_name == "full" ? rng.range(2, 5) : rng.range(2, 12));
-    if (test_name == "error") begin
+    if ((test_name == "error") || (test_name == "memory")) begin
       error_slots.push_back(rng.range(0, ring_size - 1));
       error_slots.push_back(rng.range(0, ring_size - 1));
       foreach (error_slots[i]) begin
@@ -593,9 +660,11 @@ module tb_lhs_log;
       fail($sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
     end
     if (test_name != "reset") begin
-      if ((done_seen != records_total) || (fail_seen != fails_expected) || (lost_seen != records_lost)) begin
-        fail($sformatf("events: done %0d/%0d fail %0d/%0d lost %0d/%0d", done_seen, records_total,
-                       fail_seen, fails_expected, lost_seen, records_lost));
+      if ((written_seen != records_total) || (done_seen != sessions_expected) ||
+          (fail_seen != fails_expected) || (lost_seen != records_lost)) begin
+        fail($sformatf("events: written %0d/%0d done %0d/%0d fail %0d/%0d lost %0d/%0d", written_seen,
+                       records_total, done_seen, sessions_expected, fail_seen, fails_expected,
+                       lost_seen, records_lost));
       end
       if (int'(ring_head) != int'(cfg.ring_tail)) begin
         fail($sformatf("head %0d, tail %0d after draining", ring_head, cfg.ring_tail));
@@ -604,15 +673,19 @@ module tb_lhs_log;
     if ((test_name == "full") && ((full_cycles < 1000) || (sw_paused == 0))) begin
       fail($sformatf("ring was never held full (%0d cycles)", full_cycles));
     end
-    if ((test_name == "error") && (records_lost == 0)) begin
+    if (((test_name == "error") || (test_name == "memory")) && (records_lost == 0)) begin
       fail("no record was lost");
+    end
+    if ((test_name == "memory") && ((memory_sent < 50) || (sessions_expected < 50))) begin
+      fail($sformatf("%0d memory records and %0d session records", memory_sent, sessions_expected));
     end
     if (ras_stall_cycles < 100) begin
       fail("RAS back-pressure never held a report");
     end
 
-    $display("%s: ring %0d, %0d records, %0d lost, %0d reports, %0d held cycles, %0d RAS stall cycles",
-             test_name, ring_size, records_read, records_lost, ras_seen, full_cycles, ras_stall_cycles);
+    $display("%s: ring %0d, %0d records (%0d memory), %0d lost, %0d reports, %0d held cycles, %0d RAS stall cycles",
+             test_name, ring_size, records_read, memory_sent, records_lost, ras_seen, full_cycles,
+             ras_stall_cycles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

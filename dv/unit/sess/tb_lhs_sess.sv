@@ -18,6 +18,7 @@
 
 module tb_lhs_sess;
   import lhs_pkg::*;
+  import lhs_dma_pkg::DESC_IDX_W;
 
   // ===========================================================================
   // Clocks and resets
@@ -93,12 +94,16 @@ module tb_lhs_sess;
   logic                            desc_req_o;
   logic             [PART_W-1:0]   desc_req_part_o;
   logic             [AXI_ADDR_W-1:0] desc_req_addr_o;
+  logic             [DESC_IDX_W-1:0] desc_req_len_o;
+  logic             [DESC_IDX_W-1:0] desc_req_first_o;
+  logic                            desc_req_hold_o;
   logic                            desc_req_ready_i;
   logic                            desc_valid_i;
   logic             [PART_W-1:0]   desc_part_i;
   logic             [63:0]         desc_word_i;
-  logic             [2:0]          desc_index_i;
+  logic             [DESC_IDX_W-1:0] desc_index_i;
   logic                            desc_err_i;
+  logic             [NUM_PART-1:0] desc_room_o;
   logic                            stream_start_o;
   logic             [PART_W-1:0]   stream_part_o;
   logic             [TAG_W-1:0]    stream_tag_o;
@@ -124,6 +129,7 @@ module tb_lhs_sess;
   logic             [PART_W-1:0]   stream_stop_part_o;
   logic                            rec_valid_o;
   lhs_record_t                     rec_o;
+  logic                            rec_memory_o;
   logic                            rec_ready_i;
 
   lhs_sess u_dut (
@@ -157,12 +163,16 @@ module tb_lhs_sess;
     .desc_req_o          (desc_req_o),
     .desc_req_part_o     (desc_req_part_o),
     .desc_req_addr_o     (desc_req_addr_o),
+    .desc_req_len_o      (desc_req_len_o),
+    .desc_req_first_o    (desc_req_first_o),
+    .desc_req_hold_o     (desc_req_hold_o),
     .desc_req_ready_i    (desc_req_ready_i),
     .desc_valid_i        (desc_valid_i),
     .desc_part_i         (desc_part_i),
     .desc_word_i         (desc_word_i),
     .desc_index_i        (desc_index_i),
     .desc_err_i          (desc_err_i),
+    .desc_room_o         (desc_room_o),
     .stream_start_o      (stream_start_o),
     .stream_part_o       (stream_part_o),
     .stream_tag_o        (stream_tag_o),
@@ -188,6 +198,7 @@ module tb_lhs_sess;
     .stream_stop_part_o  (stream_stop_part_o),
     .rec_valid_o         (rec_valid_o),
     .rec_o               (rec_o),
+    .rec_memory_o        (rec_memory_o),
     .rec_ready_i         (rec_ready_i)
   );
 
@@ -260,6 +271,19 @@ module tb_lhs_sess;
     int                 throttle_pct;
     bit                 auto_credit;
 
+    // Memory session: results queued in memory order, credit, and every
+    // result and credit seen
+    bit                 memory;
+    bit                 mem_hold;
+    int                 mem_credit;
+    int                 mem_total;
+    int                 mem_sent;
+    int                 mem_creds;
+    int                 mem_stray_creds;
+    logic [255:0]       mem_pend[$];
+    logic [63:0]        mem_result_word;
+    lhs_msg_t           sent_log[$];
+
     function new(int p, virtual sess_eng_if v);
       part         = p;
       vif          = v;
@@ -274,6 +298,28 @@ module tb_lhs_sess;
       aborts_seen  = 0;
       throttle_pct = 0;
       auto_credit  = 1'b1;
+      memory       = 1'b0;
+      mem_hold     = 1'b0;
+      mem_credit   = 0;
+      mem_total    = 0;
+      mem_sent     = 0;
+      mem_creds    = 0;
+      mem_stray_creds = 0;
+    endfunction
+
+    // A memory result joins the queue as the engine finishes a memory
+    function void mem_queue(logic [255:0] result);
+      mem_pend.push_back(result);
+      mem_total++;
+    endfunction
+
+    // Testing ends: one RESULT word, then DONE with the result count
+    function void mem_finish(logic [63:0] word);
+      live            = 1'b0;
+      mem_result_word = word;
+      push(UP_RESULT, live_tag, word);
+      push(UP_DONE, live_tag, 64'(mem_total) << MEM_RESULTS_LSB);
+      outcome = OUT_DONE;
     endfunction
 
     function void push(up_kind_e kind, logic [TAG_W-1:0] tag, logic [63:0] payload);
@@ -282,6 +328,9 @@ module tb_lhs_sess;
       msg.tag     = tag;
       msg.payload = payload;
       up_q.push_back(msg);
+      if (kind == UP_REPAIR || kind == UP_MEM_RESULT) begin
+        sent_log.push_back(msg);
+      end
     endfunction
 
     function void send_iso(iso_state_e state);
@@ -327,8 +376,22 @@ module tb_lhs_sess;
           live     = 1'b1;
           live_tag = msg.tag;
           starts++;
+          memory     = msg.payload[7];
+          mem_credit = 1;
+          mem_total  = 0;
+          mem_sent   = 0;
+          mem_creds  = 0;
+          mem_pend.delete();
           send_iso(ISO_QUIESCE);
           iso_wait = 3;
+        end
+        DN_MEM_CRED: begin
+          if (memory && msg.tag == live_tag) begin
+            mem_credit += int'(msg.payload[7:0]);
+            mem_creds++;
+          end else begin
+            mem_stray_creds++;
+          end
         end
         DN_SET_RATE: begin
           rate           = rate_msg_t'(msg.payload);
@@ -343,7 +406,8 @@ module tb_lhs_sess;
             outcome  = OUT_ABORTED;
             iso_wait = -1;
             send_iso(ISO_HELD);
-            push(UP_ABORTED, live_tag, {59'd0, 1'b0, msg.payload[3:0]});
+            push(UP_ABORTED, live_tag, (memory ? (64'(mem_total) << MEM_RESULTS_LSB) : 64'd0)
+                                       | {59'd0, 1'b0, msg.payload[3:0]});
           end else begin
             push(UP_ABORTED, msg.tag, {59'd0, 1'b1, msg.payload[3:0]});
           end
@@ -379,6 +443,8 @@ module tb_lhs_sess;
             held    = 1'b1;
             outcome = OUT_LOST;
           end
+          mem_pend.delete();
+          memory = 1'b0;
           up_q.delete();
           was_up       = 1'b0;
           iso_wait     = -1;
@@ -405,6 +471,8 @@ module tb_lhs_sess;
           end
           was_up = 1'b0;
           up_q.delete();
+          mem_pend.delete();
+          memory = 1'b0;
         end
 
         if (vif.dn_valid && vif.dn_ready) begin
@@ -416,6 +484,16 @@ module tb_lhs_sess;
         end
         if (iso_wait >= 0) begin
           iso_wait--;
+        end
+
+        // Queued results leave under credit, four words each
+        if (memory && was_up && !mem_hold && mem_credit > 0 && mem_pend.size() > 0) begin
+          automatic logic [255:0] result = mem_pend.pop_front();
+          for (int i = 0; i < RECORD_BEATS; i++) begin
+            push(UP_MEM_RESULT, live_tag, result[64*i+:64]);
+          end
+          mem_credit--;
+          mem_sent++;
         end
 
         if (finish_req > 0) begin
@@ -452,10 +530,19 @@ module tb_lhs_sess;
     lhs_desc_t        desc;
     lhs_cmd_t         cmd;
     logic [TAG_W-1:0] tag;
+    int               sent_base;
+    int               rec_base;
+    int               mrec_base;
+    int               kinds_base;
     int               seed_words;
     int               mask_beats;
     int               exp_words;
     int               rx_base;
+    bit               memory;
+    int               mcount;
+    int               desc_reqs;
+    int               desc_given;
+    time              desc_last_time;
   } sess_info_t;
 
   sess_info_t        cur[NUM_PART];
@@ -472,8 +559,11 @@ module tb_lhs_sess;
   int                loads[NUM_PART];
   time               end_time[NUM_PART];
   lhs_record_t       rec_log[NUM_PART][$];
-  lhs_desc_t         desc_mem[int unsigned];
-  bit                desc_err_mem[int unsigned];
+  lhs_record_t       mrec_log[NUM_PART][$];
+  bit                rec_kinds[NUM_PART][$];
+  logic [63:0]       word_mem[int unsigned];
+  bit                word_err[int unsigned];
+  logic [63:0]       mdesc[NUM_PART][$];
   int unsigned       next_addr = 32'h1000_0000;
   lhs_cmd_t          admit_q[$];
   rate_msg_t         rate_q[NUM_PART][$];
@@ -532,15 +622,20 @@ module tb_lhs_sess;
     return (int'(desc.w0.pattern_count) + window - 1) / window;
   endfunction
 
-  // Places a descriptor in memory and queues its command
+  // Places a descriptor in memory and queues its command. A logic command
+  // may carry any eight words in place of a logic descriptor.
   function automatic void launch(int p, lhs_desc_t desc, toggle_mode_e mode, int target_div,
                                  bit desc_err = 1'b0, bit misalign = 1'b0);
     lhs_cmd_t cmd;
     int unsigned addr;
     addr      = next_addr;
     next_addr = next_addr + DESC_BYTES;
-    desc_mem[addr]     = desc;
-    desc_err_mem[addr] = desc_err;
+    for (int i = 0; i < DESC_WORDS; i++) begin
+      word_mem[addr+8*i] = desc_word(desc, i);
+      word_err[addr+8*i] = desc_err && (i == 2);
+    end
+    cmd            = '0;
+    cmd.kind       = KIND_LOGIC;
     cmd.desc_addr  = misalign ? addr + 32 : addr;
     cmd.target_div = DIV_W'(target_div);
     cmd.mode       = mode;
@@ -550,6 +645,8 @@ module tb_lhs_sess;
     cur[p].seed_words = seed_words_of(desc);
     cur[p].mask_beats = mask_beats_of(desc);
     cur[p].exp_words  = exp_words_of(desc);
+    cur[p].memory     = 1'b0;
+    cur[p].mcount     = 0;
     granted[p]        = 1'b0;
     admit_q.push_back(cmd);
   endfunction
@@ -577,6 +674,12 @@ module tb_lhs_sess;
         tag_ctr[p]     = tag_ctr[p] + 1'b1;
         cur[p].tag     = tag_ctr[p];
         cur[p].rx_base = eng[p].rx.size();
+        cur[p].desc_reqs  = 0;
+        cur[p].desc_given = 0;
+        cur[p].sent_base  = eng[p].sent_log.size();
+        cur[p].rec_base   = rec_log[p].size();
+        cur[p].mrec_base  = mrec_log[p].size();
+        cur[p].kinds_base = rec_kinds[p].size();
         granted[p]     = 1'b0;
         rate_seq[p]    = '0;
         admits[p]++;
@@ -633,16 +736,24 @@ module tb_lhs_sess;
   // Memory stand-in
   // ===========================================================================
 
+  // One descriptor read as the session table asked for it: the next word's
+  // address and index, the words left, whether its words wait for room, and
+  // whether a word of it has failed
   typedef struct {
     int          part;
     int unsigned addr;
     int          index;
+    int          left;
+    bit          hold;
+    bit          failed;
   } desc_job_t;
 
   desc_job_t desc_jobs[$];
   int        desc_ready_pct = 60;
+  int        desc_give_pct = 75;
   bit        hold_reads[NUM_PART];
   bit        hold_data[NUM_PART];
+  bit        hold_desc[NUM_PART];
   bit        st_active[NUM_PART];
   logic [TAG_W-1:0] st_tag[NUM_PART];
   int        st_mask[NUM_PART];
@@ -652,6 +763,37 @@ module tb_lhs_sess;
   time       data_time[int];
   dn_kind_e  pres_kind;
   int        read_err_q[$];
+  int        room_gaps = 0;
+
+  // A descriptor request against the session it belongs to: a logic
+  // descriptor and the first read of a memory descriptor are eight words at
+  // the command's address, and the rest of a memory descriptor of more than
+  // two memories is 2 x COUNT - 4 words from word 8 on, asked for once.
+  function automatic void check_desc_req(int p);
+    int unsigned base = cur[p].cmd.desc_addr;
+    cur[p].desc_reqs++;
+    if (!cur[p].memory) begin
+      check(desc_req_addr_o == base && desc_req_len_o == DESC_IDX_W'(DESC_WORDS)
+            && desc_req_first_o == '0 && !desc_req_hold_o,
+            $sformatf("partition %0d: logic descriptor request %h len %0d first %0d hold %0d", p,
+                      desc_req_addr_o, desc_req_len_o, desc_req_first_o, desc_req_hold_o));
+      check(cur[p].desc_reqs == 1, $sformatf("partition %0d: second logic descriptor request", p));
+    end else if (cur[p].desc_reqs == 1) begin
+      check(desc_req_addr_o == base && desc_req_len_o == DESC_IDX_W'(DESC_WORDS)
+            && desc_req_first_o == '0 && desc_req_hold_o,
+            $sformatf("partition %0d: first memory descriptor request %h len %0d first %0d hold %0d",
+                      p, desc_req_addr_o, desc_req_len_o, desc_req_first_o, desc_req_hold_o));
+    end else begin
+      check(cur[p].desc_reqs == 2 && cur[p].mcount > 2,
+            $sformatf("partition %0d: request %0d for a descriptor of %0d memories", p,
+                      cur[p].desc_reqs, cur[p].mcount));
+      check(cur[p].desc_given >= 1, $sformatf("partition %0d: rest requested before word 0", p));
+      check(desc_req_addr_o == base + 64 && int'(desc_req_len_o) == 2 * cur[p].mcount - 4
+            && desc_req_first_o == DESC_IDX_W'(DESC_WORDS) && desc_req_hold_o,
+            $sformatf("partition %0d: rest of the descriptor %h len %0d first %0d hold %0d", p,
+                      desc_req_addr_o, desc_req_len_o, desc_req_first_o, desc_req_hold_o));
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -678,33 +820,59 @@ module tb_lhs_sess;
         read_err_part_i <= PART_W'(read_err_q.pop_front());
       end
 
-      // Descriptor requests and beats
+      // Descriptor requests
       if (desc_req_o && desc_req_ready_i) begin
         desc_job_t job;
-        job.part  = int'(desc_req_part_o);
-        job.addr  = desc_req_addr_o;
-        job.index = 0;
-        check(desc_req_addr_o == cur[job.part].cmd.desc_addr, "descriptor address");
-        check(desc_mem.exists(desc_req_addr_o), "descriptor request to an unknown address");
+        job.part   = int'(desc_req_part_o);
+        job.addr   = desc_req_addr_o;
+        job.index  = int'(desc_req_first_o);
+        job.left   = int'(desc_req_len_o);
+        job.hold   = desc_req_hold_o;
+        job.failed = 1'b0;
+        check_desc_req(job.part);
+        check(word_mem.exists(desc_req_addr_o), "descriptor request to an unknown address");
         desc_jobs.push_back(job);
       end
       desc_req_ready_i <= ($urandom_range(0, 99) < desc_ready_pct);
 
+      // Descriptor words, each read in order behind the older reads of its
+      // partition. A held word is given only after a cycle with room.
       desc_valid_i <= 1'b0;
-      if (desc_jobs.size() > 0 && $urandom_range(0, 3) != 0) begin
-        automatic int pick = $urandom_range(0, (desc_jobs.size() > 3) ? 3 : desc_jobs.size() - 1);
-        automatic desc_job_t job = desc_jobs[pick];
-        desc_valid_i <= 1'b1;
-        desc_part_i  <= PART_W'(job.part);
-        desc_index_i <= 3'(job.index);
-        desc_word_i  <= desc_word(desc_mem[job.addr], job.index);
-        desc_err_i   <= desc_err_mem[job.addr] && (job.index == 2);
-        job.index++;
-        if (job.index == DESC_WORDS) begin
-          desc_jobs.delete(pick);
-        end else begin
-          desc_jobs[pick] = job;
+      if (desc_jobs.size() > 0 && $urandom_range(0, 99) < desc_give_pct) begin
+        automatic int cand[$];
+        automatic bit seen[NUM_PART];
+        foreach (desc_jobs[j]) begin
+          automatic int jp = desc_jobs[j].part;
+          if (!seen[jp] && cand.size() < 4 && !(hold_desc[jp] && desc_jobs[j].index >= DESC_WORDS)
+              && (!desc_jobs[j].hold || desc_room_o[jp])) begin
+            cand.push_back(j);
+          end
+          seen[jp] = 1'b1;
         end
+        if (cand.size() > 0) begin
+          automatic int pick = cand[$urandom_range(0, cand.size() - 1)];
+          automatic desc_job_t job = desc_jobs[pick];
+          automatic bit err = job.failed || (word_err.exists(job.addr) && word_err[job.addr]);
+          desc_valid_i <= 1'b1;
+          desc_part_i  <= PART_W'(job.part);
+          desc_index_i <= DESC_IDX_W'(job.index);
+          desc_word_i  <= err ? 64'd0 : (word_mem.exists(job.addr) ? word_mem[job.addr] : 64'hDEAD_0000_0000_BEEF);
+          desc_err_i   <= err;
+          cur[job.part].desc_given++;
+          cur[job.part].desc_last_time = $time;
+          job.failed = err;
+          job.addr   = job.addr + 8;
+          job.index++;
+          job.left--;
+          if (job.left == 0) begin
+            desc_jobs.delete(pick);
+          end else begin
+            desc_jobs[pick] = job;
+          end
+        end
+      end
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (!desc_room_o[p]) room_gaps++;
       end
 
       // Stream start and stop
@@ -824,7 +992,12 @@ module tb_lhs_sess;
       rec_ready_i <= 1'b0;
     end else begin
       if (rec_valid_o && rec_ready_i) begin
-        rec_log[rec_o.part].push_back(rec_o);
+        if (rec_memory_o) begin
+          mrec_log[rec_o.part].push_back(rec_o);
+        end else begin
+          rec_log[rec_o.part].push_back(rec_o);
+        end
+        rec_kinds[rec_o.part].push_back(rec_memory_o);
       end
       rec_ready_i <= !rec_block && ($urandom_range(0, 99) < rec_ready_pct);
     end
@@ -1621,6 +1794,8 @@ module tb_lhs_sess;
     join
   endtask
 
+  `include "tb_lhs_sess_mem.svh"
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1640,6 +1815,7 @@ module tb_lhs_sess;
       rate_seq[p]   = '0;
       hold_reads[p] = 1'b0;
       hold_data[p]  = 1'b0;
+      hold_desc[p]  = 1'b0;
     end
     #1;
     for (int p = 0; p < NUM_PART; p++) begin
@@ -1667,6 +1843,13 @@ module tb_lhs_sess;
       "axi_err":     test_axi_err();
       "engine_abort": test_engine_abort();
       "random":      test_random();
+      "mem_basic":   test_mem_basic();
+      "mem_start_hold": test_mem_start_hold();
+      "mem_bad_desc": test_mem_bad_desc();
+      "mem_slot":    test_mem_slot();
+      "mem_link_loss": test_mem_link_loss();
+      "mem_abort":   test_mem_abort();
+      "mem_random":  test_mem_random();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase
 
