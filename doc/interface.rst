@@ -197,7 +197,8 @@ tdo_en_o       out  1      High while ``tdo_o`` carries data (Shift-IR, Shift-DR
 -------------------
 
 Each partition ``p`` has the ports below, in the domain of ``part_clk_i[p]``.
-Section 9 gives their timing and the order in which they change.
+Section 9 gives the timing of the sequencing and scan ports and the order in
+which they change.
 
 ====================  ===  =========  ==============================================
 Port                  Dir  Width      Description
@@ -218,7 +219,21 @@ capture_half_o        out  24         Capture enable of the half-rate domain
 chain_in_o            out  24 x 256   Scan chain inputs. Chain ``c`` is in group
                                       ``c / 16``
 chain_out_i           in   24 x 256   Scan chain outputs
+mem_en_o              out  24         Memory BIST access to the partition's memories
+mem_id_o              out  24 x 4     Memory selected
+mem_addr_o            out  24 x 16    Word address
+mem_we_o              out  24         Memory write in this cycle
+mem_re_o              out  24         Memory read in this cycle
+mem_wdata_o           out  24 x 64    Memory write data
+mem_rdata_i           in   24 x 64    Memory read data
+rep_we_o              out  24         Write of a soft repair register
+rep_id_o              out  24 x 4     Memory whose repair register is written
+rep_data_o            out  24 x 48    Repair word (``lhs_repair_t``)
 ====================  ===  =========  ==============================================
+
+The memory and repair ports are specified in section 11.1. Like the scan
+ports, they reach the partition only while it is quiesced, acknowledged and
+clamped. The repair outputs are reset by ``part_por_ni`` alone.
 
 3 Clocks and resets
 ===================

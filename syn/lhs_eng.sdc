@@ -44,6 +44,9 @@ set_load 2.0 [all_outputs]
 # Port delays
 # ==============================================================================
 
+# Every port is timed against the engine clock by default: the link, the
+# partition sequencing, scan and chain ports, and the memory and repair ports.
+# The debug segment ports follow against TCK.
 set in_ports  [all_inputs -no_clocks]
 set out_ports [all_outputs]
 

@@ -19,6 +19,10 @@ set out_min_share 0.00
 set num_part      24
 set num_groups    16
 set num_chains    256
+set mem_id_w      4
+set mem_addr_w    16
+set mem_data_w    64
+set repair_w      48
 
 # Names of bits lo..hi of a packed port
 proc bit_names {name lo hi} {
@@ -29,25 +33,35 @@ proc bit_names {name lo hi} {
   return $names
 }
 
+# Names of the slice of partition p of a packed port of width bits a partition
+proc slice_names {name p width} {
+  set first [expr {$p * $width}]
+  return [bit_names $name $first [expr {$first + $width - 1}]]
+}
+
 # Inputs and outputs of partition p: one bit of each single-bit port, and
-# slices of the shift enables and chains
+# slices of the shift enables, chains and memory ports
 proc part_inputs {p} {
-  global num_chains
-  set first [expr {$p * $num_chains}]
+  global num_chains mem_data_w
   return [get_ports [concat [bit_names quiesce_ack_i $p $p] \
-                            [bit_names chain_out_i $first [expr {$first + $num_chains - 1}]]]]
+                            [slice_names chain_out_i $p $num_chains] \
+                            [slice_names mem_rdata_i $p $mem_data_w]]]
 }
 
 proc part_outputs {p} {
-  global num_groups num_chains
+  global num_groups num_chains mem_id_w mem_addr_w mem_data_w repair_w
   set names {}
-  foreach name {quiesce_req_o clamp_o part_reset_o scan_en_o capture_full_o capture_half_o} {
+  foreach name {quiesce_req_o clamp_o part_reset_o scan_en_o capture_full_o capture_half_o
+                mem_en_o mem_we_o mem_re_o rep_we_o} {
     lappend names {*}[bit_names $name $p $p]
   }
-  set first [expr {$p * $num_groups}]
-  lappend names {*}[bit_names shift_en_o $first [expr {$first + $num_groups - 1}]]
-  set first [expr {$p * $num_chains}]
-  lappend names {*}[bit_names chain_in_o $first [expr {$first + $num_chains - 1}]]
+  lappend names {*}[slice_names shift_en_o  $p $num_groups]
+  lappend names {*}[slice_names chain_in_o  $p $num_chains]
+  lappend names {*}[slice_names mem_id_o    $p $mem_id_w]
+  lappend names {*}[slice_names mem_addr_o  $p $mem_addr_w]
+  lappend names {*}[slice_names mem_wdata_o $p $mem_data_w]
+  lappend names {*}[slice_names rep_id_o    $p $mem_id_w]
+  lappend names {*}[slice_names rep_data_o  $p $repair_w]
   return [get_ports $names]
 }
 

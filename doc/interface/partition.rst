@@ -16,7 +16,9 @@ edge is its rising edge.
 The partition sequencer is reset only by ``part_por_ni[p]``, so the sequencing
 outputs survive an engine reset. The scan outputs are reset by ``part_rst_ni[p]``
 and are gated by the sequencer, so they reach the partition only while the
-partition is quiesced, acknowledged and clamped.
+partition is quiesced, acknowledged and clamped. The memory and repair ports of
+a memory session (section 11) pass the same gate. This section covers logic
+sessions, and section 11 gives what differs in a memory session.
 
 9.1 Sequencer states
 --------------------
@@ -237,15 +239,19 @@ written to the up link.
 =============  =======================================================================
 Message        Engine action
 =============  =======================================================================
-CONFIG         Five words in order, descriptor words 0 to 4. A word with a tag other
-               than the words being collected, or any word once five have arrived,
-               starts a new configuration. Ignored while a session is live
+CONFIG         Five words in order, descriptor words 0 to 4, or for a memory session
+               4 + 2 x COUNT words (section 11.4). A word 0 with MAGIC 0x4D42 starts
+               a memory configuration, any other word 0 a logic one. A word with a
+               tag other than the words being collected, or any word once the
+               configuration is complete, starts a new configuration. Ignored
+               while a session is live
 MASK           Written to the mask memory if its tag matches the configuration,
                before START only
 SEED           Written to the seed memory if its tag matches the configuration
 EXPECTED       Written to the signature buffer if its tag matches the configuration
-START          Starts the session if five CONFIG words with the same tag have
-               arrived. Payload bits 1:0 are the toggle mode of the command
+START          Starts the session if a complete configuration with the same tag and
+               of the kind in payload bit 7 (KIND) has arrived. Payload bits 1:0
+               are the toggle mode of a logic command
 SET_RATE       Applied if a session is live and its tag and epoch match, else
                confirmed with ``no_effect`` set
 ABORT          Aborts a live session with the same tag, else answered with ABORTED
@@ -253,13 +259,16 @@ ABORT          Aborts a live session with the same tag, else answered with ABORT
                has no START yet
 RELEASE        Releases a held partition while no session is live. Always answered
                with ISO_STATUS
+MEM_CRED       Adds payload bits 7:0 to the memory result credit if its tag is that
+               of the last memory configuration, also after DONE or ABORTED
+               (MBS-18). Ignored otherwise
 =============  =======================================================================
 
 PAR-23
-  A START whose tag does not match a complete configuration is answered with
-  ABORTED (status INVALID_STATE, ``no_effect`` set) and leaves the partition
-  alone. A START that
-  arrives while a session is live aborts it with status INVALID_STATE.
+  A START whose tag or kind does not match a complete configuration is
+  answered with ABORTED (status INVALID_STATE, ``no_effect`` set) and leaves
+  the partition alone. A START that arrives while a session is live aborts it
+  with status INVALID_STATE.
 
 PAR-24
   After START the engine raises ``quiesce_req_o`` and waits for READY. It shifts
@@ -293,10 +302,11 @@ PAR-28
   ABORTED answer with ``no_effect`` set follows the DONE.
 
 PAR-29
-  The down link is held for one cycle after the fifth CONFIG word, for one cycle
-  while the seed memory port serves a prefetch, while four rate confirmations
-  wait to be sent and another SET_RATE arrives, and while three ABORT answers
-  with no effect wait to be sent. It is never held otherwise.
+  The down link is held for one cycle after the fifth CONFIG word of a logic
+  configuration, for one cycle while the seed memory port serves a prefetch,
+  while four rate confirmations wait to be sent and another SET_RATE arrives,
+  and while three ABORT answers with no effect wait to be sent. It is never
+  held otherwise, in a memory configuration or session neither.
 
 9.7 Record fields
 -----------------
@@ -350,7 +360,7 @@ PAR-31
 9.9 Debug segment
 -----------------
 
-The debug segment is a 176-bit register in the ``tck_i`` domain. Capture-DR loads
+The debug segment is a 224-bit register in the ``tck_i`` domain. Capture-DR loads
 a snapshot of the engine state and Shift-DR shifts it out on ``dbg_tdo_o``, bit 0
 first. The snapshot is refreshed continuously through a four-phase handshake.
 With TCK at 50 MHz and the engine clock at 600 MHz it is at most 12 TCK cycles
@@ -374,6 +384,7 @@ Bits       Field
 47:37      Zero
 111:48     Stimulus PRPG state, bit 48 holding PRPG bit 0
 175:112    MISR
+223:176    Memory BIST state, section 11.11
 =========  ====================================================================
 
 The PRPG field holds the state whose phase shift gives the chain inputs of the

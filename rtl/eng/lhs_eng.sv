@@ -40,7 +40,19 @@ module lhs_eng
   output logic                  capture_full_o,
   output logic                  capture_half_o,
   output logic [NUM_CHAINS-1:0] chain_in_o,
-  input  logic [NUM_CHAINS-1:0] chain_out_i
+  input  logic [NUM_CHAINS-1:0] chain_out_i,
+
+  // Memory BIST and repair
+  output logic                  mem_en_o,
+  output logic [ MEM_IDX_W-1:0] mem_id_o,
+  output logic [MEM_ADDR_W-1:0] mem_addr_o,
+  output logic                  mem_we_o,
+  output logic                  mem_re_o,
+  output logic [MEM_DATA_W-1:0] mem_wdata_o,
+  input  logic [MEM_DATA_W-1:0] mem_rdata_i,
+  output logic                  rep_we_o,
+  output logic [ MEM_IDX_W-1:0] rep_id_o,
+  output logic [  REPAIR_W-1:0] rep_data_o
 );
 
   // ===========================================================================
@@ -166,6 +178,7 @@ module lhs_eng
   logic                          iso_engine_reset;
   logic                          iso_live;
   logic                          iso_ack_seen;
+  logic                          iso_gate;
 
   lhs_iso u_iso (
     .clk_i         (clk_i),
@@ -191,7 +204,8 @@ module lhs_eng
     .timeout_o     (iso_timeout),
     .engine_reset_o(iso_engine_reset),
     .live_o        (iso_live),
-    .ack_seen_o    (iso_ack_seen)
+    .ack_seen_o    (iso_ack_seen),
+    .gate_o        (iso_gate)
   );
 
   // The sequencer is reset by por_ni alone, so its state is resampled here.
@@ -246,6 +260,41 @@ module lhs_eng
   end
 
   // ===========================================================================
+  // Memory session signals
+  // ===========================================================================
+
+  localparam int unsigned MBIST_DBG_W = 48;
+
+  lhs_mbist_cfg_t                    mbist_cfg;
+  sess_kind_e                        cfg_kind;
+  sess_kind_e                        kind;
+  rate_t                             occ_rate;
+  logic                              occ_apply;
+  logic                              rate_wait;
+  logic           [            63:0] mem_beat;
+  logic           [ MEM_COUNT_W-1:0] results;
+  logic                              mbist_load;
+  logic                              entry_wr_valid;
+  logic           [            63:0] entry_wr_data;
+  logic                              mbist_open;
+  logic                              mem_credit;
+  logic           [MEM_CREDIT_W-1:0] mem_credit_count;
+  logic                              mem_run;
+  logic                              mem_stop;
+  logic                              mem_done;
+  logic           [ MEM_COUNT_W-1:0] mem_results;
+  rate_t                             mbist_rate;
+  logic                              mbist_apply;
+  logic                              rep_msg_valid;
+  logic           [            63:0] rep_msg;
+  logic                              rep_msg_ready;
+  logic                              res_valid;
+  logic           [            63:0] res_data;
+  logic                              res_ready;
+  logic                              res_pending;
+  logic           [ MBIST_DBG_W-1:0] mbist_dbg;
+
+  // ===========================================================================
   // Link end
   // ===========================================================================
 
@@ -258,6 +307,8 @@ module lhs_eng
     .up_bwd_i           (up_bwd_i),
     .link_up_o          (link_up),
     .cfg_o              (cfg),
+    .mbist_cfg_o        (mbist_cfg),
+    .cfg_kind_o         (cfg_kind),
     .cfg_active_o       (cfg_active),
     .load_o             (load),
     .start_o            (start),
@@ -275,6 +326,7 @@ module lhs_eng
     .apply_i            (apply),
     .apply_rate_i       (rate_req),
     .rate_in_force_i    (rate_in_force),
+    .rate_wait_o        (rate_wait),
     .seed_wr_valid_o    (seed_wr_valid),
     .seed_wr_data_o     (seed_wr_data),
     .seed_wr_ready_i    (seed_wr_ready),
@@ -284,6 +336,18 @@ module lhs_eng
     .exp_wr_data_o      (exp_wr_data),
     .seed_credit_i      (seed_credit),
     .exp_credit_i       (exp_credit),
+    .mbist_load_o       (mbist_load),
+    .entry_wr_valid_o   (entry_wr_valid),
+    .entry_wr_data_o    (entry_wr_data),
+    .mbist_open_o       (mbist_open),
+    .mem_credit_o       (mem_credit),
+    .mem_credit_count_o (mem_credit_count),
+    .rep_msg_valid_i    (rep_msg_valid),
+    .rep_msg_i          (rep_msg),
+    .rep_msg_ready_o    (rep_msg_ready),
+    .res_valid_i        (res_valid),
+    .res_data_i         (res_data),
+    .res_ready_o        (res_ready),
     .iso_status_i       (iso_status),
     .loaded_i           (loaded),
     .stall_i            (stall),
@@ -291,7 +355,10 @@ module lhs_eng
     .aborted_status_i   (aborted_status),
     .aborted_no_effect_i(aborted_no_effect),
     .report_req_i       (report_req),
+    .report_kind_i      (kind),
     .record_i           (record),
+    .mem_beat_i         (mem_beat),
+    .results_i          (results),
     .report_done_o      (report_done)
   );
 
@@ -309,6 +376,7 @@ module lhs_eng
     .start_i            (start),
     .start_ok_i         (start_ok),
     .start_tag_i        (start_tag),
+    .start_kind_i       (cfg_kind),
     .rate_set_i         (rate_set),
     .rate_msg_i         (rate_msg),
     .abort_i            (abort),
@@ -318,6 +386,7 @@ module lhs_eng
     .tag_o              (live_tag),
     .epoch_o            (epoch),
     .session_end_o      (session_end),
+    .kind_o             (kind),
     .iso_state_i        (iso_status.state),
     .iso_held_i         (iso_status.held),
     .iso_timeout_i      (iso_status.timeout),
@@ -336,6 +405,10 @@ module lhs_eng
     .rate_in_force_i    (rate_in_force),
     .shift_en_i         (occ_shift_en),
     .chain_out_i        (chain_out_i),
+    .mem_run_o          (mem_run),
+    .mem_stop_o         (mem_stop),
+    .mem_done_i         (mem_done),
+    .mem_results_i      (mem_results),
     .pattern_o          (pattern),
     .stim_step_o        (stim_step),
     .seed_ready_i       (seed_ready),
@@ -359,6 +432,8 @@ module lhs_eng
     .aborted_no_effect_o(aborted_no_effect),
     .report_req_o       (report_req),
     .record_o           (record),
+    .mem_beat_o         (mem_beat),
+    .results_o          (results),
     .report_done_i      (report_done),
     .state_o            (ctrl_state),
     .pattern_count_o    (pattern_count),
@@ -377,12 +452,13 @@ module lhs_eng
   // see their reset at a clock edge (a reset held from time zero has no edge).
   // It stays open while a seed read or its credit is in flight, because a
   // pulse frozen by the gate would reach the link after the next session's
-  // configuration has taken the tag.
+  // configuration has taken the tag. Memory results queued after DONE keep
+  // it open until they are sent, or until the link falls and drops them.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       dp_en_q <= 1'b1;
     end else begin
-      dp_en_q <= cfg_active || live || seed_busy;
+      dp_en_q <= cfg_active || live || seed_busy || (res_pending && mbist_open);
     end
   end
 
@@ -407,8 +483,8 @@ module lhs_eng
     .order_i       (cfg.order),
     .enable_i      (occ_enable),
     .rate_i        (rate_req),
-    .rate_o        (rate_in_force),
-    .apply_o       (apply),
+    .rate_o        (occ_rate),
+    .apply_o       (occ_apply),
     .op_valid_i    (op_valid),
     .op_capture_i  (op_capture),
     .take_o        (take),
@@ -420,9 +496,21 @@ module lhs_eng
     .capture_half_o(occ_capture_half)
   );
 
+  // The rate in force and its rate points come from the unit of the session
+  assign rate_in_force = (kind == KIND_MEMORY) ? mbist_rate : occ_rate;
+  assign apply         = (kind == KIND_MEMORY) ? mbist_apply : occ_apply;
+
   // ===========================================================================
   // Stimulus and response
   // ===========================================================================
+
+  // The memory BIST unit owns the seed memory from the first word of a memory
+  // configuration until a logic configuration begins
+  logic                   ram_req;
+  logic                   ram_we;
+  logic [SEED_ADDR_W-1:0] ram_addr;
+  logic [           63:0] ram_wdata;
+  logic [           63:0] ram_rdata;
 
   lhs_stim u_stim (
     .clk_i          (dp_clk),
@@ -439,7 +527,13 @@ module lhs_eng
     .seed_ready_o   (seed_ready),
     .mask_seed_o    (mask_seed),
     .seed_credit_o  (seed_credit),
-    .seed_busy_o    (seed_busy)
+    .seed_busy_o    (seed_busy),
+    .bist_sel_i     (cfg_kind == KIND_MEMORY),
+    .bist_req_i     (ram_req),
+    .bist_we_i      (ram_we),
+    .bist_addr_i    (ram_addr),
+    .bist_wdata_i   (ram_wdata),
+    .bist_rdata_o   (ram_rdata)
   );
 
   lhs_resp u_resp (
@@ -472,14 +566,96 @@ module lhs_eng
   assign chain_in_o = flush_active ? {NUM_CHAINS{flush_bit}} : stim_chain_in;
 
   // ===========================================================================
+  // Memory BIST
+  // ===========================================================================
+
+  logic                  bist_mem_en;
+  logic [ MEM_IDX_W-1:0] bist_mem_id;
+  logic [MEM_ADDR_W-1:0] bist_mem_addr;
+  logic                  bist_mem_we;
+  logic                  bist_mem_re;
+  logic [MEM_DATA_W-1:0] bist_mem_wdata;
+  logic                  bist_rep_we;
+  logic [ MEM_IDX_W-1:0] bist_rep_id;
+  logic [  REPAIR_W-1:0] bist_rep_data;
+
+  lhs_mbist u_mbist (
+    .clk_i           (dp_clk),
+    .rst_ni          (rst_n),
+    .cfg_i           (mbist_cfg),
+    .load_i          (mbist_load),
+    .entry_wr_valid_i(entry_wr_valid),
+    .entry_wr_data_i (entry_wr_data),
+    .run_i           (mem_run),
+    .stop_i          (mem_stop),
+    .done_o          (mem_done),
+    .results_o       (mem_results),
+    .rate_i          (rate_req),
+    .rate_wait_i     (rate_wait),
+    .rate_o          (mbist_rate),
+    .apply_o         (mbist_apply),
+    .ram_req_o       (ram_req),
+    .ram_we_o        (ram_we),
+    .ram_addr_o      (ram_addr),
+    .ram_wdata_o     (ram_wdata),
+    .ram_rdata_i     (ram_rdata),
+    .mem_en_o        (bist_mem_en),
+    .mem_id_o        (bist_mem_id),
+    .mem_addr_o      (bist_mem_addr),
+    .mem_we_o        (bist_mem_we),
+    .mem_re_o        (bist_mem_re),
+    .mem_wdata_o     (bist_mem_wdata),
+    .mem_rdata_i     (mem_rdata_i),
+    .rep_we_o        (bist_rep_we),
+    .rep_id_o        (bist_rep_id),
+    .rep_data_o      (bist_rep_data),
+    .rep_msg_valid_o (rep_msg_valid),
+    .rep_msg_o       (rep_msg),
+    .rep_msg_ready_i (rep_msg_ready),
+    .credit_i        (mem_credit),
+    .credit_count_i  (mem_credit_count),
+    .res_valid_o     (res_valid),
+    .res_data_o      (res_data),
+    .res_ready_i     (res_ready),
+    .res_pending_o   (res_pending),
+    .dbg_o           (mbist_dbg)
+  );
+
+  lhs_mem_port u_mem_port (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .por_ni     (por_n),
+    .gate_i     (iso_gate),
+    .mem_en_i   (bist_mem_en),
+    .mem_id_i   (bist_mem_id),
+    .mem_addr_i (bist_mem_addr),
+    .mem_we_i   (bist_mem_we),
+    .mem_re_i   (bist_mem_re),
+    .mem_wdata_i(bist_mem_wdata),
+    .rep_we_i   (bist_rep_we),
+    .rep_id_i   (bist_rep_id),
+    .rep_data_i (bist_rep_data),
+    .mem_en_o   (mem_en_o),
+    .mem_id_o   (mem_id_o),
+    .mem_addr_o (mem_addr_o),
+    .mem_we_o   (mem_we_o),
+    .mem_re_o   (mem_re_o),
+    .mem_wdata_o(mem_wdata_o),
+    .rep_we_o   (rep_we_o),
+    .rep_id_o   (rep_id_o),
+    .rep_data_o (rep_data_o)
+  );
+
+  // ===========================================================================
   // Debug segment
   // ===========================================================================
 
-  localparam int unsigned DBG_W = 176;
+  localparam int unsigned DBG_W = 224;
 
   logic [DBG_W-1:0] snapshot;
 
   assign snapshot = {
+    mbist_dbg,
     misr,
     stim_prpg,
     11'd0,
@@ -512,12 +688,22 @@ module lhs_eng
   // ===========================================================================
 
   logic scan_active;
+  logic mem_active;
 
   assign scan_active = scan_en_o || (|shift_en_o) || capture_full_o || capture_half_o;
+  assign mem_active = mem_en_o || mem_we_o || mem_re_o || (|mem_id_o) || (|mem_addr_o)
+                   || (|mem_wdata_o) || rep_we_o || (|rep_id_o) || (|rep_data_o);
 
   `LHS_ASSERT(a_scan_isolated, scan_active |-> clamp_o && iso_ack_seen && quiesce_req_o, clk_i,
               por_n)
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
+  `LHS_ASSERT(a_mem_isolated, mem_active |-> clamp_o && iso_ack_seen && quiesce_req_o, clk_i, por_n)
+  `LHS_ASSERT(a_mem_not_in_reset, mem_active |-> !part_reset_o, clk_i, por_n)
+
+  // A session uses the scan ports or the memory port, never both
+  `LHS_ASSERT(a_one_port_kind, !(scan_active && mem_active), clk_i, por_n)
+  `LHS_ASSERT(a_mem_port_in_memory, mem_en_o |-> kind == KIND_MEMORY, clk_i, rst_n)
+  `LHS_ASSERT(a_scan_in_logic, scan_active |-> kind == KIND_LOGIC, clk_i, rst_n)
   `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o) |-> scan_en_o, clk_i, por_n)
 
   // Chain inputs within a shift period. Group 0 opens every period and every
@@ -532,6 +718,12 @@ module lhs_eng
   `LHS_ASSERT(a_gate_stops_quiet,
               !dp_open |-> !seed_busy && !exp_credit && !occ_busy && !take && !period_end, clk_i,
               rst_n)
+
+  // Strobes into the memory BIST unit are never frozen by the gate. A credit
+  // after the last result is sent may be, and it is no longer needed.
+  `LHS_ASSERT(a_gate_open_for_mbist,
+              mbist_load || entry_wr_valid || res_ready || rep_msg_ready || mem_run |-> dp_open,
+              clk_i, rst_n)
 
   // Sequencer view, as a torn sample would break it
   `LHS_ASSERT(a_iso_view_code, iso_view[3:0] <= 4'(ISO_ACK_WAIT), clk_i, rst_n)

@@ -19,17 +19,19 @@ module lhs_eng_ctrl
   input logic                     start_i,
   input logic                     start_ok_i,
   input logic         [TAG_W-1:0] start_tag_i,
+  input sess_kind_e               start_kind_i,
   input logic                     rate_set_i,
   input rate_msg_t                rate_msg_i,
   input logic                     abort_i,
   input logic                     release_i,
 
   // Session state for the link end
-  output logic             live_o,
-  output logic             abortable_o,
-  output logic [TAG_W-1:0] tag_o,
-  output logic [SEQ_W-1:0] epoch_o,
-  output logic             session_end_o,
+  output logic                   live_o,
+  output logic                   abortable_o,
+  output logic       [TAG_W-1:0] tag_o,
+  output logic       [SEQ_W-1:0] epoch_o,
+  output logic                   session_end_o,
+  output sess_kind_e             kind_o,
 
   // Partition sequencer, as seen through the synchronizer
   input  iso_state_e iso_state_i,
@@ -53,6 +55,12 @@ module lhs_eng_ctrl
   input  logic  [NUM_GROUPS-1:0] shift_en_i,
   input  logic  [NUM_CHAINS-1:0] chain_out_i,
 
+  // Memory BIST unit
+  output logic                   mem_run_o,
+  output logic                   mem_stop_o,
+  input  logic                   mem_done_i,
+  input  logic [MEM_COUNT_W-1:0] mem_results_i,
+
   // Stimulus
   output logic pattern_o,
   output logic stim_step_o,
@@ -74,14 +82,16 @@ module lhs_eng_ctrl
   input  logic [   MISR_W-1:0] misr_i,
 
   // Reports
-  output logic        loaded_o,
-  output logic        stall_o,
-  output logic        aborted_req_o,
-  output status_e     aborted_status_o,
-  output logic        aborted_no_effect_o,
-  output logic        report_req_o,
-  output lhs_record_t record_o,
-  input  logic        report_done_i,
+  output logic                          loaded_o,
+  output logic                          stall_o,
+  output logic                          aborted_req_o,
+  output status_e                       aborted_status_o,
+  output logic                          aborted_no_effect_o,
+  output logic                          report_req_o,
+  output lhs_record_t                   record_o,
+  output logic        [           63:0] mem_beat_o,
+  output logic        [MEM_COUNT_W-1:0] results_o,
+  input  logic                          report_done_i,
 
   // Debug view
   output logic [          3:0] state_o,
@@ -106,12 +116,10 @@ module lhs_eng_ctrl
     C_RELEASE    = 4'd9,
     C_REPORT     = 4'd10,
     C_ABORT      = 4'd11,
-    C_ABORT_SEND = 4'd12
+    C_ABORT_SEND = 4'd12,
+    C_MEM        = 4'd13
   } ctrl_state_e;
 
-  localparam int unsigned COUNT16_W = 16;
-  localparam int unsigned CYCLES_W = 32;
-  localparam int unsigned TIMER_W = 5;
   localparam int unsigned SETTLE_W = 2;
   localparam rate_t RATE_PAUSED = '{pause: 1'b1, div: DIV_W'(DIV_MAX)};
 
@@ -119,6 +127,8 @@ module lhs_eng_ctrl
   ctrl_state_e                   state_d;
   logic        [      TAG_W-1:0] tag_q;
   logic        [      SEQ_W-1:0] epoch_q;
+  sess_kind_e                    kind_q;
+  logic                          mem_run_q;
   rate_t                         rate_req_q;
   logic                          self_pause_q;
   logic                          granted_q;
@@ -151,14 +161,6 @@ module lhs_eng_ctrl
   logic                          last_q;
   logic        [   SETTLE_W-1:0] settle_q;
 
-  // Stall and record counters
-  logic                          stall_active_q;
-  logic        [    TIMER_W-1:0] stall_timer_q;
-  logic        [  COUNT16_W-1:0] stalls_q;
-  logic        [  COUNT16_W-1:0] throttles_q;
-  logic        [   CYCLES_W-1:0] cycles_q;
-  logic                          cycles_run_q;
-
   logic                          abortable;
   logic                          abort_now;
   logic                          block_end;
@@ -168,10 +170,12 @@ module lhs_eng_ctrl
   logic                          arm_paused;
   logic                          arm_go;
   logic                          self_pause;
-  logic                          rate_lowered;
+  logic                          stall_active;
+  logic                          ready_go;
 
-  // Once the final compare is done the partition is being returned, so an
-  // abort no longer touches it and the session ends with DONE.
+  // Once testing has ended (the final compare, or the memory BIST unit done)
+  // the partition is being returned, so an abort no longer touches it and the
+  // session ends with DONE.
   assign abortable = (state_q != C_IDLE) && (state_q != C_RELEASE) && (state_q != C_REPORT)
                   && (state_q != C_ABORT) && (state_q != C_ABORT_SEND);
 
@@ -218,10 +222,6 @@ module lhs_eng_ctrl
                     || (arm_closes && window_full_i);
   assign arm_paused = rate_req_q.pause || rate_in_force_i.pause;
   assign arm_go = (state_q == C_ARM) && !arm_paused && !arm_blocked;
-  // A raise taken during the stall can lower d below the time already
-  // stalled, so the bound is a threshold and not a single timer value
-  assign self_pause  = (state_q == C_ARM) && !arm_paused && arm_blocked && stall_active_q
-                    && (stall_timer_q >= TIMER_W'(rate_req_q.div));
 
   // The end of the last period of a block
   assign block_end = period_end_i && last_running_q;
@@ -229,6 +229,8 @@ module lhs_eng_ctrl
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+
+  assign ready_go = (iso_state_i == ISO_READY) && granted_q;
 
   always_comb begin
     state_d = state_q;
@@ -241,8 +243,18 @@ module lhs_eng_ctrl
       end
 
       C_ISO: begin
-        if ((iso_state_i == ISO_READY) && granted_q) begin
-          state_d = cfg_i.flush ? C_ARM2 : C_ARM;
+        if (ready_go) begin
+          if (kind_q == KIND_MEMORY) begin
+            state_d = C_MEM;
+          end else begin
+            state_d = cfg_i.flush ? C_ARM2 : C_ARM;
+          end
+        end
+      end
+
+      C_MEM: begin
+        if (mem_done_i) begin
+          state_d = C_RELEASE;
         end
       end
 
@@ -329,6 +341,8 @@ module lhs_eng_ctrl
       state_q        <= C_IDLE;
       tag_q          <= '0;
       epoch_q        <= '0;
+      kind_q         <= KIND_LOGIC;
+      mem_run_q      <= 1'b0;
       rate_req_q     <= RATE_PAUSED;
       self_pause_q   <= 1'b0;
       granted_q      <= 1'b0;
@@ -345,6 +359,7 @@ module lhs_eng_ctrl
       // Session start
       if ((state_q == C_IDLE) && start_i) begin
         tag_q          <= start_tag_i;
+        kind_q         <= start_kind_i;
         epoch_q        <= '0;
         rate_req_q     <= RATE_PAUSED;
         self_pause_q   <= 1'b0;
@@ -372,11 +387,12 @@ module lhs_eng_ctrl
       // Partition requests
       run_req_q   <= (state_d == C_ISO) || (state_d == C_ARM) || (state_d == C_ARM2)
                   || (state_d == C_LOAD) || (state_d == C_CAPT) || (state_d == C_WINDOW)
-                  || (state_d == C_TAIL) || (state_d == C_COMPARE)
+                  || (state_d == C_TAIL) || (state_d == C_COMPARE) || (state_d == C_MEM)
                   || ((state_d == C_ABORT) && run_req_q);
       abort_req_q <= (state_d == C_ABORT) && run_req_q;
       running_q   <= (state_d == C_ARM) || (state_d == C_ARM2) || (state_d == C_LOAD)
                   || (state_d == C_CAPT) || (state_d == C_WINDOW) || (state_d == C_TAIL);
+      mem_run_q <= (state_d == C_MEM);
 
       if (release_i && (state_q == C_IDLE) && iso_held_i) begin
         release_q <= 1'b1;
@@ -392,8 +408,8 @@ module lhs_eng_ctrl
 
   logic start_flush;
 
-  assign start_flush = (state_q == C_ISO) && (iso_state_i == ISO_READY) && granted_q
-                    && cfg_i.flush && !abort_now;
+  assign start_flush = (state_q == C_ISO) && ready_go && (kind_q == KIND_LOGIC) && cfg_i.flush
+                    && !abort_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,76 +519,6 @@ module lhs_eng_ctrl
   end
 
   // ===========================================================================
-  // Stall, throttle and cycle counters
-  // ===========================================================================
-
-  assign rate_lowered = (rate_req_q.pause && !rate_in_force_i.pause)
-                     || (!rate_req_q.pause && !rate_in_force_i.pause
-                         && (rate_req_q.div > rate_in_force_i.div));
-
-  logic cycles_low_max_q;
-  logic cycles_max;
-
-  assign cycles_max = cycles_low_max_q && (cycles_q[CYCLES_W-1:CYCLES_W/2] == '1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_active_q   <= 1'b0;
-      stall_timer_q    <= '0;
-      stalls_q         <= '0;
-      throttles_q      <= '0;
-      cycles_q         <= '0;
-      cycles_low_max_q <= 1'b0;
-      cycles_run_q     <= 1'b0;
-    end else if ((state_q == C_IDLE) && start_i) begin
-      stall_active_q   <= 1'b0;
-      stall_timer_q    <= '0;
-      stalls_q         <= '0;
-      throttles_q      <= '0;
-      cycles_q         <= '0;
-      cycles_low_max_q <= 1'b0;
-      cycles_run_q     <= 1'b0;
-    end else begin
-      // One stall per blocked boundary: a pause keeps it and its time, so a
-      // resume that finds the data still missing pauses again at once
-      if ((state_q != C_ARM) || !arm_blocked) begin
-        stall_active_q <= 1'b0;
-        stall_timer_q  <= '0;
-      end else if (arm_paused) begin
-        stall_timer_q <= stall_timer_q;
-      end else if (!stall_active_q) begin
-        stall_active_q <= 1'b1;
-        stall_timer_q  <= '0;
-        if (stalls_q != '1) begin
-          stalls_q <= stalls_q + 1'b1;
-        end
-      end else if (stall_timer_q != '1) begin
-        stall_timer_q <= stall_timer_q + 1'b1;
-      end
-
-      if (apply_i && cycles_run_q && !self_pause_q && rate_lowered && (throttles_q != '1)) begin
-        throttles_q <= throttles_q + 1'b1;
-      end
-
-      if (rate_set_i && rate_msg_i.start && !granted_q) begin
-        cycles_run_q <= 1'b1;
-      end else if ((block_end && blk_final_q) || abort_now) begin
-        cycles_run_q <= 1'b0;
-      end
-      // The count saturates. The carry into the upper half and the
-      // saturation test come from a registered flag for a full lower half,
-      // so no 32-bit carry chain is left in one cycle.
-      if (cycles_run_q && !cycles_max) begin
-        cycles_q[CYCLES_W/2-1:0] <= cycles_q[CYCLES_W/2-1:0] + 1'b1;
-        cycles_low_max_q         <= &cycles_q[CYCLES_W/2-1:1] && !cycles_q[0];
-        if (cycles_low_max_q) begin
-          cycles_q[CYCLES_W-1:CYCLES_W/2] <= cycles_q[CYCLES_W-1:CYCLES_W/2] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Flush check
   // ===========================================================================
 
@@ -596,26 +542,44 @@ module lhs_eng_ctrl
   );
 
   // ===========================================================================
-  // Record
+  // Counters and records
   // ===========================================================================
 
-  always_comb begin
-    record_o             = '0;
-    record_o.signature   = misr_i;
-    record_o.flush_chain = flush_chain;
-    record_o.windows     = windows_i;
-    record_o.fail_window = fail_window_i;
-    record_o.stalls      = stalls_q;
-    record_o.throttles   = throttles_q;
-    record_o.cycles      = cycles_q;
-    record_o.patterns    = pattern_q;
-    record_o.flush_run   = cfg_i.flush;
-    record_o.flush_pass  = cfg_i.flush && flush_pass;
-    record_o.pass        = !fail_i && (!cfg_i.flush || flush_pass);
-    record_o.tag         = tag_q;
-    record_o.status      = record_o.pass ? STATUS_PASS : STATUS_FAIL;
-    record_o.part        = PART_W'(PART);
-  end
+  logic testing_end;
+
+  // Testing ends with the final unload, or when the memory BIST unit is done
+  assign testing_end = (block_end && blk_final_q) || ((state_q == C_MEM) && mem_done_i);
+
+  lhs_eng_record #(
+    .PART(PART)
+  ) u_record (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        ((state_q == C_IDLE) && start_i),
+    .grant_i        (rate_set_i && rate_msg_i.start && !granted_q),
+    .end_i          (testing_end),
+    .abort_i        (abort_now),
+    .arm_i          (state_q == C_ARM),
+    .arm_blocked_i  (arm_blocked),
+    .arm_paused_i   (arm_paused),
+    .self_paused_i  (self_pause_q),
+    .rate_req_i     (rate_req_q),
+    .apply_i        (apply_i),
+    .rate_in_force_i(rate_in_force_i),
+    .self_pause_o   (self_pause),
+    .stalled_o      (stall_active),
+    .flush_run_i    (cfg_i.flush),
+    .flush_pass_i   (flush_pass),
+    .flush_chain_i  (flush_chain),
+    .fail_i         (fail_i),
+    .fail_window_i  (fail_window_i),
+    .windows_i      (windows_i),
+    .patterns_i     (pattern_q),
+    .misr_i         (misr_i),
+    .tag_i          (tag_q),
+    .record_o       (record_o),
+    .mem_beat_o     (mem_beat_o)
+  );
 
   // ===========================================================================
   // Registered state decodes
@@ -653,6 +617,7 @@ module lhs_eng_ctrl
   assign tag_o = tag_q;
   assign epoch_o = epoch_q;
   assign session_end_o = ((state_q == C_REPORT) || (state_q == C_ABORT_SEND)) && report_done_i;
+  assign kind_o = kind_q;
 
   assign run_req_o = run_req_q;
   assign abort_req_o = abort_req_q;
@@ -674,16 +639,22 @@ module lhs_eng_ctrl
   assign last_o = last_q;
   assign mask_seed_load_o = (state_q == C_ARM2) && blk_load_q;
 
+  // A memory session stops at the abort edge. A START refused with no
+  // effect never stops the unit, whose configuration may still start.
+  assign mem_run_o = mem_run_q;
+  assign mem_stop_o = (kind_q == KIND_MEMORY) && (abort_now || (state_q == C_ABORT));
+
   assign loaded_o = (state_q == C_CAPT) && take_i && (pattern_q == '0);
   assign stall_o = self_pause;
   assign aborted_req_o = aborted_req_q;
   assign aborted_status_o = abort_status_q;
   assign aborted_no_effect_o = start_bad_q;
   assign report_req_o = report_req_q;
+  assign results_o = ((kind_q == KIND_MEMORY) && !start_bad_q) ? mem_results_i : '0;
 
   assign state_o = state_q;
   assign pattern_count_o = pattern_q;
-  assign stalled_o = stall_active_q;
+  assign stalled_o = stall_active;
 
   // Configuration and message fields used elsewhere
   logic unused_fields;
@@ -708,7 +679,6 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_live_decode, live_q == (state_q != C_IDLE), clk_i, rst_ni)
   `LHS_ASSERT(a_abortable_decode, abortable_q == abortable, clk_i, rst_ni)
   `LHS_ASSERT(a_report_decode, report_req_q == (state_q == C_REPORT), clk_i, rst_ni)
-  `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i, rst_ni)
   `LHS_ASSERT(a_aborted_decode, aborted_req_q == (state_q == C_ABORT_SEND), clk_i, rst_ni)
   `LHS_ASSERT(a_flush_start, start_flush == ((state_q == C_ISO) && (state_d == C_ARM2)), clk_i,
               rst_ni)
@@ -720,5 +690,13 @@ module lhs_eng_ctrl
               clk_i, rst_ni)
   `LHS_ASSERT(a_por_no_grant, iso_por_i |-> (state_d != C_ARM) && (state_d != C_ARM2), clk_i,
               rst_ni)
+
+  // Memory session
+  `LHS_ASSERT(a_mem_kind, (state_q == C_MEM) |-> kind_q == KIND_MEMORY, clk_i, rst_ni)
+  `LHS_ASSERT(a_logic_kind, running_q || blk_flush_q |-> kind_q == KIND_LOGIC, clk_i, rst_ni)
+  `LHS_ASSERT(a_mem_run_after_grant, mem_run_q |-> granted_q && run_req_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_mem_run_decode, mem_run_q == (state_q == C_MEM), clk_i, rst_ni)
+  `LHS_ASSERT(a_mem_no_stall, kind_q == KIND_MEMORY |-> !self_pause && !loaded_o, clk_i, rst_ni)
+  `LHS_ASSERT(a_mem_stop_ends, mem_stop_o |=> !mem_run_q, clk_i, rst_ni)
 
 endmodule

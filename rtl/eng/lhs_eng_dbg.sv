@@ -8,7 +8,7 @@
 module lhs_eng_dbg
   import lhs_pkg::*;
 #(
-  parameter int unsigned WIDTH = 176
+  parameter int unsigned WIDTH = 224
 ) (
   // Engine domain
   input logic             clk_i,

@@ -19,9 +19,11 @@ module lhs_eng_link
   output logic      link_up_o,
 
   // Session configuration
-  output lhs_eng_cfg_t cfg_o,
-  output logic         cfg_active_o,
-  output logic         load_o,
+  output lhs_eng_cfg_t   cfg_o,
+  output lhs_mbist_cfg_t mbist_cfg_o,
+  output sess_kind_e     cfg_kind_o,
+  output logic           cfg_active_o,
+  output logic           load_o,
 
   // Control events to the sequencer
   output logic                  start_o,
@@ -40,9 +42,10 @@ module lhs_eng_link
   input logic             session_end_i,
 
   // Rate in force
-  input logic  apply_i,
-  input rate_t apply_rate_i,
-  input rate_t rate_in_force_i,
+  input  logic  apply_i,
+  input  rate_t apply_rate_i,
+  input  rate_t rate_in_force_i,
+  output logic  rate_wait_o,
 
   // Data to the datapath
   output logic        seed_wr_valid_o,
@@ -55,16 +58,33 @@ module lhs_eng_link
   input  logic        seed_credit_i,
   input  logic        exp_credit_i,
 
+  // Memory BIST unit
+  output logic                    mbist_load_o,
+  output logic                    entry_wr_valid_o,
+  output logic [            63:0] entry_wr_data_o,
+  output logic                    mbist_open_o,
+  output logic                    mem_credit_o,
+  output logic [MEM_CREDIT_W-1:0] mem_credit_count_o,
+  input  logic                    rep_msg_valid_i,
+  input  logic [            63:0] rep_msg_i,
+  output logic                    rep_msg_ready_o,
+  input  logic                    res_valid_i,
+  input  logic [            63:0] res_data_i,
+  output logic                    res_ready_o,
+
   // Reports from the sequencer
-  input  iso_msg_t    iso_status_i,
-  input  logic        loaded_i,
-  input  logic        stall_i,
-  input  logic        aborted_req_i,
-  input  status_e     aborted_status_i,
-  input  logic        aborted_no_effect_i,
-  input  logic        report_req_i,
-  input  lhs_record_t record_i,
-  output logic        report_done_o
+  input  iso_msg_t                      iso_status_i,
+  input  logic                          loaded_i,
+  input  logic                          stall_i,
+  input  logic                          aborted_req_i,
+  input  status_e                       aborted_status_i,
+  input  logic                          aborted_no_effect_i,
+  input  logic                          report_req_i,
+  input  sess_kind_e                    report_kind_i,
+  input  lhs_record_t                   record_i,
+  input  logic        [           63:0] mem_beat_i,
+  input  logic        [MEM_COUNT_W-1:0] results_i,
+  output logic                          report_done_o
 );
 
   // ===========================================================================
@@ -150,32 +170,41 @@ module lhs_eng_link
   localparam int unsigned CONF_PTR_W = 2;
   localparam int unsigned NOEFF_W = 2;
 
-  dn_kind_e                kind;
-  rate_msg_t               set_rate;
-  logic                    is_config;
-  logic                    data_tag_ok;
-  logic                    conf_full;
-  logic      [NOEFF_W-1:0] noeff_q;
-  logic                    noeff_full;
-  logic                    rate_live;
-  logic                    abort_hit;
+  dn_kind_e                 kind;
+  rate_msg_t                set_rate;
+  logic                     is_config;
+  logic                     data_tag_ok;
+  logic                     logic_tag_ok;
+  logic                     conf_full;
+  logic       [NOEFF_W-1:0] noeff_q;
+  logic                     noeff_full;
+  logic                     rate_live;
+  logic                     abort_hit;
+  logic                     cfg_done;
+  logic                     cfg_renew;
+  logic       [  TAG_W-1:0] cfg_tag;
+  sess_kind_e               cfg_kind;
+  logic                     mbist_open;
 
   // The message after the last CONFIG word waits one cycle, so that the
   // datapath load never meets a data write of the new session. The live flag
   // is registered from the next state, because every strobe to the engine
   // starts from it and the load pulse already drives the whole datapath.
-  assign msg_live   = msg_live_q;
-  assign kind       = dn_kind_e'(msg_q.kind);
-  assign set_rate   = rate_msg_t'(msg_q.payload);
-  assign is_config  = msg_live && (kind == DN_CONFIG);
-  assign noeff_full = (noeff_q == '1);
-  assign rate_live  = live_i && (set_rate.epoch == epoch_i) && (msg_q.tag == live_tag_i);
-  assign abort_hit  = abortable_i && (msg_q.tag == live_tag_i);
+  assign msg_live     = msg_live_q;
+  assign kind         = dn_kind_e'(msg_q.kind);
+  assign set_rate     = rate_msg_t'(msg_q.payload);
+  assign is_config    = msg_live && (kind == DN_CONFIG);
+  assign noeff_full   = (noeff_q == '1);
+  assign rate_live    = live_i && (set_rate.epoch == epoch_i) && (msg_q.tag == live_tag_i);
+  assign abort_hit    = abortable_i && (msg_q.tag == live_tag_i);
+
+  // Logic session streams are taken only by a logic configuration
+  assign logic_tag_ok = data_tag_ok && (cfg_kind == KIND_LOGIC);
 
   always_comb begin
     dispatch = !load_q;
     unique case (kind)
-      DN_SEED:     dispatch = !load_q && (seed_wr_ready_i || !data_tag_ok);
+      DN_SEED:     dispatch = !load_q && (seed_wr_ready_i || !logic_tag_ok);
       DN_SET_RATE: dispatch = !load_q && !conf_full;
       DN_ABORT:    dispatch = !load_q && (abort_hit || !noeff_full);
       default:     dispatch = !load_q;
@@ -186,123 +215,69 @@ module lhs_eng_link
   // Configuration
   // ===========================================================================
 
-  localparam int unsigned WORD_W = 3;
 
-  lhs_eng_cfg_t              cfg_q;
-  logic         [ TAG_W-1:0] cfg_tag_q;
-  logic         [WORD_W-1:0] cfg_words_q;
-  logic                      cfg_active_q;
-  logic                      cfg_done;
-  logic                      config_new;
-  logic                      abort_config;
-  desc_w0_t                  word0;
-  desc_w1_t                  word1;
-  desc_w3_t                  word3;
-
-  assign word0        = desc_w0_t'(msg_q.payload);
-  assign word1        = desc_w1_t'(msg_q.payload);
-  assign word3        = desc_w3_t'(msg_q.payload);
-
-  assign cfg_done     = (cfg_words_q == WORD_W'(CONFIG_WORDS));
-  assign config_new   = cfg_done || !cfg_active_q || (msg_q.tag != cfg_tag_q);
-  assign data_tag_ok  = cfg_active_q && (msg_q.tag == cfg_tag_q);
-
-  // An ABORT for a session that has its configuration but no START
-  assign abort_config = msg_live && (kind == DN_ABORT) && !live_i && data_tag_ok;
-
-  // A configuration word never meets a session end, which comes only with a
-  // live session, nor an ABORT. The fields therefore load on the word alone,
-  // which keeps the report handshake off their enables.
-  logic cfg_write;
-  logic cfg_clear;
-
-  assign cfg_write = is_config && !live_i && !link_fall;
-  assign cfg_clear = link_fall || session_end_i || (abort_config && dispatch);
-
-  assign load_d = cfg_write && !cfg_clear && !config_new
-                  && (cfg_words_q == WORD_W'(CONFIG_WORDS - 1));
+  lhs_eng_conf u_conf (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .config_i        (is_config),
+    .start_i         (start_o),
+    .abort_i         (msg_live && (kind == DN_ABORT) && dispatch),
+    .tag_i           (msg_q.tag),
+    .payload_i       (msg_q.payload),
+    .live_i          (live_i),
+    .link_fall_i     (link_fall),
+    .session_end_i   (session_end_i),
+    .cfg_o           (cfg_o),
+    .mbist_cfg_o     (mbist_cfg_o),
+    .kind_o          (cfg_kind),
+    .tag_o           (cfg_tag),
+    .busy_o          (cfg_active_o),
+    .done_o          (cfg_done),
+    .tag_ok_o        (data_tag_ok),
+    .renew_o         (cfg_renew),
+    .load_next_o     (load_d),
+    .start_ok_o      (start_ok_o),
+    .mbist_load_o    (mbist_load_o),
+    .entry_wr_valid_o(entry_wr_valid_o),
+    .entry_wr_data_o (entry_wr_data_o),
+    .mbist_open_o    (mbist_open)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_tag_q    <= '0;
-      cfg_words_q  <= '0;
-      cfg_active_q <= 1'b0;
-      load_q       <= 1'b0;
-      msg_live_q   <= 1'b0;
+      load_q     <= 1'b0;
+      msg_live_q <= 1'b0;
     end else begin
       load_q     <= load_d;
       msg_live_q <= msg_valid_d && !load_d;
-      if (cfg_clear) begin
-        cfg_active_q <= 1'b0;
-        cfg_words_q  <= '0;
-      end else if (cfg_write) begin
-        if (config_new) begin
-          cfg_tag_q    <= msg_q.tag;
-          cfg_active_q <= 1'b1;
-          cfg_words_q  <= WORD_W'(1);
-        end else begin
-          cfg_words_q <= cfg_words_q + 1'b1;
-        end
-      end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else begin
-      if (cfg_write) begin
-        if (config_new) begin
-          cfg_q.pattern_count <= word0.pattern_count;
-          cfg_q.chain_len     <= word0.chain_len;
-          cfg_q.window_exp    <= word0.window_exp;
-          cfg_q.flush         <= word0.flush;
-          cfg_q.reseed        <= word0.reseed;
-          cfg_q.mask_mode     <= word0.mask_mode;
-          cfg_q.mask_count    <= word0.mask_count;
-        end else begin
-          unique case (cfg_words_q)
-            WORD_W'(1): begin
-              cfg_q.dead_before <= word1.dead_before;
-              cfg_q.dead_after  <= word1.dead_after;
-              cfg_q.order       <= word1.order;
-            end
-            WORD_W'(2): cfg_q.prpg_seed <= msg_q.payload;
-            WORD_W'(3): cfg_q.weight_seed <= word3.weight_seed;
-            default:    cfg_q.mask_seed <= msg_q.payload;
-          endcase
-        end
-      end
-
-      // The toggle mode comes with START
-      if (start_o && start_ok_o) begin
-        cfg_q.mode <= toggle_mode_e'(msg_q.payload[1:0]);
-      end
-    end
-  end
-
-  assign cfg_o           = cfg_q;
-  assign cfg_active_o    = cfg_active_q;
-  assign load_o          = load_q;
+  assign cfg_kind_o = cfg_kind;
+  assign load_o = load_q;
+  assign mbist_open_o = mbist_open;
 
   // ===========================================================================
   // Events and data
   // ===========================================================================
 
-  assign start_o         = msg_live && (kind == DN_START);
-  assign start_ok_o      = cfg_active_q && cfg_done && (msg_q.tag == cfg_tag_q) && !live_i;
-  assign start_tag_o     = msg_q.tag;
-  assign rate_set_o      = msg_live && (kind == DN_SET_RATE) && dispatch && rate_live;
-  assign rate_msg_o      = set_rate;
-  assign abort_o         = msg_live && (kind == DN_ABORT) && abort_hit;
-  assign release_o       = msg_live && (kind == DN_RELEASE);
+  assign start_o = msg_live && (kind == DN_START);
+  assign start_tag_o = msg_q.tag;
+  assign rate_set_o = msg_live && (kind == DN_SET_RATE) && dispatch && rate_live;
+  assign rate_msg_o = set_rate;
+  assign abort_o = msg_live && (kind == DN_ABORT) && abort_hit;
+  assign release_o = msg_live && (kind == DN_RELEASE);
 
-  assign seed_wr_valid_o = msg_live && (kind == DN_SEED) && data_tag_ok;
-  assign seed_wr_data_o  = msg_q.payload;
-  assign mask_wr_valid_o = msg_live && (kind == DN_MASK) && data_tag_ok && !live_i;
-  assign mask_wr_data_o  = msg_q.payload;
-  assign exp_wr_valid_o  = msg_live && (kind == DN_EXPECTED) && data_tag_ok;
-  assign exp_wr_data_o   = msg_q.payload;
+  assign seed_wr_valid_o = msg_live && (kind == DN_SEED) && logic_tag_ok;
+  assign seed_wr_data_o = msg_q.payload;
+  assign mask_wr_valid_o = msg_live && (kind == DN_MASK) && logic_tag_ok && !live_i;
+  assign mask_wr_data_o = msg_q.payload;
+  assign exp_wr_valid_o = msg_live && (kind == DN_EXPECTED) && logic_tag_ok;
+  assign exp_wr_data_o = msg_q.payload;
+
+  // Memory result credits follow the results, after DONE or ABORTED too
+  assign mem_credit_o = msg_live && (kind == DN_MEM_CRED) && mbist_open && (msg_q.tag == cfg_tag);
+  assign mem_credit_count_o = msg_q.payload[MEM_CREDIT_W-1:0];
 
   // ===========================================================================
   // Rate confirmations
@@ -348,6 +323,9 @@ module lhs_eng_link
     end else if (link_fall) begin
       conf_count_q <= '0;
       conf_head_q  <= '0;
+      for (int unsigned i = 0; i < CONF_DEPTH; i++) begin
+        conf_q[i].wait_apply <= 1'b0;
+      end
     end else begin
       if (apply_i) begin
         for (int unsigned i = 0; i < CONF_DEPTH; i++) begin
@@ -364,6 +342,15 @@ module lhs_eng_link
         conf_head_q <= conf_head_q + 1'b1;
       end
       conf_count_q <= conf_count_q + (CONF_PTR_W + 1)'(conf_push) - (CONF_PTR_W + 1)'(conf_pop);
+    end
+  end
+
+  // A rate change waits for its rate point while any entry waits. Entries
+  // not in the queue never wait, because a link fall clears them too.
+  always_comb begin
+    rate_wait_o = 1'b0;
+    for (int unsigned i = 0; i < CONF_DEPTH; i++) begin
+      rate_wait_o = rate_wait_o || conf_q[i].wait_apply;
     end
   end
 
@@ -448,6 +435,8 @@ module lhs_eng_link
   logic [        2:0] beat_q;
   logic               aborted_sent;
   logic               done_sent;
+  logic               rep_pop;
+  logic               res_pop;
   logic               noeff_push;
   logic               noeff_pop;
   logic               loaded_pop;
@@ -469,7 +458,7 @@ module lhs_eng_link
   logic exp_credit;
 
   assign credit_open = cfg_done && !load_q;
-  assign credit_drop = cfg_write && config_new;
+  assign credit_drop = cfg_renew;
   assign seed_credit = seed_credit_i && credit_open;
   assign exp_credit  = exp_credit_i && credit_open;
 
@@ -530,12 +519,21 @@ module lhs_eng_link
     iso_payload.state        = iso_head.state;
   end
 
+  // A memory session reports one RESULT word, beat 1 of its session record
+  logic [ 2:0] report_words;
+  logic [63:0] report_beat;
+
+  assign report_words = (report_kind_i == KIND_MEMORY) ? 3'd1 : 3'(RESULT_WORDS);
+  assign report_beat  = (report_kind_i == KIND_MEMORY) ? mem_beat_i : record_beats[beat_q[1:0]];
+
   always_comb begin
     up_valid     = 1'b0;
     up_data      = '0;
     up_data.tag  = live_tag_i;
     aborted_sent = 1'b0;
     done_sent    = 1'b0;
+    rep_pop      = 1'b0;
+    res_pop      = 1'b0;
     noeff_pop    = 1'b0;
     conf_pop     = 1'b0;
     iso_pop      = 1'b0;
@@ -546,10 +544,11 @@ module lhs_eng_link
     exp_pop      = 1'b0;
 
     if (aborted_req_i) begin
-      up_valid        = 1'b1;
-      up_data.kind    = UP_ABORTED;
+      up_valid = 1'b1;
+      up_data.kind = UP_ABORTED;
       up_data.payload = {59'd0, aborted_no_effect_i, aborted_status_i};
-      aborted_sent    = up_ready;
+      up_data.payload[MEM_RESULTS_LSB+:MEM_COUNT_W] = results_i;
+      aborted_sent = up_ready;
     end else if ((noeff_q != '0) && (!live_i || abortable_i)) begin
       up_valid        = 1'b1;
       up_data.kind    = UP_ABORTED;
@@ -567,6 +566,11 @@ module lhs_eng_link
       up_data.kind    = UP_ISO_STATUS;
       up_data.payload = iso_payload;
       iso_pop         = up_ready;
+    end else if (rep_msg_valid_i && abortable_i) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_REPAIR;
+      up_data.payload = rep_msg_i;
+      rep_pop         = up_ready;
     end else if (stall_q) begin
       up_valid        = 1'b1;
       up_data.kind    = UP_STALL;
@@ -578,24 +582,31 @@ module lhs_eng_link
       loaded_pop   = up_ready;
     end else if (report_req_i) begin
       up_valid = 1'b1;
-      if (beat_q == 3'(RESULT_WORDS)) begin
-        up_data.kind = UP_DONE;
-        done_sent    = up_ready;
+      if (beat_q == report_words) begin
+        up_data.kind                                  = UP_DONE;
+        up_data.payload[MEM_RESULTS_LSB+:MEM_COUNT_W] = results_i;
+        done_sent                                     = up_ready;
       end else begin
         up_data.kind    = UP_RESULT;
-        up_data.payload = record_beats[beat_q[1:0]];
+        up_data.payload = report_beat;
         beat_pop        = up_ready;
       end
+    end else if (res_valid_i && mbist_open) begin
+      up_valid        = 1'b1;
+      up_data.kind    = UP_MEM_RESULT;
+      up_data.tag     = cfg_tag;
+      up_data.payload = res_data_i;
+      res_pop         = up_ready;
     end else if (seed_cred_q != '0) begin
       up_valid        = 1'b1;
       up_data.kind    = UP_SEED_CRED;
-      up_data.tag     = cfg_tag_q;
+      up_data.tag     = cfg_tag;
       up_data.payload = {48'd0, seed_cred_q};
       seed_pop        = up_ready;
     end else if (exp_cred_q != '0) begin
       up_valid        = 1'b1;
       up_data.kind    = UP_EXP_CRED;
-      up_data.tag     = cfg_tag_q;
+      up_data.tag     = cfg_tag;
       up_data.payload = {48'd0, exp_cred_q};
       exp_pop         = up_ready;
     end
@@ -606,25 +617,34 @@ module lhs_eng_link
     end
   end
 
+  assign rep_msg_ready_o = rep_pop && link_up;
+  assign res_ready_o = res_pop && link_up;
+
   // A report that cannot be sent because the link is down is dropped
   assign report_done_o = aborted_sent || done_sent || (!link_up && (aborted_req_i || report_req_i));
 
   // Descriptor and status fields this end does not use
   logic unused_fields;
 
-  assign unused_fields = ^{word0.magic, word1.reserved, word3.reserved,
-                           iso_status_i.reserved, iso_status_i.reserved_b};
+  assign unused_fields = ^{iso_status_i.reserved, iso_status_i.reserved_b};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `LHS_ASSERT(a_conf_no_overflow, !(conf_full && conf_push), clk_i, rst_ni)
-  `LHS_ASSERT(a_cfg_write_alone, !(cfg_write && cfg_clear), clk_i, rst_ni)
   `LHS_ASSERT(a_iso_no_overflow, !(iso_full && iso_push && !iso_pop), clk_i, rst_ni)
   `LHS_ASSERT(a_up_only_when_up, up_valid |-> link_up, clk_i, rst_ni)
   `LHS_ASSERT(a_one_report, !(aborted_req_i && report_req_i), clk_i, rst_ni)
   `LHS_ASSERT(a_msg_live, msg_live_q == (msg_valid_q && !load_q), clk_i, rst_ni)
   `LHS_ASSERT(a_data_hold_bounded, msg_valid_q && !dispatch |=> ##[0:63] dispatch, clk_i, rst_ni)
+  `LHS_ASSERT(a_report_kind_stable, report_req_i |=> !report_req_i || $stable(report_kind_i),
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_results_final, report_req_i |=> !report_req_i || $stable(results_i), clk_i, rst_ni)
+  `LHS_ASSERT(a_res_held, res_valid_i && !res_ready_o && !mbist_load_o |=> res_valid_i, clk_i,
+              rst_ni)
+  `LHS_ASSERT(a_no_stream_in_memory,
+              cfg_kind == KIND_MEMORY |-> !seed_wr_valid_o && !mask_wr_valid_o && !exp_wr_valid_o,
+              clk_i, rst_ni)
 
 endmodule

@@ -39,7 +39,8 @@ module lhs_iso
   output logic       timeout_o,
   output logic       engine_reset_o,
   output logic       live_o,
-  output logic       ack_seen_o
+  output logic       ack_seen_o,
+  output logic       gate_o
 );
 
   // ===========================================================================
@@ -274,6 +275,7 @@ module lhs_iso
   assign engine_reset_o = eng_reset_q;
   assign live_o         = live;
   assign ack_seen_o     = ack;
+  assign gate_o         = gate;
 
   // ===========================================================================
   // Assertions

@@ -25,7 +25,15 @@ module lhs_seed_ring
   output logic [PRPG_W-1:0] seed_o,
   output logic [PRPG_W-1:0] mask_seed_o,
   output logic              credit_o,
-  output logic              busy_o
+  output logic              busy_o,
+
+  // Port of the memory BIST unit, which owns the memory while selected
+  input  logic                   bist_sel_i,
+  input  logic                   bist_req_i,
+  input  logic                   bist_we_i,
+  input  logic [SEED_ADDR_W-1:0] bist_addr_i,
+  input  logic [           63:0] bist_wdata_i,
+  output logic [           63:0] bist_rdata_o
 );
 
   localparam int unsigned PTR_W = SEED_ADDR_W + 1;
@@ -70,8 +78,9 @@ module lhs_seed_ring
   logic [        1:0] fill_d;
 
   assign need  = two_words_i ? 2'd2 : 2'd1;
-  // A take only comes with a full prefetch register, so it never meets a read
-  assign read  = !clear_i && (two_words_i ? short2_q : short1_q);
+  // A take only comes with a full prefetch register, so it never meets a read.
+  // The ring stands still while the memory BIST unit owns the memory.
+  assign read  = !clear_i && !bist_sel_i && (two_words_i ? short2_q : short1_q);
   assign write = wr_valid_i && wr_ready_o;
 
   always_comb begin
@@ -97,7 +106,7 @@ module lhs_seed_ring
   // The read takes the port, so a write waits one cycle
   logic active_q;
 
-  assign wr_ready_o = active_q && !full && !read && !clear_i;
+  assign wr_ready_o = active_q && !full && !read && !clear_i && !bist_sel_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,17 +148,30 @@ module lhs_seed_ring
   // Seed memory
   // ===========================================================================
 
+  logic                   ram_req;
+  logic                   ram_we;
+  logic [SEED_ADDR_W-1:0] ram_addr;
+  logic [           63:0] ram_wdata;
+
+  assign ram_req = bist_sel_i ? bist_req_i : (read || write);
+  assign ram_we = bist_sel_i ? bist_we_i : !read;
+  assign ram_addr  = bist_sel_i ? bist_addr_i
+                   : (read ? rd_ptr_q[SEED_ADDR_W-1:0] : wr_ptr_q[SEED_ADDR_W-1:0]);
+  assign ram_wdata = bist_sel_i ? bist_wdata_i : wr_data_i;
+
   lhs_ram_sp #(
     .DEPTH(SEED_DEPTH),
     .WIDTH(64)
   ) u_ram (
     .clk_i  (clk_i),
-    .req_i  (read || write),
-    .we_i   (!read),
-    .addr_i (read ? rd_ptr_q[SEED_ADDR_W-1:0] : wr_ptr_q[SEED_ADDR_W-1:0]),
-    .wdata_i(wr_data_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wdata),
     .rdata_o(rdata)
   );
+
+  assign bist_rdata_o = rdata;
 
   // ===========================================================================
   // Prefetch registers
@@ -183,8 +205,10 @@ module lhs_seed_ring
   // Assertions
   // ===========================================================================
 
-  `LHS_ASSERT(a_read_request, read == (!clear_i && (fill_q < need) && (count_q != '0)), clk_i,
+  `LHS_ASSERT(a_read_request,
+              read == (!clear_i && !bist_sel_i && (fill_q < need) && (count_q != '0)), clk_i,
               rst_ni)
+  `LHS_ASSERT(a_still_when_owned, bist_sel_i |-> !write && !read && !take_i, clk_i, rst_ni)
   `LHS_ASSERT(a_take_when_ready, take_i |-> ready_o && !read, clk_i, rst_ni)
   `LHS_ASSERT(a_no_overflow, wr_valid_i |-> !full, clk_i, rst_ni)
   `LHS_ASSERT(a_count_range, count_q <= COUNT_W'(SEED_DEPTH), clk_i, rst_ni)

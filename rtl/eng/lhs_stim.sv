@@ -26,7 +26,15 @@ module lhs_stim
   output logic              seed_ready_o,
   output logic [PRPG_W-1:0] mask_seed_o,
   output logic              seed_credit_o,
-  output logic              seed_busy_o
+  output logic              seed_busy_o,
+
+  // Seed memory port of the memory BIST unit
+  input  logic                   bist_sel_i,
+  input  logic                   bist_req_i,
+  input  logic                   bist_we_i,
+  input  logic [SEED_ADDR_W-1:0] bist_addr_i,
+  input  logic [           63:0] bist_wdata_i,
+  output logic [           63:0] bist_rdata_o
 );
 
   // ===========================================================================
@@ -41,19 +49,25 @@ module lhs_stim
   assign two_words   = cfg_i.reseed && (cfg_i.mask_mode == MASK_PRPG);
 
   lhs_seed_ring u_ring (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (load_i),
-    .two_words_i(two_words),
-    .wr_valid_i (seed_wr_valid_i),
-    .wr_data_i  (seed_wr_data_i),
-    .wr_ready_o (seed_wr_ready_o),
-    .take_i     (reseed_take),
-    .ready_o    (seed_ready_o),
-    .seed_o     (ring_seed),
-    .mask_seed_o(mask_seed_o),
-    .credit_o   (seed_credit_o),
-    .busy_o     (seed_busy_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (load_i),
+    .two_words_i (two_words),
+    .wr_valid_i  (seed_wr_valid_i),
+    .wr_data_i   (seed_wr_data_i),
+    .wr_ready_o  (seed_wr_ready_o),
+    .take_i      (reseed_take),
+    .ready_o     (seed_ready_o),
+    .seed_o      (ring_seed),
+    .mask_seed_o (mask_seed_o),
+    .credit_o    (seed_credit_o),
+    .busy_o      (seed_busy_o),
+    .bist_sel_i  (bist_sel_i),
+    .bist_req_i  (bist_req_i),
+    .bist_we_i   (bist_we_i),
+    .bist_addr_i (bist_addr_i),
+    .bist_wdata_i(bist_wdata_i),
+    .bist_rdata_o(bist_rdata_o)
   );
 
   // ===========================================================================

@@ -105,7 +105,21 @@ module lhs_top
   output logic [NUM_PART-1:0]                 capture_full_o,
   output logic [NUM_PART-1:0]                 capture_half_o,
   output logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_in_o,
-  input  logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_out_i
+  input  logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_out_i,
+
+  // Memory BIST
+  output logic [NUM_PART-1:0]                 mem_en_o,
+  output logic [NUM_PART-1:0][ MEM_IDX_W-1:0] mem_id_o,
+  output logic [NUM_PART-1:0][MEM_ADDR_W-1:0] mem_addr_o,
+  output logic [NUM_PART-1:0]                 mem_we_o,
+  output logic [NUM_PART-1:0]                 mem_re_o,
+  output logic [NUM_PART-1:0][MEM_DATA_W-1:0] mem_wdata_o,
+  input  logic [NUM_PART-1:0][MEM_DATA_W-1:0] mem_rdata_i,
+
+  // Soft repair
+  output logic [NUM_PART-1:0]                rep_we_o,
+  output logic [NUM_PART-1:0][MEM_IDX_W-1:0] rep_id_o,
+  output logic [NUM_PART-1:0][ REPAIR_W-1:0] rep_data_o
 );
 
   // ===========================================================================
@@ -221,7 +235,17 @@ module lhs_top
       .capture_full_o(capture_full_o[p]),
       .capture_half_o(capture_half_o[p]),
       .chain_in_o    (chain_in_o[p]),
-      .chain_out_i   (chain_out_i[p])
+      .chain_out_i   (chain_out_i[p]),
+      .mem_en_o      (mem_en_o[p]),
+      .mem_id_o      (mem_id_o[p]),
+      .mem_addr_o    (mem_addr_o[p]),
+      .mem_we_o      (mem_we_o[p]),
+      .mem_re_o      (mem_re_o[p]),
+      .mem_wdata_o   (mem_wdata_o[p]),
+      .mem_rdata_i   (mem_rdata_i[p]),
+      .rep_we_o      (rep_we_o[p]),
+      .rep_id_o      (rep_id_o[p]),
+      .rep_data_o    (rep_data_o[p])
     );
   end
 
@@ -232,14 +256,26 @@ module lhs_top
   // Partition pins, from the power-on reset of each partition
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part_check
     logic scan_active;
+    logic mem_active;
+    logic rep_active;
 
     assign scan_active = scan_en_o[p] || (|shift_en_o[p]) || capture_full_o[p] || capture_half_o[p];
+    assign mem_active = mem_en_o[p] || mem_we_o[p] || mem_re_o[p] || (|mem_id_o[p])
+                     || (|mem_addr_o[p]) || (|mem_wdata_o[p]);
+    assign rep_active = rep_we_o[p] || (|rep_id_o[p]) || (|rep_data_o[p]);
 
     `LHS_ASSERT(a_scan_isolated, scan_active |-> quiesce_req_o[p] && clamp_o[p] && !part_reset_o[p],
                 part_clk_i[p], part_por_ni[p])
     `LHS_ASSERT(a_scan_not_in_reset, !part_rst_ni[p] |-> !scan_active, part_clk_i[p],
                 part_por_ni[p])
     `LHS_ASSERT(a_shift_with_scan_en, (|shift_en_o[p]) |-> scan_en_o[p], part_clk_i[p],
+                part_por_ni[p])
+    `LHS_ASSERT(a_mem_isolated,
+                mem_active || rep_active |-> quiesce_req_o[p] && clamp_o[p] && !part_reset_o[p],
+                part_clk_i[p], part_por_ni[p])
+    `LHS_ASSERT(a_mem_not_in_reset, !part_rst_ni[p] |-> !mem_active, part_clk_i[p], part_por_ni[p])
+    `LHS_ASSERT(a_mem_one_operation, !(mem_we_o[p] && mem_re_o[p]), part_clk_i[p], part_por_ni[p])
+    `LHS_ASSERT(a_mem_zero_when_disabled, !mem_en_o[p] |-> !mem_active, part_clk_i[p],
                 part_por_ni[p])
     `LHS_ASSERT(a_reset_clamped, part_reset_o[p] |-> clamp_o[p], part_clk_i[p], part_por_ni[p])
     `LHS_ASSERT(a_clamp_quiesced, clamp_o[p] |-> quiesce_req_o[p], part_clk_i[p], part_por_ni[p])

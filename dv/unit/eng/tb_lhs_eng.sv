@@ -10,10 +10,11 @@
 module tb_lhs_eng;
 
   import lhs_pkg::*;
+  import lhs_mbist_tb_pkg::*;
 
   localparam int unsigned PART    = 3;
   localparam int unsigned MAX_LEN = 16;
-  localparam int unsigned DBG_W   = 176;
+  localparam int unsigned DBG_W   = 224;
 
   // ===========================================================================
   // Clocks and resets
@@ -56,6 +57,16 @@ module tb_lhs_eng;
   logic                  capture_half;
   logic [NUM_CHAINS-1:0] chain_in;
   logic [NUM_CHAINS-1:0] chain_out;
+  logic                  mem_en;
+  logic [MEM_IDX_W-1:0]  mem_id;
+  logic [MEM_ADDR_W-1:0] mem_addr;
+  logic                  mem_we;
+  logic                  mem_re;
+  logic [MEM_DATA_W-1:0] mem_wdata;
+  logic [MEM_DATA_W-1:0] mem_rdata;
+  logic                  rep_we;
+  logic [MEM_IDX_W-1:0]  rep_id;
+  logic [REPAIR_W-1:0]   rep_data;
 
   lhs_eng #(
     .PART (PART)
@@ -81,7 +92,17 @@ module tb_lhs_eng;
     .capture_full_o (capture_full),
     .capture_half_o (capture_half),
     .chain_in_o     (chain_in),
-    .chain_out_i    (chain_out)
+    .chain_out_i    (chain_out),
+    .mem_en_o       (mem_en),
+    .mem_id_o       (mem_id),
+    .mem_addr_o     (mem_addr),
+    .mem_we_o       (mem_we),
+    .mem_re_o       (mem_re),
+    .mem_wdata_o    (mem_wdata),
+    .mem_rdata_i    (mem_rdata),
+    .rep_we_o       (rep_we),
+    .rep_id_o       (rep_id),
+    .rep_data_o     (rep_data)
   );
 
   // ===========================================================================
@@ -181,6 +202,9 @@ module tb_lhs_eng;
   longint unsigned stall_cycle;
   longint unsigned last_capture_cycle;
   int unsigned     windows_held;
+  bit              mem_expected;
+  bit              mem_port_seen;
+  logic [63:0]     mem_done_payload;
 
   always @(posedge cclk) begin
     if (up_valid) begin
@@ -212,17 +236,25 @@ module tb_lhs_eng;
         end
         UP_EXP_CRED:  exp_cred_sum += int'(up_data.payload[15:0]);
         UP_RESULT: begin
-          if (result_beat.size() >= RESULT_WORDS) begin
+          if (result_beat.size() >= (mem_expected ? 1 : RESULT_WORDS)) begin
             order_errors++;
           end
           result_beat.push_back(up_data.payload);
         end
         UP_DONE: begin
-          if (result_beat.size() != RESULT_WORDS || loaded_count == 0) begin
+          if (mem_expected) begin
+            // A memory session reports one RESULT word and never LOADED
+            if (result_beat.size() != 1 || loaded_count != 0) begin
+              order_errors++;
+            end
+            mem_done_payload = up_data.payload;
+          end else if (result_beat.size() != RESULT_WORDS || loaded_count == 0) begin
             order_errors++;
           end
           done_count++;
         end
+        UP_MEM_RESULT: mem_result_word(up_data.tag, up_data.payload);
+        UP_REPAIR:     mem_repair_msg(up_data.tag, up_data.payload);
         UP_ABORTED: begin
           aborted_after_done = (done_count != 0);
           aborted_count++;
@@ -251,6 +283,7 @@ module tb_lhs_eng;
     aborted_count = 0;
     order_errors  = 0;
     paused_seen   = 1'b0;
+    clear_mem_model();
   endfunction
 
   // ===========================================================================
@@ -495,6 +528,22 @@ module tb_lhs_eng;
       end
     end
   endfunction
+
+  // Memory and repair ports: quiet in a logic session, and isolated always
+  always @(posedge clk) begin
+    if (por_n) begin
+      if (mem_en || mem_we || mem_re || (|mem_id) || (|mem_addr) || (|mem_wdata) || rep_we
+          || (|rep_id) || (|rep_data)) begin
+        mem_port_seen = 1'b1;
+        if (!(quiesce_req && quiesce_ack && clamp && !part_reset)) begin
+          fail("memory port activity while the partition is not isolated");
+        end
+        if (!mem_expected) begin
+          fail("memory port activity in a logic session");
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (por_n) begin
@@ -1863,6 +1912,12 @@ module tb_lhs_eng;
   endtask
 
   // ===========================================================================
+  // Memory sessions
+  // ===========================================================================
+
+`include "tb_lhs_eng_mem.svh"
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1873,6 +1928,8 @@ module tb_lhs_eng;
     end
     errors        = 0;
     checks        = 0;
+    mem_expected  = 1'b0;
+    mem_port_seen = 1'b0;
     ack_delay     = 3;
     ack_never     = 1'b0;
     stuck_enable  = 1'b0;
@@ -1908,6 +1965,11 @@ module tb_lhs_eng;
       "flush_abort":   test_flush_abort();
       "por_reset":     test_por_reset();
       "por_iso":       test_por_iso();
+      "mem":           test_mem();
+      "mem_rates":     test_mem_rates();
+      "mem_abort":     test_mem_abort();
+      "mem_reset":     test_mem_reset();
+      "mem_link":      test_mem_link();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 
