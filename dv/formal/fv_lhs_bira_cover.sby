@@ -1,0 +1,29 @@
+# =============================================================================
+# fv_lhs_bira_cover.sby
+# Cases that the repair proofs reach
+# =============================================================================
+
+# Within the depth of fv_lhs_bira.sby: a word that uses both spare rows and
+# both spare IOs, a memory with no word, and a rerun with a bad spare that
+# still finds a new word.
+
+[options]
+mode cover
+depth 12
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL lhs_pkg.sv lhs_bira_analyzer.sv lhs_bira.sv lhs_bira_props.sv fv_lhs_bira.sv --top fv_lhs_bira
+prep -top fv_lhs_bira
+async2sync
+
+[files]
+../../rtl/common/lhs_pkg.sv
+../../rtl/common/lhs_assert.svh
+../../rtl/eng/lhs_bira_analyzer.sv
+../../rtl/eng/lhs_bira.sv
+lhs_bira_props.sv
+fv_lhs_bira.sv
