@@ -56,7 +56,13 @@ module tb_galois_dump;
     .seed_wr_ready_o (seed_wr_ready),
     .seed_ready_o    (seed_ready),
     .mask_seed_o     (stim_mask_seed),
-    .seed_credit_o   (seed_credit)
+    .seed_credit_o   (seed_credit),
+    .bist_sel_i      (1'b0),
+    .bist_req_i      (1'b0),
+    .bist_we_i       (1'b0),
+    .bist_addr_i     ('0),
+    .bist_wdata_i    ('0),
+    .bist_rdata_o    ()
   );
 
   lhs_resp u_resp (

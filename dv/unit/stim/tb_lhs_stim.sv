@@ -34,7 +34,9 @@ module tb_lhs_stim;
   logic                  seed_ready;
   logic [PRPG_W-1:0]     mask_seed;
   logic                  seed_credit;
+  logic [63:0]           bist_rdata;
 
+  // The seed memory stays with the ring: no memory session here
   lhs_stim dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
@@ -49,7 +51,14 @@ module tb_lhs_stim;
     .seed_wr_ready_o (seed_wr_ready),
     .seed_ready_o    (seed_ready),
     .mask_seed_o     (mask_seed),
-    .seed_credit_o   (seed_credit)
+    .seed_credit_o   (seed_credit),
+    .seed_busy_o     (),
+    .bist_sel_i      (1'b0),
+    .bist_req_i      (1'b0),
+    .bist_we_i       (1'b0),
+    .bist_addr_i     ('0),
+    .bist_wdata_i    ('0),
+    .bist_rdata_o    (bist_rdata)
   );
 
   // ===========================================================================

@@ -443,7 +443,7 @@ module tb_lhs_tap;
     expect_eq("write to RO error", 64'(e), 64'h1);
     expect_eq("write to RO data", 64'(d), 64'h0);
     reg_read(ADDR_VERSION, d);
-    expect_eq("RO register unchanged", 64'(d), 64'h0001_0000);
+    expect_eq("RO register unchanged", 64'(d), 64'h0001_0001);
 
     reg_access(0, ADDR_UNMAPPED, 0, d, e);
     expect_eq("read outside the map error", 64'(e), 64'h1);
