@@ -380,20 +380,30 @@ module lhs_sess_check
                        && !desc_err_i && !mem_bad;
   assign mem_first_pass = mem_store && (desc_index_i == '0);
 
-  // Room for the next held word, counting the one given in this cycle
-  logic [NUM_SLOTS-1:0]                 slot_blocked;
+  // Room for the next held word, counting the one given in this cycle. The
+  // row state is read per partition here, not through slot_live, because the
+  // room feeds the buffer's pick in the same cycle and the slot's partition
+  // select would sit in front of it.
+  logic [NUM_SLOTS-1:0]                 slot_holding;
+  logic [NUM_SLOTS-1:0]                 slot_full;
   logic [NUM_SLOTS-1:0][DESC_IDX_W-1:0] slot_fill;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_fill[s] = slot_stored_q[s] - slot_push_idx_q[s] + DESC_IDX_W'(beat_hit[s]);
-      slot_blocked[s] = (slot_state_q[s] == SLOT_FETCH) && slot_memory_q[s] && slot_live[s]
-                     && (slot_fill[s] >= DESC_IDX_W'(RING_WORDS));
+      slot_fill[s] = slot_stored_q[s] - slot_push_idx_q[s];
+      slot_holding[s] = (slot_state_q[s] == SLOT_FETCH) && slot_memory_q[s] && !slot_bad_q[s]
+                     && !slot_err_q[s];
+      slot_full[s] = beat_hit[s] ? (slot_fill[s] + DESC_IDX_W'(1) >= DESC_IDX_W'(RING_WORDS))
+                                 : (slot_fill[s] >= DESC_IDX_W'(RING_WORDS));
     end
-    desc_room_o = '1;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (slot_blocked[s]) begin
-        desc_room_o[slot_part_q[s]] = 1'b0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      desc_room_o[p] = 1'b1;
+      if (row_admitted_i[p] || row_starting_i[p]) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (slot_holding[s] && slot_full[s] && (slot_part_q[s] == PART_W'(p))) begin
+            desc_room_o[p] = 1'b0;
+          end
+        end
       end
     end
   end

@@ -145,9 +145,14 @@ module lhs_mbist
   mem_outcome_e                       last_outcome_q;
   logic                               fail_past_q;
   logic                               in_pass_q;
+  logic                               start_q;
+  logic                               init_q;
+  logic                               analyze_q;
+  logic                               counting_q;
 
   // First pass fails
   logic         [   FAIL_COUNT_W-1:0] fail_count_q;
+  logic                               first_open_q;
   logic         [     MEM_ADDR_W-1:0] first_addr_q;
   logic         [    MARCH_IDX_W-1:0] first_elem_q;
   logic         [ MARCH_OP_IDX_W-1:0] first_op_q;
@@ -200,7 +205,7 @@ module lhs_mbist
   assign halt       = stop_i || (state_q == S_STOPPED) || (state_q == S_IDLE);
   assign hold       = !run_i || rate_in_force.pause;
   assign en         = run_i && testing && !stop_i;
-  assign pass_start = (state_q == S_START);
+  assign pass_start = start_q;
 
   lhs_mbist_march u_march (
     .clk_i         (clk_i),
@@ -266,8 +271,8 @@ module lhs_mbist
   );
 
   // Only the runs of the first pass feed the analysis
-  assign bira_init = pass_start && !verify_q;
-  assign bira_fail = fail && in_pass_q && !verify_q;
+  assign bira_init = init_q;
+  assign bira_fail = fail && analyze_q;
 
   lhs_bira u_bira (
     .clk_i       (clk_i),
@@ -324,7 +329,10 @@ module lhs_mbist
   assign ram_req_o   = entry_write || own_gnt || send_gnt;
   assign ram_we_o    = entry_write || (own_gnt && own_we);
   assign ram_addr_o  = entry_write ? entry_addr : (own_req ? own_addr : send_addr);
-  assign ram_wdata_o = entry_write ? entry_wr_data_i : beat;
+
+  // Entry words never meet a result write (a_no_entry_write_in_access), so
+  // the write data follows the state rather than the late entry valid
+  assign ram_wdata_o = own_we ? beat : entry_wr_data_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -506,13 +514,24 @@ module lhs_mbist
     end
   end
 
+  // Decodes of the next state, so the wide loads that follow a pass start or
+  // a fail have a register at their root. The verify and first-run flags
+  // never change on the way into START or PASS, so they are read as they are.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= S_IDLE;
-      in_pass_q <= 1'b0;
+      state_q    <= S_IDLE;
+      in_pass_q  <= 1'b0;
+      start_q    <= 1'b0;
+      init_q     <= 1'b0;
+      analyze_q  <= 1'b0;
+      counting_q <= 1'b0;
     end else begin
-      state_q   <= state_d;
-      in_pass_q <= (state_d == S_PASS);
+      state_q    <= state_d;
+      in_pass_q  <= (state_d == S_PASS);
+      start_q    <= (state_d == S_START);
+      init_q     <= (state_d == S_START) && !verify_q;
+      analyze_q  <= (state_d == S_PASS) && !verify_q;
+      counting_q <= (state_d == S_PASS) && !verify_q && first_run_q;
     end
   end
 
@@ -683,11 +702,12 @@ module lhs_mbist
 
   logic count_fail;
 
-  assign count_fail = bira_fail && first_run_q;
+  assign count_fail = fail && counting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_count_q <= '0;
+      first_open_q <= 1'b1;
       first_addr_q <= '0;
       first_elem_q <= '0;
       first_op_q   <= '0;
@@ -695,16 +715,18 @@ module lhs_mbist
       first_bits_q <= '0;
     end else if (state_q == S_ENTRY1) begin
       fail_count_q <= '0;
+      first_open_q <= 1'b1;
       first_addr_q <= '0;
       first_elem_q <= '0;
       first_op_q   <= '0;
       first_bg_q   <= BG_SOLID;
       first_bits_q <= '0;
     end else if (count_fail) begin
+      first_open_q <= 1'b0;
       if (fail_count_q != '1) begin
         fail_count_q <= fail_count_q + 1'b1;
       end
-      if (fail_count_q == '0) begin
+      if (first_open_q) begin
         first_addr_q <= fail_addr;
         first_elem_q <= fail_elem;
         first_op_q   <= fail_op;
@@ -719,8 +741,13 @@ module lhs_mbist
   // ===========================================================================
 
   logic rep_write;
+  logic to_msg;
 
+  // The step from ANALYZE to MSG is written without the abort and reload
+  // terms of the state decode, which the branch below already excludes, to
+  // keep those late inputs off the payload load
   assign rep_write = (state_q == S_LOAD) && en && !hold;
+  assign to_msg = (state_q == S_ANALYZE) && bira_idle && pass_fail_q && cfg_i.repair && !no_repair;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -737,7 +764,7 @@ module lhs_mbist
       // The message is dropped by an abort, since its word is never loaded
       if (halt || load_i || (msg_valid_q && rep_msg_ready_i)) begin
         msg_valid_q <= 1'b0;
-      end else if ((state_q == S_ANALYZE) && (state_d == S_MSG)) begin
+      end else if (to_msg) begin
         msg_valid_q <= 1'b1;
         msg_q       <= '{reserved: '0, index: index_q, word: bira_word};
       end
@@ -800,6 +827,11 @@ module lhs_mbist
   `LHS_ASSERT(a_no_entry_write_in_access, entry_wr_valid_i |-> !own_req, clk_i, rst_ni)
   `LHS_ASSERT_I(a_fails_in_pass, !fail || (state_q == S_PASS), clk_i, rst_ni)
   `LHS_ASSERT_I(a_in_pass_decode, in_pass_q == (state_q == S_PASS), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_start_decode, start_q == (state_q == S_START), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_init_decode, init_q == ((state_q == S_START) && !verify_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_analyze_decode, analyze_q == (in_pass_q && !verify_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_counting_decode, counting_q == (analyze_q && first_run_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_first_open_decode, first_open_q == (fail_count_q == '0), clk_i, rst_ni)
   `LHS_ASSERT_I(a_results_bounded, !testing || (state_q == S_IDLE) || (results_q < cfg_i.count),
                 clk_i, rst_ni)
   `LHS_ASSERT(a_done_stable, done_o && !load_i |=> done_o, clk_i, rst_ni)

@@ -47,8 +47,22 @@ module lhs_mbist_cmp
   // Latency line
   // ===========================================================================
 
-  // Stage k holds the read issued k cycles ago. The stage of the memory's
-  // latency meets the read data at the port.
+  // Latency 1 to 4, out-of-range values clamped
+  logic [MEM_LAT_W-1:0] tap;
+  logic [MEM_LAT_MAX:1] enter;
+
+  assign tap = (latency_i == '0) ? MEM_LAT_W'(1)
+             : (latency_i > MEM_LAT_W'(MEM_LAT_MAX)) ? MEM_LAT_W'(MEM_LAT_MAX) : latency_i;
+
+  always_comb begin
+    for (int k = 1; k <= MEM_LAT_MAX; k++) begin
+      enter[k] = (MEM_LAT_W'(k) == tap);
+    end
+  end
+
+  // A read enters the line at the stage of its latency and moves down one
+  // stage a cycle, so it reaches stage 1 as its data arrives and the compare
+  // reads a fixed stage. The latency must not change while reads are in it.
   logic        [MEM_LAT_MAX:1]                     line_valid_q;
   logic        [MEM_LAT_MAX:1]                     line_flip_q;
   logic        [MEM_LAT_MAX:1]                     line_alt_q;
@@ -67,35 +81,32 @@ module lhs_mbist_cmp
       line_op_q    <= '0;
       line_bg_q    <= {MEM_LAT_MAX{BG_SOLID}};
     end else begin
-      line_valid_q[1] <= rd_i && !flush_i;
-      line_flip_q[1]  <= rd_flip_i;
-      line_alt_q[1]   <= rd_alt_i;
-      line_addr_q[1]  <= rd_addr_i;
-      line_elem_q[1]  <= rd_elem_i;
-      line_op_q[1]    <= rd_op_i;
-      line_bg_q[1]    <= rd_bg_i;
-      for (int k = 2; k <= MEM_LAT_MAX; k++) begin
-        line_valid_q[k] <= line_valid_q[k-1] && !flush_i;
-        line_flip_q[k]  <= line_flip_q[k-1];
-        line_alt_q[k]   <= line_alt_q[k-1];
-        line_addr_q[k]  <= line_addr_q[k-1];
-        line_elem_q[k]  <= line_elem_q[k-1];
-        line_op_q[k]    <= line_op_q[k-1];
-        line_bg_q[k]    <= line_bg_q[k-1];
+      for (int k = 1; k < MEM_LAT_MAX; k++) begin
+        if (enter[k]) begin
+          line_valid_q[k] <= rd_i && !flush_i;
+          line_flip_q[k]  <= rd_flip_i;
+          line_alt_q[k]   <= rd_alt_i;
+          line_addr_q[k]  <= rd_addr_i;
+          line_elem_q[k]  <= rd_elem_i;
+          line_op_q[k]    <= rd_op_i;
+          line_bg_q[k]    <= rd_bg_i;
+        end else begin
+          line_valid_q[k] <= line_valid_q[k+1] && !flush_i;
+          line_flip_q[k]  <= line_flip_q[k+1];
+          line_alt_q[k]   <= line_alt_q[k+1];
+          line_addr_q[k]  <= line_addr_q[k+1];
+          line_elem_q[k]  <= line_elem_q[k+1];
+          line_op_q[k]    <= line_op_q[k+1];
+          line_bg_q[k]    <= line_bg_q[k+1];
+        end
       end
-    end
-  end
-
-  // Latency 1 to 4, out-of-range values clamped
-  logic [MEM_LAT_W-1:0] tap;
-  logic [MEM_LAT_MAX:1] waiting;
-
-  assign tap = (latency_i == '0) ? MEM_LAT_W'(1)
-             : (latency_i > MEM_LAT_W'(MEM_LAT_MAX)) ? MEM_LAT_W'(MEM_LAT_MAX) : latency_i;
-
-  always_comb begin
-    for (int k = 1; k <= MEM_LAT_MAX; k++) begin
-      waiting[k] = line_valid_q[k] && (MEM_LAT_W'(k) <= tap);
+      line_valid_q[MEM_LAT_MAX] <= enter[MEM_LAT_MAX] && rd_i && !flush_i;
+      line_flip_q[MEM_LAT_MAX]  <= rd_flip_i;
+      line_alt_q[MEM_LAT_MAX]   <= rd_alt_i;
+      line_addr_q[MEM_LAT_MAX]  <= rd_addr_i;
+      line_elem_q[MEM_LAT_MAX]  <= rd_elem_i;
+      line_op_q[MEM_LAT_MAX]    <= rd_op_i;
+      line_bg_q[MEM_LAT_MAX]    <= rd_bg_i;
     end
   end
 
@@ -109,8 +120,8 @@ module lhs_mbist_cmp
   logic [MEM_DATA_W-1:0] expected;
   logic [MEM_DATA_W-1:0] diff;
 
-  assign arrive   = line_valid_q[tap];
-  assign expected = {MEM_DATA_W{line_flip_q[tap]}} ^ ({MEM_DATA_W{line_alt_q[tap]}} & ODD_BITS);
+  assign arrive   = line_valid_q[1];
+  assign expected = {MEM_DATA_W{line_flip_q[1]}} ^ ({MEM_DATA_W{line_alt_q[1]}} & ODD_BITS);
   assign diff     = (mem_rdata_i ^ expected) & width_mask_i;
 
   logic                             fail_q;
@@ -133,17 +144,17 @@ module lhs_mbist_cmp
     end else begin
       fail_q <= arrive && (|diff) && !flush_i;
       if (arrive) begin
-        addr_q <= line_addr_q[tap];
-        row_q  <= line_addr_q[tap] >> col_mux_log2_i;
+        addr_q <= line_addr_q[1];
+        row_q  <= line_addr_q[1] >> col_mux_log2_i;
         bits_q <= diff;
-        elem_q <= line_elem_q[tap];
-        op_q   <= line_op_q[tap];
-        bg_q   <= line_bg_q[tap];
+        elem_q <= line_elem_q[1];
+        op_q   <= line_op_q[1];
+        bg_q   <= line_bg_q[1];
       end
     end
   end
 
-  assign busy_o      = |waiting;
+  assign busy_o      = |line_valid_q;
 
   assign fail_o      = fail_q;
   assign fail_addr_o = addr_q;
@@ -161,7 +172,8 @@ module lhs_mbist_cmp
   `LHS_ASSERT_I(a_fail_in_width, !fail_q || ((bits_q & ~width_mask_i) == '0), clk_i, rst_ni)
   `LHS_ASSERT_I(a_tap_range, (tap >= MEM_LAT_W'(1)) && (tap <= MEM_LAT_W'(MEM_LAT_MAX)), clk_i,
                 rst_ni)
-  `LHS_ASSERT(a_read_reaches_compare,
-              rd_i && !flush_i |-> ##[1:MEM_LAT_MAX] line_valid_q[tap] || flush_i, clk_i, rst_ni)
+  `LHS_ASSERT(a_latency_held, (|line_valid_q) |-> $stable(latency_i), clk_i, rst_ni)
+  `LHS_ASSERT(a_read_reaches_compare, rd_i && !flush_i |-> ##[1:MEM_LAT_MAX] arrive || flush_i,
+              clk_i, rst_ni)
 
 endmodule
