@@ -166,7 +166,7 @@ coverage:
 # ==============================================================================
 
 # Units whose own unit tests pass, so their mutants count
-MUTANT_UNITS ?= common dma eng log pwr regs resp sched sess stim tap
+MUTANT_UNITS ?= bira common dma eng log mbist pwr regs resp sched sess stim tap
 
 .PHONY: mutants
 
@@ -316,7 +316,7 @@ model:
 # Each proof is dv/formal/fv_NAME.sby. A proof passes only when SymbiYosys
 # ends with PASS, so a counterexample, an undecided or timed-out proof, an
 # error or a missing file fails.
-FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant
+FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant lhs_bira lhs_bira_found lhs_bira_cover
 
 FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
              cd dv/formal && sby -f fv_$$top.sby -d $(abspath $(BUILD_DIR))/formal/$$top

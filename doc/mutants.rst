@@ -58,15 +58,23 @@ the lines are ordered by shuf with a source of SHA-256 digests chained from the
 seed instead of the committed file. ``--files`` keeps only the files whose stem
 matches one of the given patterns (``lhs_dma_*``), and ``--per-file N`` takes at
 most N rows of that draw from one file, on top of the limit of 4 rows per file in
-the table. Such a draw records its command line as a comment above the table, so
-it repeats exactly on the RTL of that day.
+the table. ``--changed-since C`` keeps only the lines whose text, blanks aside,
+occurs in no RTL file of commit C, so a line that was only moved from one file
+to another does not count as changed. ``--test T`` gives every row of the draw
+the test T with seed 1 in place of its unit's test, for lines that only another
+test of the unit reaches. Such a draw records its command line as a comment
+above the table, so it repeats exactly on the RTL of that day.
 
 Each row names one test and one seed from a ``tests.list``. It is the unit's
 random test where the unit has one (``regs_random``, ``pwr_random``,
-``sess_random``), and otherwise the unit test whose file list holds the drawn
-file and drives it most widely (``eng_basic``, ``eng_iso``, ``dma_basic``,
-``log_basic``, ``stim``, ``resp``, ``link_fifo`` and the other wrapper tests).
-The mapping from file to unit and test is the ``UNITS`` list of ``draw.py``.
+``sess_random``, ``mbist_random``, ``bira_random``), and otherwise the unit test
+whose file list holds the drawn file and drives it most widely (``eng_basic``,
+``eng_iso``, ``dma_basic``, ``log_basic``, ``stim``, ``resp``, ``link_fifo`` and
+the other wrapper tests). The memory port, configuration and record units of
+the engine name ``eng_mem``, and the record and descriptor rule units of the
+session row name ``sess_mem_random``, which runs logic sessions among its
+memory sessions. The mapping from file to unit and test is the ``UNITS`` list of
+``draw.py``, where the first matching stem prefix wins.
 
 3 Operators
 ===========
@@ -95,11 +103,14 @@ Order  Operator        Change
 4 Running
 =========
 
-``dv/mutants/run.py`` applies each row to its own copy under the output folder,
-checks that the old text is still on its line, writes the new text and runs the
-row's test and seed through ``dv/run_tests.py`` in the copy. ``--units`` and
-``--ids`` select rows and ``-j`` sets how many mutants run at a time. The
-outcomes are classed as follows.
+``dv/mutants/run.py`` first runs every test and seed of the selected rows on the
+sources as they are. A row whose test fails there is not run, because its test
+cannot tell the mutant from the product. Each other row is then applied to its
+own copy under the output folder. The script checks that the old text is still
+on its line, writes the new text and runs the row's test and seed through
+``dv/run_tests.py`` in the copy. ``--units`` and ``--ids`` select rows and
+``-j`` sets how many mutants run at a time. The outcomes are classed as
+follows.
 
 ==========  ===================================================  =============
 Outcome     Meaning                                              Counted as
@@ -110,12 +121,24 @@ survived    the test passed                                      failed
 time-out    the wall-clock limit of the runner ended the test    failed
 no build    the copy did not compile                             listed apart
 line gone   the old text is no longer on its line                listed apart
+not run     the row's test fails on the product                  failed
 ==========  ===================================================  =============
 
 The script prints one line per mutant, the rows listed apart with their reason,
 the survivors and the line ``N passed, N failed``. ``make mutants`` runs the rows
 of the units in ``MUTANT_UNITS``, which lists the units whose own unit tests all
-pass: common, dma, eng, log, pwr, regs, resp, sched, sess, stim and tap.
+pass: bira, common, dma, eng, log, mbist, pwr, regs, resp, sched, sess, stim and
+tap. ``JOBS`` sets how many mutants run at a time and ``BUILD_DIR`` the folder
+of the copies.
+
+An edit of the RTL moves lines under the table. ``dv/mutants/follow.py``
+carries each row to its line and rewrites the table with ``--write``. It
+follows the row's line through the history of its file, from the newest commit
+in which the committed table's line number holds the old text, and takes the
+line in the work tree that this line has become. Only where that fails does it
+take the line with the same text nearest to the old number. A row whose text
+is found nowhere is reported as gone, and it then moves to ``left.csv`` with
+the reason.
 
 5 Results
 =========
@@ -726,3 +749,258 @@ The same script with row m32 applied, which ``sess_random`` kills, leaves 4
 signals of ``slot_state_q`` unproven and fails, so the check can fail. An eqy
 job file with the same two designs and its ``sat`` strategy at depth 5
 reported both m13 and m32 equal, so it was not used.
+
+12 Memory BIST draw
+===================
+
+The memory BIST added the engine units ``lhs_mbist`` (with
+``lhs_mbist_march``, ``lhs_mbist_cmp`` and ``lhs_mbist_res``), ``lhs_bira``
+(with ``lhs_bira_analyzer``), ``lhs_mem_port``, ``lhs_eng_conf`` and
+``lhs_eng_record``, and the session row units ``lhs_sess_rec``,
+``lhs_sess_cred`` and ``lhs_sess_rules``. It also changed lines across the
+engine and the central units. The following entries were added to ``UNITS``,
+each ahead of the shorter prefix that would otherwise take the file.
+
+================  =====  ===============
+Prefix            Unit   Test
+================  =====  ===============
+lhs_sess_rec      sess   sess_mem_random
+lhs_sess_rules    sess   sess_mem_random
+lhs_sess_cred     sess   sess_random
+lhs_mbist         mbist  mbist_random
+lhs_bira          bira   bira_random
+lhs_mem_port      eng    eng_mem
+lhs_eng_conf      eng    eng_mem
+lhs_eng_record    eng    eng_mem
+================  =====  ===============
+
+``lhs_sess_cred`` holds the seed and expected credits of logic sessions, which
+moved there from the row, so it keeps ``sess_random``.
+
+Before the draw every row was followed to its line (section 4). A hand edit had
+put m43 on the reload of the pattern PRPG in ``lhs_stim.sv``, whose text is the
+same as that of the weighting PRPG line it was drawn on, and a search for the
+nearest equal line would have put m26 on the first of six equal lines of
+``lhs_sess_row.sv``. Followed through the history, they are on
+``lhs_stim.sv`` 118 and ``lhs_sess_row.sv`` 303 again. m06 left the table,
+because its line in ``lhs_log.sv`` now reads ``session_done_o <=
+wr_resp_valid_i && !done_rec.memory;``, so that the session-done pulse leaves
+out memory sessions.
+
+The draw took at least 12 rows from the memory BIST unit, 6 from the repair
+analyzer and 8 from the lines of memory sessions in the session row, the
+descriptor reader and the engine, half of each class. The memory BIST and
+repair analyzer files are new and were drawn whole. The memory session lines
+were drawn only from lines changed since the last commit before the memory
+BIST, and those of ``lhs_sess_check.sv`` and ``lhs_dma_rd.sv`` name the tests
+that run memory descriptors through them. The draws used the following
+commands, which are recorded above the table.
+
+.. code-block:: none
+
+   draw.py --add 6 control --add 6 datapath --seed 3 --per-file 4 --files 'lhs_mbist*'
+   draw.py --add 3 control --add 3 datapath --seed 3 --per-file 4 --files 'lhs_bira*'
+   draw.py --add 2 control --add 2 datapath --seed 3 --per-file 2
+     --changed-since d20e8db --test sess_mem_random
+     --files 'lhs_sess_rec lhs_sess_rules lhs_sess_check'
+   draw.py --add 1 control --add 1 datapath --seed 3 --changed-since d20e8db
+     --test dma_mdesc --files 'lhs_dma_rd'
+   draw.py --add 2 control --add 2 datapath --seed 3 --per-file 2
+     --changed-since d20e8db --files 'lhs_eng_conf lhs_mem_port lhs_eng_record'
+   draw.py --add 1 datapath --seed 3 --per-file 4 --files 'lhs_mbist*'
+
+The following table gives the candidates of each draw.
+
+====================  ==================================  =======  ========  ====
+Rows                  Files                               Control  Datapath  Rows
+====================  ==================================  =======  ========  ====
+m82 to m93, m110      ``lhs_mbist*``                      145      293       13
+m94 to m99            ``lhs_bira*``                       38       119       6
+m100 to m103          session row, changed lines          104      177       4
+m104 to m105          ``lhs_dma_rd.sv``, changed lines    10       8         2
+m106 to m109          engine, changed lines               25       65        4
+====================  ==================================  =======  ========  ====
+
+m92 assigned ``'0`` to an element of an enum-typed array in
+``lhs_mbist_cmp.sv`` and did not build, so it moved to ``left.csv``. m110
+replaced it with the last command above, which keeps the memory BIST unit's
+share. The table with m82 to m110 was written before any of these rows ran.
+The 28 rows that build are 14 control and 14 datapath rows: 12 in the memory
+BIST unit, 6 in the repair analyzer and 10 on memory session lines.
+
+13 Results of the memory BIST draw
+==================================
+
+The first run (``run.py -j 3`` on m82 to m109) killed 21 of the 27 rows that
+built, and six survived (section 14). The following table gives the result of
+``make mutants BUILD_DIR=build/mut JOBS=3`` on the final table, with the test
+that each row now names.
+
+====  =====  ========  ============================  ===========  ==================  ==========
+Id    Unit   Class     File and line                 Operator     Test                Result
+====  =====  ========  ============================  ===========  ==================  ==========
+m82   mbist  control   ``lhs_mbist_march.sv`` 239    stuck_zero   mbist_random.s1     killed
+m83   mbist  control   ``lhs_mbist.sv`` 647          cond_invert  mbist_random.s1     killed
+m84   mbist  control   ``lhs_mbist_march.sv`` 245    eq_flip      mbist_random.s1     killed
+m85   mbist  control   ``lhs_mbist.sv`` 635          logic_swap   mbist_random.s1     equivalent
+m86   mbist  control   ``lhs_mbist.sv`` 658          cond_invert  mbist_random.s1     killed
+m87   mbist  control   ``lhs_mbist.sv`` 676          cond_invert  mbist_random.s1     killed
+m88   mbist  datapath  ``lhs_mbist_march.sv`` 510    stuck_zero   mbist_random.s1     killed
+m89   mbist  datapath  ``lhs_mbist_res.sv`` 58       arith_swap   mbist_credit.s1     killed
+m90   mbist  datapath  ``lhs_mbist_cmp.sv`` 82       stuck_zero   mbist_random.s1     equivalent
+m91   mbist  datapath  ``lhs_mbist_march.sv`` 296    stuck_zero   mbist_random.s1     killed
+m93   mbist  datapath  ``lhs_mbist_res.sv`` 54       eq_flip      mbist_random.s1     killed
+m94   bira   control   ``lhs_bira.sv`` 335           cond_invert  bira_random.s1      killed
+m95   bira   control   ``lhs_bira.sv`` 177           logic_swap   bira_random.s1      killed
+m96   bira   control   ``lhs_bira.sv`` 303           const_bit    bira_random.s1      killed
+m97   bira   datapath  ``lhs_bira_analyzer.sv`` 198  eq_flip      bira_random.s1      killed
+m98   bira   datapath  ``lhs_bira.sv`` 347           const_bit    bira_random.s1      killed
+m99   bira   datapath  ``lhs_bira_analyzer.sv`` 204  eq_flip      bira_random.s1      killed
+m100  sess   control   ``lhs_sess_rules.sv`` 183     cond_invert  sess_mem_random.s1  killed
+m101  sess   control   ``lhs_sess_check.sv`` 646     logic_swap   sess_mem_random.s1  killed
+m102  sess   datapath  ``lhs_sess_rec.sv`` 303       logic_swap   sess_mem_random.s1  killed
+m103  sess   datapath  ``lhs_sess_rec.sv`` 145       stuck_zero   sess_mem_random.s1  killed
+m104  dma    control   ``lhs_dma_rd.sv`` 272         stuck_zero   dma_mdesc.s1        killed
+m105  dma    datapath  ``lhs_dma_rd.sv`` 98          stuck_zero   dma_mdesc.s1        killed
+m106  eng    control   ``lhs_eng_record.sv`` 121     cond_invert  eng_mem.s1          killed
+m107  eng    control   ``lhs_eng_conf.sv`` 132       logic_swap   eng_mem_abort.s1    killed
+m108  eng    datapath  ``lhs_eng_conf.sv`` 199       const_bit    eng_mem.s1          equivalent
+m109  eng    datapath  ``lhs_mem_port.sv`` 54        const_bit    eng_mem.s1          killed
+m110  mbist  datapath  ``lhs_mbist_res.sv`` 81       stuck_zero   mbist_random.s1     killed
+====  =====  ========  ============================  ===========  ==================  ==========
+
+Of the 28 rows, 25 are killed and m85, m90 and m108 are equivalent (sections 14
+and 15). m89 and m107 name the test that kills them in place of their first
+test.
+
+The same run covers the whole table of 97 rows with ``MUTANT_UNITS`` of
+section 4, in 7 minutes 49 seconds of wall time on a machine at a load of about
+40. It ended with ``87 passed, 3 failed``. Five rows are listed apart as
+equivalent (m13, m42, m85, m90 and m108) and two as waived (m22 and m25), and
+no row survived. The three failures are m23, m43 and m61, which were not run
+because ``stim`` seed 1 fails on the product: the stimulus testbench leaves the
+new seed memory port of the memory BIST unit (``bist_sel_i`` and the signals
+with it) unconnected, and ``lhs_seed_ring`` asserts on the unknown values.
+These rows count as failed until the stimulus testbench drives that port.
+
+14 Survivors of the memory BIST draw
+====================================
+
+The following table gives each survivor of the first run and what was done
+with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 73
+
+   * - Id
+     - File and line
+     - Reason and disposition
+   * - m85
+     - ``rtl/eng/lhs_mbist.sv`` 635
+     - Equivalent. In S_LOAD the mutant takes the repair word into
+       ``loaded_word_q`` also while the step waits for a pause or a stop,
+       before the write to the partition. The word is read only in the
+       memory result, from S_START to S_RESULT, and every way from S_LOAD to
+       those states passes the load that writes the same word in both copies.
+       A stop leaves S_LOAD for S_STOPPED, and the next memory reads its
+       prior word first. Proved by ``fv_mbist_m85`` (section 15).
+   * - m89
+     - ``rtl/eng/lhs_mbist_res.sv`` 58
+     - A spent result credit is added instead of subtracted, so after the
+       first result the unit sends every later one without waiting for a
+       credit (MBS-18). ``mbist_random`` gives a credit a few cycles after
+       each result is taken, well before the next memory has its result, so
+       no result ever waited. The new test ``mbist_credit`` runs 4 to 8 small
+       memories with March C- and gives each credit 6,000 to 8,000 cycles
+       after its result is taken, so that every later result waits queued.
+       It passes on the product and kills m89 at the second result, cycle
+       468 of seed 1.
+   * - m90
+     - ``rtl/eng/lhs_mbist_cmp.sv`` 82
+     - Equivalent. BG_SOLID is ``2'd0``, so ``'0`` gives the same reset value
+       to the background line. Proved by ``eq_mbist_cmp_m90.ys`` (section
+       15).
+   * - m96
+     - ``rtl/eng/lhs_bira.sv`` 303
+     - ``idle_o`` is low from reset until the first clock edge after it,
+       although no fail has been given (MBS-25 and the meaning of
+       ``idle_o``). The analyzer testbench checked ``idle_o`` only from the
+       first ``init_i``. Its monitor now checks at every edge from reset to
+       the first ``init_i`` that ``idle_o`` is high. Every analyzer test
+       passes this on the product (``bira_random`` and ``bira_reset`` also
+       under Verilator), and it kills m96 in ``bira_random`` seed 1.
+   * - m107
+     - ``rtl/eng/lhs_eng_conf.sv`` 132
+     - The word 0 fields of a logic configuration are loaded from every
+       CONFIG word and from whatever message waits while no configuration is
+       open. A memory session reads none of them, so ``eng_mem`` passes.
+       ``eng_mem_abort`` runs a reseeded logic session after an aborted
+       memory session and kills it on all three seeds, so the row now names
+       it.
+   * - m108
+     - ``rtl/eng/lhs_eng_conf.sv`` 199
+     - Equivalent. The mutant opens the gate for memory results and credits
+       from reset until the first configuration word or link fall. The unit
+       has no result before its first load, and a credit taken in that time
+       is replaced by the credit of 1 that the load sets. Proved by
+       ``fv_eng_m108`` (section 15). No engine memory test kills it.
+
+15 Equivalence proofs of the memory BIST draw
+=============================================
+
+The proofs of this draw use a miter of the original and the mutated RTL with
+every input free and shared. ``fv_regs.py`` lists every register of the
+original design as Yosys reads it and asserts each one equal in both copies,
+except the registers named on its command line, which the miter compares
+under its own condition. With these, k-induction of depth 2 closes, and a
+register added or renamed later enters the comparison on its own. Both copies
+start in reset, and registers without a reset start equal. The following
+table gives the proofs, run from ``dv/mutants/proofs``, and the time each took
+on a machine at a load of about 40.
+
+==================  =================  =============================================  ========  ======
+Proof               Engine             Property                                       Result    Time
+==================  =================  =============================================  ========  ======
+eq_mbist_cmp_m90    Yosys equivalence  The compare pipeline with m90 equals the       proved    3 s
+                    passes             original
+fv_mbist_m85        smtbmc bitwuzla,   The memory BIST unit with m85 equals the       proved    52 s
+                    k = 2              original at every port, seed memory data
+                                       while written
+fv_eng_m108         smtbmc bitwuzla,   The link end with the memory BIST unit behind  proved    68 s
+                    k = 2              the datapath clock gate, with m108, equals the
+                                       original at every port and gate enable
+fv_eng_m108 cover   smtbmc bitwuzla,   The mutant takes a credit that the original    reached   8 min
+                    20 steps           does not, and a later load joins them
+==================  =================  =============================================  ========  ======
+
+.. code-block:: none
+
+   yosys -q dv/mutants/proofs/eq_mbist_cmp_m90.ys        (from the repository root)
+   sby -f fv_mbist_m85.sby -d ../../../build/proofs/fv_mbist_m85
+   sby -f fv_eng_m108.sby prove -d ../../../build/proofs/fv_eng_m108
+   sby -f fv_eng_m108.sby cover -d ../../../build/proofs/fv_eng_m108_cover
+
+In ``fv_mbist_m85`` the repair word of the two copies may differ only outside
+the states S_START to S_RESULT. In ``fv_eng_m108`` the result gate may differ
+only from reset until the first configuration word or link fall, and the
+credit only until the unit's first load. The miter also asserts, for the
+original, that the unit stays in S_IDLE, S_DONE or S_STOPPED with no result
+and no memory count until that load, and that the datapath clock gate is open
+when the load comes. The gate is modelled as the engine has it, so the unit's
+registers move only in cycles in which the gate is open. The engine's other
+units are free inputs. The cover task reached the first credit difference at
+step 14 and the load that joins the copies at step 16.
+
+Each proof fails when another row of the same file is applied in place of its
+own: ``eq_mbist_cmp_m90`` with a reset value of ``'1`` leaves 8 cells
+unproven, and the induction of ``fv_mbist_m85`` with m86 and of
+``fv_eng_m108`` with m107, both killed rows, fails on the register
+comparison. The same miters with yices as the solver had given no answer
+after 30 minutes for m108, and took 7 minutes for m85.
+
+The proof of m13 (section 11) reads ``lhs_dma_pkg.sv`` and ``lhs_sess_rules.sv``
+as well, since the session checker now takes its descriptor rules from
+``lhs_sess_rules``. It proved m13 again in 56 seconds, and with m32 in its
+place it leaves 8 cells unproven and fails. The link proofs of section 11 were
+not run again, because the link RTL has not changed since.

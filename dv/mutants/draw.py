@@ -54,6 +54,9 @@ UNITS = [
     ("lhs_sched", "sched", "sched_groups", 1),
     ("lhs_dma", "dma", "dma_basic", 1),
     ("lhs_log", "log", "log_basic", 1),
+    ("lhs_sess_rec", "sess", "sess_mem_random", 1),
+    ("lhs_sess_rules", "sess", "sess_mem_random", 1),
+    ("lhs_sess_cred", "sess", "sess_random", 1),
     ("lhs_sess", "sess", "sess_random", 1),
     ("lhs_core", "top", "top_multi_random", 1),
     ("lhs_iso", "eng", "eng_iso", 1),
@@ -62,6 +65,11 @@ UNITS = [
     ("lhs_resp", "resp", "resp", 1),
     ("lhs_sig_buf", "resp", "resp", 1),
     ("lhs_occ", "eng", "eng_basic", 1),
+    ("lhs_mbist", "mbist", "mbist_random", 1),
+    ("lhs_bira", "bira", "bira_random", 1),
+    ("lhs_mem_port", "eng", "eng_mem", 1),
+    ("lhs_eng_conf", "eng", "eng_mem", 1),
+    ("lhs_eng_record", "eng", "eng_mem", 1),
     ("lhs_eng", "eng", "eng_basic", 1),
 ]
 
@@ -467,8 +475,27 @@ def unit_of(stem):
     return None
 
 
-def candidates(patterns=()):
-    """Every candidate row, or those of the files whose stem matches a pattern."""
+def texts_at(revision):
+    """Every RTL line of a commit, blanks squeezed, as a set."""
+    names = subprocess.run(["git", "ls-tree", "-r", "--name-only", revision, "--"] + FOLDERS,
+                           cwd=ROOT, check=True, stdout=subprocess.PIPE, text=True).stdout
+    texts = set()
+    for name in names.split():
+        if not name.endswith(".sv"):
+            continue
+        body = subprocess.run(["git", "show", f"{revision}:{name}"], cwd=ROOT, check=True,
+                              stdout=subprocess.PIPE, text=True).stdout
+        texts.update(" ".join(line.split()) for line in body.splitlines())
+    return texts
+
+
+def candidates(patterns=(), since=None):
+    """Every candidate row, or those of the files whose stem matches a pattern.
+
+    With since, a commit, only lines whose text occurs in no RTL file of that
+    commit are kept, so a line moved from one file to another is no change.
+    """
+    old_texts = texts_at(since) if since else None
     rows = []
     for folder in FOLDERS:
         for path in sorted((ROOT / folder).glob("*.sv")):
@@ -483,6 +510,8 @@ def candidates(patterns=()):
             for number, code, kind, start, target, first in scan_file(path):
                 # Operators act on the code; the comment is left as it was
                 original = source[number - 1]
+                if old_texts is not None and " ".join(original.split()) in old_texts:
+                    continue
                 operator, new_code = pick_operator(code, start, kind, first)
                 if operator is None:
                     continue
@@ -602,11 +631,22 @@ def main():
                              "that limit the candidates")
     parser.add_argument("--per-file", type=int,
                         help="most rows this draw takes from one file")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="keep only lines whose text is in no RTL file of COMMIT")
+    parser.add_argument("--test",
+                        help="test of every row of this draw, in place of the UNITS one "
+                             "(a name from a tests.list, seed 1)")
     parser.add_argument("--candidates", help="folder for the candidate lists")
     args = parser.parse_args()
 
     patterns = [p for p in re.split(r"[,\s]+", args.files.strip()) if p]
-    rows = candidates(patterns)
+    rows = candidates(patterns, args.changed_since)
+    if args.test:
+        if not any(line.split()[:1] == [args.test]
+                   for path in (ROOT / "dv").rglob("tests.list")
+                   for line in path.read_text().splitlines()):
+            sys.exit(f"{args.test} is in no tests.list")
+        rows = [dict(r, test=args.test, seed=1) for r in rows]
     if args.candidates:
         folder = Path(args.candidates)
         folder.mkdir(parents=True, exist_ok=True)
@@ -636,12 +676,17 @@ def main():
             chosen = draw(rows, taken_keys, per_file, wanted, source, args.per_file)
             if not chosen:
                 sys.exit("no line left to draw")
-            if args.seed is not None or patterns or args.per_file is not None:
+            if args.seed is not None or patterns or args.per_file is not None or \
+                    args.changed_since or args.test:
                 options = [f"--add {count} {klass}" for count, klass in args.add]
                 if args.seed is not None:
                     options.append(f"--seed {args.seed}")
                 if args.per_file is not None:
                     options.append(f"--per-file {args.per_file}")
+                if args.changed_since:
+                    options.append(f"--changed-since {args.changed_since}")
+                if args.test:
+                    options.append(f"--test {args.test}")
                 if patterns:
                     options.append(f"--files '{' '.join(patterns)}'")
                 ids = f"m{last + 1:02d}" if len(chosen) == 1 else \

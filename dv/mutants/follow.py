@@ -5,9 +5,14 @@
 # =============================================================================
 """Follow each row of dv/mutants/mutants.csv to its line after an edit.
 
-A row whose line number no longer holds its old text is moved to the line
-that does, the nearest one to the old number where the text occurs more than
-once. Text that differs only in white space (after reformatting) counts as
+A row is followed through the history of its file: from the newest commit
+in which the committed table's line number holds the row's old text, the
+line is carried through the changes up to the work tree. Where that line
+still holds the old text the row takes it, even if a hand edit of the table
+put the row on another line with the same text. Otherwise a row whose line
+number no longer holds its old text is moved to the line that does, the
+nearest one to the old number where the text occurs more than once. Text
+that differs only in white space (after reformatting) counts as
 the same line, and the row then takes the file's spacing for both its old
 and its new text. A row whose text is found nowhere is reported as gone and
 left unchanged, so that it can be moved to left.csv with its reason.
@@ -18,7 +23,9 @@ only printed.
 
 import argparse
 import csv
+import difflib
 import io
+import subprocess
 import sys
 from pathlib import Path
 
@@ -69,17 +76,67 @@ def respaced_new(line, old, new):
     return text[:start] + new_sq[prefix:len(new_sq) - suffix] + text[stop:]
 
 
-def follow(row):
+def git(*args):
+    """Output of a read-only git command in the repository, or None."""
+    try:
+        result = subprocess.run(["git", *args], cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.DEVNULL, text=True)
+    except OSError:
+        return None
+    return result.stdout if result.returncode == 0 else None
+
+
+def committed_lines():
+    """Line of each row in the committed table, by id."""
+    text = git("show", "HEAD:dv/mutants/mutants.csv")
+    if text is None:
+        return {}
+    rows = csv.DictReader(l for l in io.StringIO(text) if not l.startswith("#"))
+    return {r["id"]: int(r["line"]) for r in rows}
+
+
+def traced_line(row, number, lines):
+    """The work-tree line that line number of the row's file has become.
+
+    Starts at the newest commit in which that line holds the row's old text
+    and follows the unchanged runs of the file up to the work tree.
+    """
+    commits = git("log", "--format=%H", "--", row["file"])
+    for commit in (commits or "").split():
+        before = git("show", f"{commit}:{row['file']}")
+        if before is None:
+            continue
+        before = before.splitlines()
+        if number > len(before) or before[number - 1].strip() != row["old"]:
+            continue
+        matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
+        for tag, lo, hi, to, _ in matcher.get_opcodes():
+            if tag == "equal" and lo <= number - 1 < hi:
+                return to + number - lo
+        return None
+    return None
+
+
+def follow(row, committed=None):
     """Returns (status, row) with status kept, moved, respaced or gone."""
     path = ROOT / row["file"]
     if not path.exists():
         return "gone", row
     lines = path.read_text().splitlines()
     number = int(row["line"])
+
+    # A line that occurs more than once is taken from the history first
+    exact = [i + 1 for i, l in enumerate(lines) if l.strip() == row["old"]]
+    if len(exact) > 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
+        traced = traced_line(row, committed or number, lines)
+        if traced in exact:
+            if traced == number:
+                return "kept", row
+            return "moved", dict(row, line=str(traced))
+
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return "kept", row
 
-    exact = [i + 1 for i, l in enumerate(lines) if l.strip() == row["old"]]
     if exact:
         best = min(exact, key=lambda n: abs(n - number))
         return "moved", dict(row, line=str(best))
@@ -105,10 +162,11 @@ def main():
     rows = list(csv.DictReader([l for l in raw if not l.startswith("#")]))
     fields = list(rows[0].keys())
 
+    committed = committed_lines()
     result = []
     gone = 0
     for row in rows:
-        status, new_row = follow(row)
+        status, new_row = follow(row, committed.get(row["id"]))
         if status != "kept":
             print(f"{status:9} {row['id']}  {row['file']}:{row['line']} -> {new_row['line']}")
         gone += status == "gone"

@@ -5,10 +5,14 @@
 # =============================================================================
 """Run the rows of dv/mutants/mutants.csv, each on its own copy of the sources.
 
-Outcomes: KILLED (the test failed), SURVIVED (it passed), NO BUILD, TIME-OUT
-and LINE GONE. The last line reads "N passed, N failed", where passed counts
-killed mutants and failed counts survivors, time-outs and rows that did not
-run. Rows that do not build or whose line is gone are listed apart.
+Every test and seed of the selected rows first runs on the sources as they
+are. A row whose test fails there is NOT RUN, because its test cannot tell
+the mutant from the product.
+
+Outcomes: KILLED (the test failed), SURVIVED (it passed), NO BUILD, TIME-OUT,
+LINE GONE and NOT RUN. The last line reads "N passed, N failed", where passed
+counts killed mutants and failed counts survivors, time-outs and rows that
+did not run. Rows that do not build or whose line is gone are listed apart.
 """
 
 import argparse
@@ -112,6 +116,31 @@ def run_one(row, out_dir, timeout):
         "no runner output", elapsed
 
 
+def baseline(rows, out_dir, jobs, timeout):
+    """Runs each test and seed of the rows on the sources as they are.
+
+    Returns the set of (test, seed) that did not pass.
+    """
+    by_seed = {}
+    for row in rows:
+        by_seed.setdefault(row["seed"], set()).add(row["test"])
+    failing = set()
+    for seed, tests in sorted(by_seed.items()):
+        names = "|".join(re.escape(t) for t in sorted(tests))
+        command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "-j", str(jobs),
+                   "--seed", seed, "--timeout", str(timeout),
+                   "--out", str(out_dir / "baseline" / f"s{seed}"), f"^({names})$"]
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT)
+        summary = result.stdout.decode(errors="replace")
+        passed = {m.group(1) for m in PASS_ROW.finditer(summary)}
+        for test in tests:
+            if f"{test}.s{seed}" not in passed:
+                failing.add((test, seed))
+                print(f"baseline  {test}.s{seed} fails on the product", flush=True)
+    return failing
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -140,6 +169,14 @@ def main():
 
     out_dir = Path(args.out).resolve()
     results = {}
+    failing = baseline(rows, out_dir, max(1, args.jobs), args.timeout)
+    for row in rows:
+        if (row["test"], row["seed"]) in failing:
+            results[row["id"]] = ("NOT RUN", f"{row['test']}.s{row['seed']} fails on the product")
+            print(f"{'NOT RUN':9} {row['id']}  {row['unit']:6} "
+                  f"{Path(row['file']).name + ':' + row['line']:26} "
+                  f"{row['test']}.s{row['seed']:3}    0.0 s  (fails on the product)", flush=True)
+    rows = [r for r in rows if (r["test"], r["seed"]) not in failing]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, r, out_dir, args.timeout) for r in rows]
         for future in concurrent.futures.as_completed(futures):
@@ -166,6 +203,9 @@ def main():
     survivors = sorted(i for i, v in results.items() if v[0] == "SURVIVED")
     if survivors:
         print(f"survived: {' '.join(survivors)}")
+    not_run = sorted(i for i, v in results.items() if v[0] in ("NOT RUN", "TIME-OUT"))
+    if not_run:
+        print(f"not run or timed out: {' '.join(not_run)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -851,6 +851,12 @@ module tb_lhs_bira;
     end else begin
       cycle = cycle + 1;
 
+      // No fail given since reset
+      if (!started) begin
+        tb_log::checks++;
+        if (idle !== 1'b1) tb_log::fault("idle_o low with no fail given since reset");
+      end
+
       if (started) begin
         tb_log::checks++;
         if ($isunknown({idle, found, word})) tb_log::fault("idle_o, found_o or word_o unknown");

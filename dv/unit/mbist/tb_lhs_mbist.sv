@@ -199,6 +199,7 @@ module tb_lhs_mbist;
   int unsigned     msg_ready_pct  = 60;
   bit              credit_slot    = 1'b1;
   int unsigned     credit_delay   = 20;
+  int unsigned     credit_wait    = 1;
   longint unsigned credit_due[$];
   int unsigned     credit_due_count[$];
 
@@ -517,7 +518,7 @@ module tb_lhs_mbist;
       if (result_pos % RESULT_WORDS == 0) begin
         results_taken++;
         if (credit_slot) begin
-          credit_due.push_back(cycle + tb_range(1, credit_delay));
+          credit_due.push_back(cycle + tb_range(credit_wait, credit_delay));
           credit_due_count.push_back(1);
         end
       end
@@ -1088,6 +1089,27 @@ module tb_lhs_mbist;
     check(reference.result.size() == 16, "16 memory results");
   endtask
 
+  // Each credit comes long after its result is taken, so the next result
+  // waits queued for it (MBS-18)
+  task automatic test_credit();
+    lhs_mem_desc session_desc = new();
+    session_desc.min_count     = 4;
+    session_desc.max_count     = 8;
+    session_desc.max_addr_bits = 4;
+    session_desc.use_march_c   = 1'b1;
+    if (!session_desc.randomize()) $fatal(1, "descriptor randomization failed");
+    fit_collar(session_desc);
+    for (int i = 0; i < int'(session_desc.count); i++) begin
+      collar.memory(session_desc.entry[i].id).random_faults(tb_range(0, 2), 1'b1);
+    end
+    credit_slot  = 1'b1;
+    credit_wait  = 6000;
+    credit_delay = 8000;
+    run_session(session_desc, DIV_MIN);
+    check(results_taken == session_desc.count, $sformatf("%0d of %0d results", results_taken,
+                                                         session_desc.count));
+  endtask
+
   // Each divider from 4 to 16, fixed for a session (MBS-14, 11.8)
   task automatic test_rate();
     lhs_mem_desc session_desc;
@@ -1285,6 +1307,7 @@ module tb_lhs_mbist;
         test_geometry(fault_name);
       end
       "mem16":       test_mem16();
+      "credit":      test_credit();
       "rate":        test_rate();
       "pause":       test_pause();
       "stop":        test_stop();
