@@ -15,6 +15,7 @@ class lhs_tgt_period;
   int unsigned cost;
   bit          first;
   int          idle;
+  bit          mem;
 endclass
 
 // ===========================================================================
@@ -52,12 +53,73 @@ class lhs_tgt_rate_mon;
   time                t_start_log[$];
   time                t_end_log[$];
 
+  // Memory steps. A step's period is open from its first operation, priced
+  // at the divider of the step before it (divider 16 for the first), and is
+  // priced at the divider that its operation rate allows once the next step
+  // starts or a long gap ends it.
+  virtual lhs_tb_mem_if mvif;
+  lhs_mem_steps       msteps;
+  lhs_tgt_period      mem_open;
+  longint unsigned    last_mem_op;
+
   function new(lhs_env env, int unsigned part);
     this.env        = env;
     this.part       = part;
     this.vif        = env.parts[part].vif;
     this.clk_period = 1700;
     this.last_div   = DIV_MAX;
+    this.mvif       = env.parts[part].mvif;
+    this.msteps     = new();
+  endfunction
+
+  function int unsigned mem_price(int unsigned div);
+    return lhs_ref_model::mem_cost(env.mbase[part], div);
+  endfunction
+
+  // A memory session is active while its last operation is recent
+  function bit mem_active();
+    return msteps.ops != 0 && cycle - last_mem_op < 40;
+  endfunction
+
+  function void memory_step();
+    bit op;
+    if (mvif == null) begin
+      return;
+    end
+    op = mvif.mem_en_o === 1'b1 && (mvif.mem_we_o === 1'b1 || mvif.mem_re_o === 1'b1);
+    if (op) begin
+      last_mem_op = cycle;
+    end
+    if (msteps.sample(op, cycle) && mem_open != null) begin
+      mem_open.div   = msteps.div_lo;
+      mem_open.exact = 1'b1;
+      mem_open.cost  = mem_price(msteps.div_lo);
+      mem_open.t_end = mem_open.t_start + msteps.step_len * clk_period;
+      mem_open       = null;
+    end
+
+    // A new burst
+    if (op && msteps.burst_ops == 1) begin
+      lhs_tgt_period p = new();
+      p.t_start = $time;
+      p.div     = (msteps.have_step && !msteps.step_ended) ? msteps.div_lo : DIV_MAX;
+      p.cost    = mem_price(p.div);
+      p.t_end   = p.t_start + 24 * clk_period;
+      p.mem     = 1'b1;
+      p.first   = !msteps.have_step;
+      mem_open  = p;
+      periods.push_back(p);
+      if (!keep_all && periods.size() > 24) begin
+        void'(periods.pop_front());
+      end
+    end
+
+    // Operations on every cycle run at divider 4
+    if (op && msteps.burst_ops > MARCH_OPS_MAX && mem_open != null) begin
+      mem_open.div   = DIV_MIN;
+      mem_open.cost  = mem_price(DIV_MIN);
+      mem_open.t_end = $time + 24 * clk_period;
+    end
   endfunction
 
   static function int unsigned fastest_div(int unsigned groups);
@@ -160,6 +222,7 @@ class lhs_tgt_rate_mon;
       captured        = 1'b1;
       t_first_capture = $time;
     end
+    memory_step();
   endfunction
 
   // Cost of the period running at time t, 0 between periods

@@ -7,6 +7,7 @@ package lhs_tgt_pkg;
 
   import lhs_pkg::*;
   import lhs_tb_log_pkg::*;
+  import lhs_mbist_tb_pkg::*;
   import lhs_tb_pkg::*;
 
   timeunit 1ps;

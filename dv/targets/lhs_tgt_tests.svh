@@ -3,7 +3,7 @@
 // Power targets and token corner cases at the top level
 // =============================================================================
 
-class lhs_tgt_test extends lhs_test_base;
+class lhs_tgt_test extends lhs_test_mem;
 
   localparam time CENTRAL_PS  = 3334;
   localparam time PART_PS     = 1660;
@@ -20,6 +20,8 @@ class lhs_tgt_test extends lhs_test_base;
   // reads it, so a flag set later by the task would never stop the loop.
   bit           stop_traffic;
   bit           stop_eval;
+  bit           mem_traffic;
+  int unsigned  mem_cuts;
 
   function new(lhs_env env, string name);
     super.new(env, name);
@@ -30,6 +32,8 @@ class lhs_tgt_test extends lhs_test_base;
     lhs_tgt_test t;
     case (name)
       "cut_latency",
+      "cut_latency_mem",
+      "mem_rate",
       "utilization",
       "ramp_release",
       "ramp_window",
@@ -47,7 +51,9 @@ class lhs_tgt_test extends lhs_test_base;
   virtual task run();
     ports.start();
     case (name)
-      "cut_latency":  run_cut_latency();
+      "cut_latency",
+      "cut_latency_mem": run_cut_latency();
+      "mem_rate":     run_mem_rate();
       "utilization":  run_utilization();
       "ramp_release": run_ramp_release();
       "ramp_window":  run_ramp_window();
@@ -111,6 +117,10 @@ class lhs_tgt_test extends lhs_test_base;
   // partition, while the down links carry per-pattern seeds. Each cut is
   // judged until the next request. Latencies are counted in cycles of the
   // fastest partition clock (1,660 ps), so the figure is never flattered.
+  // In cut_latency_mem the even partitions run memory sessions, and cuts
+  // are also timed from the first operation of an address step.
+  // A memory session is priced at the slowest divider that its operation
+  // rate at the ports allows.
   task run_cut_latency();
     int unsigned     num_cuts;
     int unsigned     cuts;
@@ -125,6 +135,7 @@ class lhs_tgt_test extends lhs_test_base;
     if (!$value$plusargs("CUTS=%d", num_cuts)) begin
       num_cuts = 14;
     end
+    mem_traffic = name == "cut_latency_mem";
     for (int l = 0; l < NUM_LEVELS - 1; l++) begin
       env.level_budget[l] = 40 + 140 * l;
     end
@@ -138,7 +149,11 @@ class lhs_tgt_test extends lhs_test_base;
     fork
       while (!stop_traffic) begin
         for (int p = 0; p < 12; p++) begin
-          if (env.sb.pending[p].size() == 0 && !stop_traffic) begin
+          if (env.sb.pending[p].size() == 0 && !stop_traffic && mem_traffic && p % 2 == 0) begin
+            lhs_session s = random_mem_session(p, 3, 8);
+            s.target_div = DIV_W'(tb_range(4, 8));
+            env.launch(s);
+          end else if (env.sb.pending[p].size() == 0 && !stop_traffic) begin
             lhs_session s = new();
             s.max_len      = 8;
             s.max_patterns = 48;
@@ -199,16 +214,26 @@ class lhs_tgt_test extends lhs_test_base;
         continue;
       end
 
-      // A running partition's next capture window
+      // A running partition's next capture window, or its next address step
       victim = -1;
       for (int k = 0; k < 12; k++) begin
         int p = (k + int'(tb_range(0, 11))) % 12;
-        if (ports.mons[p].in_session && ports.mons[p].shifted) begin
+        if (ports.mons[p].in_session && (ports.mons[p].shifted || ports.mons[p].mem_active())) begin
           victim = p;
           break;
         end
       end
-      if (victim >= 0) begin
+      if (victim >= 0 && ports.mons[victim].mem_active()) begin
+        lhs_tgt_rate_mon m = ports.mons[victim];
+        int unsigned     n = 0;
+        do begin
+          @(posedge m.vif.clk_i);
+          n++;
+        end while (!(m.msteps.burst_ops == 1 && m.last_mem_op == m.cycle) && n < 4000);
+        t_window = $time;
+        repeat (tb_range(0, 23)) @(posedge m.vif.clk_i);
+        mem_cuts++;
+      end else if (victim >= 0) begin
         virtual lhs_part_if vif = env.parts[victim].vif;
         int unsigned        n = 0;
         do begin
@@ -279,8 +304,15 @@ class lhs_tgt_test extends lhs_test_base;
         tb_info($sformatf("cuts requested %0d partition cycles into a capture window: %0d", o, offsets[o]));
       end
     end
-    tb_info($sformatf("target cut latency: worst %0.1f partition cycles over %0d cuts (cut %0d), %0d cuts found the cost above the new budget, limit 64",
-                      real'(worst) / real'(PART_PS), cuts, worst_cut, acting));
+    tb_info($sformatf("target cut latency%s: worst %0.1f partition cycles over %0d cuts (cut %0d), %0d cuts found the cost above the new budget, limit 64",
+                      mem_traffic ? " with memory sessions" : "", real'(worst) / real'(PART_PS), cuts, worst_cut,
+                      acting));
+    if (mem_traffic) begin
+      tb_info($sformatf("cut latency: %0d cuts timed from an address step, %0d memory records checked", mem_cuts,
+                        env.sb.mem_records_checked));
+      tb_check(mem_cuts * 3 >= num_cuts, $sformatf("only %0d of %0d cuts were timed from an address step", mem_cuts,
+                                                   num_cuts));
+    end
     tb_check(acting * 2 >= cuts, $sformatf("only %0d of %0d cuts found the cost above the new budget", acting, cuts));
     tb_check(cuts == num_cuts, $sformatf("only %0d of %0d cuts were judged", cuts, num_cuts));
     tb_check(worst <= 64 * PART_PS,
@@ -288,6 +320,80 @@ class lhs_tgt_test extends lhs_test_base;
                        real'(worst) / real'(PART_PS)));
     env.wait_records(2000000);
   endtask
+
+  // ===========================================================================
+  // Target: memory operation rate
+  // ===========================================================================
+
+  // One memory session per divider 4 to 16 on partitions 0 to 12, each of
+  // two March C- memories. The first covers the soft start, so the second
+  // (1,024 words at divider 4, 256 words otherwise) runs wholly at the
+  // target. Its operations are counted at the port from its first to its
+  // last. MBS-13: at divider 4 at least 0.95 per cycle. MBS-14: at divider
+  // d every step of n operations is followed by ceil(n x d / 4) - n idle
+  // cycles, so the rate is at most 4 / d.
+  task run_mem_rate();
+    lhs_session sess[DIV_MAX + 1];
+    for (int p = 0; p < NUM_PART; p++) begin
+      env.mbase[p] = 16;
+    end
+    start_tables();
+    for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
+      lhs_mem_desc m = new();
+      m.set_count(2);
+      m.entry[0].set(1, 10, 32, 1, 1, 1, 2);
+      m.entry[1].set(2, (d == DIV_MIN) ? 10 : 8, 64, 2, 2, 2, 4);
+      sess[d] = mem_session(d - DIV_MIN, m, d);
+      env.parts[d - DIV_MIN].collar.record_ops = 1'b1;
+      env.launch(sess[d]);
+    end
+    env.wait_records(3000000);
+    for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
+      check_mem_rate(d - DIV_MIN, d);
+    end
+  endtask
+
+  function void check_mem_rate(int unsigned p, int unsigned d);
+    lhs_mem_collar   c = env.parts[p].collar;
+    longint unsigned first = 0;
+    longint unsigned last = 0;
+    longint unsigned ops = 0;
+    int unsigned     n = 0;
+    int unsigned     bad_gaps = 0;
+    longint unsigned span;
+    real             rate;
+    foreach (c.op_q[i]) begin
+      if (c.op_q[i].id != 2) begin
+        continue;
+      end
+      if (ops == 0) begin
+        first = c.op_q[i].cycle;
+      end else if (c.op_q[i].cycle != last + 1) begin
+        bad_gaps += (c.op_q[i].cycle - last - 1 != lhs_mem_run::owed_idle(n, d));
+        n = 0;
+      end
+      n++;
+      ops++;
+      last = c.op_q[i].cycle;
+    end
+    span = last - first + 1;
+    rate = (ops == 0) ? 0.0 : real'(ops) / real'(span);
+    tb_check(ops == 10 * ((d == DIV_MIN) ? 1024 : 256),
+             $sformatf("divider %0d: %0d operations of the measured memory at the port", d, ops));
+    if (d == DIV_MIN) begin
+      tb_info($sformatf("target memory operation rate: %0.4f operations per partition cycle over a 1,024-word March C- run at divider 4 (%0d operations in %0d cycles), at least 0.95",
+                        rate, ops, span));
+      tb_check(rate >= 0.95, $sformatf("MBS-13: %0.4f operations per cycle at divider 4", rate));
+    end else begin
+      span += lhs_mem_run::owed_idle(n, d);
+      rate = real'(ops) / real'(span);
+      tb_info($sformatf("memory operation rate at divider %0d: %0.4f per partition cycle (%0d operations in %0d cycles), limit 4/%0d = %0.4f",
+                        d, rate, ops, span, d, 4.0 / d));
+      tb_check(ops * d <= 4 * span, $sformatf("MBS-14: %0.4f operations per cycle at divider %0d", rate, d));
+    end
+    tb_check(bad_gaps == 0, $sformatf("section 11.8: %0d steps at divider %0d not followed by ceil(n x d / 4) - n idle cycles",
+                                      bad_gaps, d));
+  endfunction
 
   // ===========================================================================
   // Target: granted tokens average 85% of the budget

@@ -68,6 +68,9 @@ class lhs_axi_mem;
   int unsigned        max_outstanding;
   int unsigned        ids_seen;
   int unsigned        read_count[logic [AXI_ADDR_W-4:0]];
+  bit                 log_reads;
+  lhs_axi_burst       read_log[$];
+  logic [AXI_ADDR_W-1:0] ar_addrs[$];
 
   function new(virtual lhs_axi_if vif);
     this.vif          = vif;
@@ -206,6 +209,10 @@ class lhs_axi_mem;
       end
       ids_seen |= 1 << b.id;
       rd_q.push_back(b);
+      ar_addrs.push_back(b.addr);
+      if (log_reads) begin
+        read_log.push_back(b);
+      end
       reads_issued++;
       if (outstanding() > max_outstanding) begin
         max_outstanding = outstanding();

@@ -5,7 +5,7 @@
 
 class lhs_test_corner extends lhs_test_base;
 
-  localparam int unsigned SEG_W = 176;
+  localparam int unsigned SEG_W = 224;
 
   function new(lhs_env env, string name);
     super.new(env, name);
@@ -513,7 +513,7 @@ class lhs_test_corner extends lhs_test_base;
     $fdisplay(fd, "irscan lhs.tap 0x%02h", lhs_env::TAP_IR_SIB);
     $fdisplay(fd, "drscan lhs.tap 24 0x000001");
     $fdisplay(fd, "runtest 16");
-    $fdisplay(fd, "echo \"LHS SEG [drscan lhs.tap 32 0 32 0 32 0 32 0 32 0 16 0 24 0x000001]\"");
+    $fdisplay(fd, "echo \"LHS SEG [drscan lhs.tap 32 0 32 0 32 0 32 0 32 0 32 0 32 0 24 0x000001]\"");
     $fdisplay(fd, "irscan lhs.tap 0x%02h", lhs_env::TAP_IR_IDCODE);
     $fdisplay(fd, "shutdown");
     $fclose(fd);
@@ -526,10 +526,9 @@ class lhs_test_corner extends lhs_test_base;
     string        line;
     logic [31:0]  idcode;
     logic [44:0]  reg_dr;
-    logic [31:0]  seg_word[5];
-    logic [15:0]  seg_top;
+    logic [31:0]  seg_word[7];
     logic [23:0]  sibs;
-    logic [175:0] seg;
+    logic [SEG_W-1:0] seg;
     logic [31:0]  v;
     bit           got_id;
     bit           got_reg;
@@ -572,8 +571,8 @@ class lhs_test_corner extends lhs_test_base;
         got_id = 1'b1;
       end else if ($sscanf(line, "LHS REG %h", reg_dr) == 1) begin
         got_reg = 1'b1;
-      end else if ($sscanf(line, "LHS SEG %h %h %h %h %h %h %h", seg_word[0], seg_word[1], seg_word[2],
-                           seg_word[3], seg_word[4], seg_top, sibs) == 7) begin
+      end else if ($sscanf(line, "LHS SEG %h %h %h %h %h %h %h %h", seg_word[0], seg_word[1], seg_word[2],
+                           seg_word[3], seg_word[4], seg_word[5], seg_word[6], sibs) == 8) begin
         got_seg = 1'b1;
       end
     end
@@ -592,7 +591,7 @@ class lhs_test_corner extends lhs_test_base;
                          reg_dr[32]));
     end
     if (got_seg) begin
-      seg = {seg_top, seg_word[4], seg_word[3], seg_word[2], seg_word[1], seg_word[0]};
+      seg = {seg_word[6], seg_word[5], seg_word[4], seg_word[3], seg_word[2], seg_word[1], seg_word[0]};
       tb_check(sibs[0] === 1'b1, "TAP-12: SIB 0 opened by OpenOCD does not capture 1");
       tb_check(seg[175:112] === s.exp_signature,
                $sformatf("TAP-13: MISR %016h in the segment read by OpenOCD, signature %016h", seg[175:112],

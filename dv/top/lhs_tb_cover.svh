@@ -50,9 +50,11 @@ initial begin
       while (seen < env.sb.done.size()) begin
         lhs_session s;
         s = env.sb.done[seen];
-        cov_record.sample(s.seen_status,
-                          s.seen_status inside {STATUS_PASS, STATUS_FAIL},
-                          s.order, s.dead_before, s.dead_after);
+        if (!s.is_memory()) begin
+          cov_record.sample(s.seen_status,
+                            s.seen_status inside {STATUS_PASS, STATUS_FAIL},
+                            s.order, s.dead_before, s.dead_after);
+        end
         seen++;
       end
     end

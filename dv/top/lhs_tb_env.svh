@@ -25,6 +25,7 @@ class lhs_env;
   // ===========================================================================
 
   int unsigned          base[NUM_PART];
+  int unsigned          mbase[NUM_PART];
   int unsigned          factor[NUM_MODES];
   int unsigned          level_budget[NUM_LEVELS];
   int unsigned          cap;
@@ -78,7 +79,7 @@ class lhs_env;
 
   function new(virtual lhs_sys_if sys, virtual lhs_apb_if apb_vif, virtual lhs_axi_if axi_vif,
                virtual lhs_pwr_if pwr_vif, virtual lhs_ras_if ras_vif, virtual lhs_tap_if tap_vif,
-               virtual lhs_part_if part_vifs[NUM_PART]);
+               virtual lhs_part_if part_vifs[NUM_PART], virtual lhs_tb_mem_if mem_vifs[NUM_PART]);
     int unsigned s;
     this.sys = sys;
     if (!$value$plusargs("MODEL_SEED=%d", s)) begin
@@ -96,6 +97,9 @@ class lhs_env;
       funcs[p] = new(p, seed);
       parts[p] = new(part_vifs[p], p, funcs[p]);
       parts[p].keep_loads = 1'b1;
+      if (mem_vifs[p] != null) begin
+        parts[p].attach_memory(mem_vifs[p]);
+      end
       sb.parts[p] = parts[p];
       sb.axi      = axi;
     end
@@ -115,7 +119,8 @@ class lhs_env;
 
   function void default_tables();
     for (int p = 0; p < NUM_PART; p++) begin
-      base[p] = 20 + (p * 7) % 40;
+      base[p]  = 20 + (p * 7) % 40;
+      mbase[p] = 16 + (p * 11) % 48;
     end
     factor[TOGGLE_PLAIN] = 8;
     factor[TOGGLE_HALF]  = 5;
@@ -161,6 +166,7 @@ class lhs_env;
       reg_token_poll();
       pwr_timing();
       reserve_monitor();
+      admission_monitor();
     join_none
     ramp_ports.start();
     for (int p = 0; p < NUM_PART; p++) begin
@@ -198,6 +204,10 @@ class lhs_env;
     tb_info($sformatf("%s: %0d checks, %0d records, %0d loads, %0d port and %0d register token samples, %0d errors",
                       name, tb_checks, sb.records_checked, sb.loads_checked, token_checks,
                       reg_token_checks, tb_errors));
+    if (sb.mem_sessions) begin
+      tb_info($sformatf("%s: %0d memory records and %0d memory session records checked", name,
+                        sb.mem_records_checked, sb.mem_sessions_checked));
+    end
     if (tb_errors == 0 && tb_checks > 0) begin
       $display("TEST PASSED");
     end else if (tb_checks == 0) begin
@@ -277,22 +287,42 @@ class lhs_env;
   endfunction
 
   function int unsigned session_cost(lhs_session s, int unsigned div);
+    if (s.is_memory()) begin
+      return lhs_ref_model::mem_cost(mbase[s.part], div);
+    end
     return lhs_ref_model::cost(base[s.part], factor[s.mode], div);
   endfunction
 
   // Cost drawn at the partition ports: every partition that shifted within
-  // its last shift period is priced at its measured divider.
+  // its last shift period is priced at its measured divider, and a memory
+  // session at the divider that its operation rate allows.
   function int unsigned port_cost();
     int unsigned total = 0;
     for (int p = 0; p < NUM_PART; p++) begin
       lhs_part_model pm = parts[p];
-      if (pm.cur_sess != null && pm.shifting_run && pm.shift_period >= DIV_MIN
+      if (pm.cur_sess != null && pm.cur_sess.is_memory()) begin
+        int unsigned d = pm.steps.div_now(pm.cycle);
+        if (d != 0 && !mem_after_request()) begin
+          total += session_cost(pm.cur_sess, d);
+        end
+      end else if (pm.cur_sess != null && pm.shifting_run && pm.shift_period >= DIV_MIN
           && pm.cycle - pm.last_shift_cycle <= longint'(pm.shift_period)) begin
         int unsigned d = (pm.shift_period > DIV_MAX) ? DIV_MAX : pm.shift_period;
         total += session_cost(pm.cur_sess, d);
       end
     end
     return total;
+  endfunction
+
+  // A memory step's divider is known only once the next step starts, and a
+  // throttle or pause shows only after the owed idle cycles of the step
+  // before it. For MEM_GRACE_CYCLES after a budget request the draw of a
+  // memory session therefore has no lower bound above 0 and is left out of
+  // this check. The cut latency tests measure that time exactly.
+  localparam int unsigned MEM_GRACE_CYCLES = 80 + 48;
+
+  function bit mem_after_request();
+    return pwr.history.size() != 0 && $time - pwr.history[$].t_req <= MEM_GRACE_CYCLES * 1700;
   endfunction
 
   // The allowed cost is the acknowledged budget, or the budget of a pending
@@ -317,7 +347,8 @@ class lhs_env;
       end
       now = port_cost();
       token_checks++;
-      ramp_step_check($time - RAMP_LAG_PS, ramp_ports.cost_at($time - RAMP_LAG_PS));
+      ramp_step_check($time - RAMP_LAG_PS, ramp_ports.cost_at($time - RAMP_LAG_PS),
+                      ramp_ports.cost_hi_at($time - RAMP_LAG_PS));
       if (now > token_max_seen) begin
         token_max_seen = now;
       end
@@ -364,8 +395,10 @@ class lhs_env;
   // ===========================================================================
 
   // A commit reprices sessions without a grant (TOK-20) and a central reset
-  // starts the allowance afresh, so the window restarts after either.
-  function void ramp_step_check(time t, int unsigned now);
+  // starts the allowance afresh, so the window restarts after either. The
+  // window keeps the highest price that a point may have had and the rise is
+  // taken from the lowest, which differ only for memory sessions.
+  function void ramp_step_check(time t, int unsigned now, int unsigned now_hi);
     int unsigned rise;
     if (sys.rst_n !== 1'b1 || tables_changing || ramp_step != ramp_step_q) begin
       ramp_step_q      = ramp_step;
@@ -378,17 +411,17 @@ class lhs_env;
     end
 
     // Lowest cost of the window at the front
-    while (ramp_c.size() != 0 && ramp_c[$] >= now) begin
+    while (ramp_c.size() != 0 && ramp_c[$] >= now_hi) begin
       void'(ramp_t.pop_back());
       void'(ramp_c.pop_back());
     end
     ramp_t.push_back(t);
-    ramp_c.push_back(now);
+    ramp_c.push_back(now_hi);
     while (ramp_t[0] + RAMP_WINDOW_PS < t) begin
       void'(ramp_t.pop_front());
       void'(ramp_c.pop_front());
     end
-    rise = now - ramp_c[0];
+    rise = (now > ramp_c[0]) ? now - ramp_c[0] : 0;
     if (rise > ramp_worst) begin
       ramp_worst = rise;
     end
@@ -490,11 +523,12 @@ class lhs_env;
       possible = 1'b0;
       for (int p = 0; p < NUM_PART; p++) begin
         lhs_session s = parts[p].cur_sess;
-        if (parts[p].shifts[0] != last_count[p]) begin
-          last_count[p] = parts[p].shifts[0];
+        if (parts[p].shifts[0] + parts[p].steps.ops != last_count[p]) begin
+          last_count[p] = parts[p].shifts[0] + parts[p].steps.ops;
           last_shift[p] = cycle;
         end
-        if (s != null && s.started && !s.ended && parts[p].shifts[0] != s.base_shifts
+        if (s != null && s.started && !s.ended
+            && (parts[p].shifts[0] != s.base_shifts || parts[p].steps.ops != s.base_mem_ops)
             && cycle - last_shift[p] >= longint'(wait_bound)) begin
           possible = 1'b1;
         end
@@ -514,6 +548,67 @@ class lhs_env;
       end
     end
   endtask
+
+  // ===========================================================================
+  // Admission order
+  // ===========================================================================
+
+  // Within a partition, a younger command whose start cost fits goes ahead
+  // of an older one that does not (TOK-13), and a memory session's start
+  // cost differs from a logic session's. The sessions of a partition
+  // therefore run in the order in which their descriptors are first read,
+  // which may differ from the push order. An admitted session moves ahead
+  // of every queued one in the partition model and in the scoreboard.
+  task admission_monitor();
+    forever begin
+      @(posedge sys.clk_i);
+      while (axi.ar_addrs.size() != 0) begin
+        logic [AXI_ADDR_W-1:0] a = axi.ar_addrs.pop_front();
+        for (int p = 0; p < NUM_PART; p++) begin
+          note_admission(p, a);
+        end
+      end
+    end
+  endtask
+
+  function void note_admission(int unsigned p, logic [AXI_ADDR_W-1:0] a);
+    lhs_session s;
+    int         at;
+    int         ahead;
+    at = -1;
+    foreach (parts[p].sess_q[i]) begin
+      if (parts[p].sess_q[i].desc_addr == a && !parts[p].sess_q[i].admitted) begin
+        at = i;
+      end
+    end
+    if (at < 0) begin
+      return;
+    end
+    s = parts[p].sess_q[at];
+    s.admitted = 1'b1;
+    ahead = 0;
+    while (ahead < parts[p].sess_q.size() && parts[p].sess_q[ahead].admitted && ahead != at) begin
+      ahead++;
+    end
+    if (ahead < at) begin
+      parts[p].sess_q.delete(at);
+      parts[p].sess_q.insert(ahead, s);
+    end
+    at = -1;
+    foreach (sb.pending[p][i]) begin
+      if (sb.pending[p][i] == s) begin
+        at = i;
+      end
+    end
+    ahead = 0;
+    while (ahead < sb.pending[p].size() && sb.pending[p][ahead].admitted && ahead != at) begin
+      ahead++;
+    end
+    if (at > ahead) begin
+      sb.pending[p].delete(at);
+      sb.pending[p].insert(ahead, s);
+    end
+  endfunction
 
   // ===========================================================================
   // Conflict groups
@@ -543,6 +638,10 @@ class lhs_env;
   // Writes the session's memory image and its expected results
   function void prepare(lhs_session s);
     lhs_desc_t d;
+    if (s.is_memory()) begin
+      prepare_memory(s);
+      return;
+    end
     s.id         = next_id++;
     s.desc_addr  = alloc(DESC_BYTES);
     s.seed_addr  = alloc((s.seeds.size() + 1) * 8);
@@ -583,6 +682,49 @@ class lhs_env;
     foreach (s.expected[i]) begin
       axi.write64(s.expect_addr + 32'(i * 8), s.expected[i]);
     end
+  endfunction
+
+  // A 64-byte aligned block that starts page_offset bytes below a 4 KB
+  // boundary, so the descriptor's reads must split there
+  function logic [31:0] alloc_page_end(int unsigned bytes, int unsigned page_offset);
+    logic [31:0] a;
+    alloc_ptr = ((alloc_ptr + 32'hfff) & ~32'hfff) + 32'h1000;
+    a         = alloc_ptr - 32'(page_offset);
+    alloc_ptr = (a + bytes + 32'h3f) & ~32'h3f;
+    return a;
+  endfunction
+
+  // Memory descriptor into memory, memories of the partition and the
+  // reference model's prediction. The memories are taken from the session
+  // or, when it has none, built fault-free from the descriptor.
+  function void prepare_memory(lhs_session s);
+    s.id = next_id++;
+    if (s.mmodels.size() == 0) begin
+      s.mdesc.models(s.mmodels, tb_rand64());
+    end
+    s.mdesc.words(s.mdesc_words);
+    if (s.page_offset != 0) begin
+      s.desc_addr = alloc_page_end(s.mdesc_words.size() * 8, s.page_offset);
+    end else begin
+      s.desc_addr = alloc(s.mdesc_words.size() * 8);
+    end
+    foreach (s.mdesc_words[w]) begin
+      axi.write64(s.desc_addr + 32'(w * 8), s.mdesc_words[w]);
+    end
+    s.mref = new(s.mdesc);
+    foreach (s.mmodels[i]) begin
+      s.mref.add_memory(s.mmodels[i]);
+    end
+    if (s.mdesc.violation == MDV_NONE) begin
+      s.mref.run();
+      s.exp_status = s.mref.session_pass() ? STATUS_PASS : STATUS_FAIL;
+    end else begin
+      s.exp_status = STATUS_BAD_DESCRIPTOR;
+    end
+    if (s.want_status >= 0) begin
+      s.exp_status = status_e'(s.want_status);
+    end
+    s.exp_record = 1'b1;
   endfunction
 
   // Partition model set-up and scoreboard entry, then the queue push

@@ -323,6 +323,12 @@ interface lhs_part_if
   logic [NUM_CHAINS-1:0] chain_in;
   logic [NUM_CHAINS-1:0] chain_out;
 
+  // Memory and repair port controls, copied from the collar's interface
+  logic                  mem_en;
+  logic                  mem_we;
+  logic                  mem_re;
+  logic                  rep_we;
+
   // The checks skip the simulator's time-zero edge, which comes before any
   // reset has acted (see lhs_sys_if)
   bit started = 1'b0;
@@ -376,6 +382,36 @@ interface lhs_part_if
   endproperty
   a_unreset_before_unclamp: assert property (p_unreset_before_unclamp)
     else tb_error("PAR-5: clamp dropped while reset or scan enable is high");
+
+  // MBS-4: memory and repair outputs only while quiesced and clamped
+  property p_mem_isolated;
+    @(posedge clk_i) disable iff (!started) (mem_en || mem_we || mem_re || rep_we)
+      |-> (quiesce_req && quiesce_ack && clamp && !part_reset);
+  endproperty
+  a_mem_isolated: assert property (p_mem_isolated)
+    else tb_error("MBS-4: memory or repair output while the partition is not quiesced and clamped");
+
+  // MBS-1: never a write and a read together, no operation without mem_en_o
+  property p_mem_one_op;
+    @(posedge clk_i) disable iff (!started) !(mem_we && mem_re) && ((mem_we || mem_re) -> mem_en);
+  endproperty
+  a_mem_one_op: assert property (p_mem_one_op)
+    else tb_error("MBS-1: write and read together, or an operation with mem_en_o low");
+
+  // MBS-3: a repair write stands alone, inside mem_en_o. An engine reset
+  // drops mem_en_o at once but ends a repair write only at the next edge.
+  property p_rep_alone;
+    @(posedge clk_i) disable iff (!started || !rst_n) rep_we |-> (mem_en && !mem_we && !mem_re);
+  endproperty
+  a_rep_alone: assert property (p_rep_alone)
+    else tb_error("MBS-3: repair write with an operation or with mem_en_o low");
+
+  // MBS-4: an engine reset drops the memory port at once
+  property p_mem_quiet_in_reset;
+    @(posedge clk_i) disable iff (!started) (!rst_n || !por_n) |-> !(mem_en || mem_we || mem_re);
+  endproperty
+  a_mem_quiet_in_reset: assert property (p_mem_quiet_in_reset)
+    else tb_error("MBS-4: memory port active while the engine is in reset");
 
   property p_por_outputs;
     @(posedge clk_i) disable iff (!started) !por_n |-> !(quiesce_req || clamp || part_reset);

@@ -17,6 +17,11 @@ class lhs_ref_model;
     return (base * factor * rate(div) + 127) / 128;
   endfunction
 
+  // MBS-8
+  static function int unsigned mem_cost(int unsigned mbase, int unsigned div);
+    return (mbase * rate(div) + 15) / 16;
+  endfunction
+
   // ===========================================================================
   // Session prediction
   // ===========================================================================

@@ -29,10 +29,147 @@ class lhs_seq_times;
   longint unsigned ack_seen;
   longint unsigned clamp_rise;
   longint unsigned first_scan;
+  longint unsigned first_mem;
   longint unsigned reset_rise;
   longint unsigned reset_fall;
   longint unsigned clamp_fall;
   longint unsigned req_fall;
+endclass
+
+// ===========================================================================
+// Address steps at the memory port
+// ===========================================================================
+
+// Operations on consecutive cycles form a burst. Above divider 4 every step
+// owes idle cycles, so a burst is one step. At divider 4 steps follow without
+// a gap and a burst holds many steps. A burst's divider is known once the next
+// burst starts: a step of n operations at divider d lasts ceil(n x d / 4)
+// cycles, and a rate change can only lengthen it (MBS-15). A gap longer than
+// HOLD_CYCLES is a pause or the end of testing, and the rate is then not
+// carried into the next burst.
+class lhs_mem_steps;
+
+  localparam int unsigned HOLD_CYCLES = 48;
+
+  int unsigned     burst_ops;
+  longint unsigned burst_start;
+  time             burst_t;
+  longint unsigned last_op;
+  longint unsigned ops;
+
+  // Last closed step: operations, length, divider range, start time
+  bit              have_step;
+  int unsigned     step_ops;
+  int unsigned     step_len;
+  int unsigned     div_lo;
+  int unsigned     div_hi;
+  time             step_t;
+  bit              step_ended;
+
+  // Largest divider that the operation rate allows, so that the price is
+  // never above the true one
+  static function int unsigned slowest_div(int unsigned n, int unsigned len);
+    int unsigned d;
+    if (n > MARCH_OPS_MAX) begin
+      return DIV_MIN;
+    end
+    d = (4 * len) / n;
+    return (d < DIV_MIN) ? DIV_MIN : (d > DIV_MAX) ? DIV_MAX : d;
+  endfunction
+
+  // Smallest divider whose owed idle cycles fill the step without slack
+  static function int unsigned fastest_div(int unsigned n, int unsigned len);
+    if (n > MARCH_OPS_MAX) begin
+      return DIV_MIN;
+    end
+    for (int unsigned d = DIV_MIN; d <= DIV_MAX; d++) begin
+      if ((n * d + 3) / 4 >= len) begin
+        return d;
+      end
+    end
+    return DIV_MAX;
+  endfunction
+
+  // One partition cycle. Returns 1 when a step closed at this edge.
+  function bit sample(bit op, longint unsigned cycle);
+    bit closed = 1'b0;
+    if (burst_ops != 0 && !op && cycle - last_op > HOLD_CYCLES) begin
+      close(0);
+      burst_ops = 0;
+      closed    = 1'b1;
+    end
+    if (op) begin
+      if (burst_ops != 0 && last_op == cycle - 1) begin
+        burst_ops++;
+      end else begin
+        if (burst_ops != 0) begin
+          close(int'(cycle - burst_start));
+          closed = 1'b1;
+        end
+        burst_ops   = 1;
+        burst_start = cycle;
+        burst_t     = $time;
+      end
+      last_op = cycle;
+      ops++;
+    end
+    return closed;
+  endfunction
+
+  // A length of 0 closes the last burst before a long gap. Its owed idle
+  // cycles are unknown, so it is priced at divider 16 for the longest step
+  // that its operations can make.
+  function void close(int unsigned len);
+    have_step  = 1'b1;
+    step_ops   = burst_ops;
+    step_t     = burst_t;
+    step_ended = (len == 0);
+    if (len == 0) begin
+      step_len = (burst_ops > MARCH_OPS_MAX) ? burst_ops : (burst_ops * DIV_MAX + 3) / 4;
+      div_lo   = (burst_ops > MARCH_OPS_MAX) ? DIV_MIN : DIV_MAX;
+      div_hi   = div_lo;
+    end else begin
+      step_len = len;
+      div_lo   = slowest_div(burst_ops, len);
+      div_hi   = fastest_div(burst_ops, len);
+    end
+  endfunction
+
+  function void restart();
+    burst_ops = 0;
+    have_step = 1'b0;
+  endfunction
+
+  // Divider drawn now, for a check without lag, or 0 with no draw. An open
+  // step is priced from its operations and the cycles it has lasted, and
+  // never faster than the step before it.
+  function int unsigned div_now(longint unsigned cycle);
+    int unsigned elapsed;
+    int unsigned d;
+    if (burst_ops == 0) begin
+      return 0;
+    end
+
+    // A burst of many steps runs at divider 4 while it lasts. Once it ends,
+    // its last step owes at most the idle cycles of six operations at
+    // divider 16.
+    if (burst_ops > MARCH_OPS_MAX) begin
+      if (last_op + 1 >= cycle) begin
+        return DIV_MIN;
+      end
+      return (cycle - last_op > (MARCH_OPS_MAX * DIV_MAX + 3) / 4) ? 0 : DIV_MAX;
+    end
+    elapsed = int'(cycle - burst_start);
+    if (elapsed >= (burst_ops * DIV_MAX + 3) / 4) begin
+      return 0;
+    end
+    if (!have_step) begin
+      return DIV_MAX;
+    end
+    d = slowest_div(burst_ops, (elapsed < burst_ops) ? burst_ops : elapsed);
+    return (div_lo > d) ? div_lo : d;
+  endfunction
+
 endclass
 
 // ===========================================================================
@@ -119,6 +256,12 @@ class lhs_part_model;
   lhs_pause_e          last_pause_kind;
   int unsigned         last_pause_window;
 
+  // Memory port: collar, operations and mem_en_o cycles
+  virtual lhs_tb_mem_if mvif;
+  lhs_mem_collar       collar;
+  lhs_mem_steps        steps;
+  longint unsigned     mem_en_cycles;
+
   // Sessions pushed for this partition, applied when their request rises
   lhs_session          sess_q[$];
   lhs_session          cur_sess;
@@ -144,7 +287,13 @@ class lhs_part_model;
     foreach (head[g]) begin
       head[g] = 0;
     end
+    this.steps = new();
     randomize_cells();
+  endfunction
+
+  function void attach_memory(virtual lhs_tb_mem_if mvif);
+    this.mvif   = mvif;
+    this.collar = new(mvif, $sformatf("collar %0d", part));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -224,6 +373,11 @@ class lhs_part_model;
   task run();
     vif.quiesce_ack <= 1'b0;
     vif.chain_out   <= scan_out();
+    if (collar != null) begin
+      fork
+        collar.run();
+      join_none
+    end
     forever begin
       @(posedge vif.clk_i);
       cycle++;
@@ -248,6 +402,7 @@ class lhs_part_model;
     cap_half  = vif.capture_half === 1'b1;
 
     sequencer_edges();
+    memory_port();
 
     // Shift or capture only while isolated
     if ((any_shift || cap_full || cap_half) && !isolated) begin
@@ -383,6 +538,41 @@ class lhs_part_model;
     end
   endfunction
 
+  // Memory port activity, sampled at the edge
+  function void memory_port();
+    bit en;
+    bit op;
+    if (mvif == null) begin
+      return;
+    end
+    en = mvif.mem_en_o === 1'b1;
+    op = en && (mvif.mem_we_o === 1'b1 || mvif.mem_re_o === 1'b1);
+    if (en) begin
+      mem_en_cycles++;
+      if (cur != null && cur.first_mem == 0) begin
+        cur.first_mem = cycle;
+      end
+    end
+    void'(steps.sample(op, cycle));
+  endfunction
+
+  // A memory session's memories replace the collar's when its request
+  // rises. Each repair register keeps its value, since only the power-on
+  // reset clears it. The collar works on copies, so a template's memories
+  // start every run from the same state.
+  function void install_memories(lhs_session s);
+    lhs_repair_t kept[int unsigned];
+    foreach (collar.mems[id]) begin
+      kept[id] = collar.mems[id].repair;
+    end
+    collar.clear();
+    foreach (s.mmodels[i]) begin
+      lhs_mem_model m = s.mmodels[i].clone();
+      m.repair = kept.exists(m.id) ? kept[m.id] : '0;
+      collar.add_memory(m);
+    end
+  endfunction
+
   // The chains take the next session's length when its request rises
   function void start_session();
     lhs_session s;
@@ -395,7 +585,25 @@ class lhs_part_model;
       s = new template;
       template_runs.push_back(s);
     end
+    // A power-on reset ends a session without the fall of its request, so a
+    // capture window that it cut is closed here and stays with that session
+    close_cut_window();
     cur_sess = s;
+    steps.restart();
+    if (s.is_memory()) begin
+      if (collar != null) begin
+        install_memories(s);
+        s.rep_base = collar.rep_q.size();
+      end
+      s.started       = 1'b1;
+      s.base_shifts   = shifts[0];
+      s.base_windows  = pulse_log.size();
+      s.base_seq      = seq_log.size();
+      s.base_incomplete = incomplete_periods;
+      s.base_mem_ops  = steps.ops;
+      s.mem_en_cycles = mem_en_cycles;
+      return;
+    end
     set_length(s.chain_len);
     x_enable     = s.x_enable;
     broken       = (s.broken_chain >= 0);
@@ -433,12 +641,22 @@ class lhs_part_model;
       return;
     end
     cur_sess.ended          = 1'b1;
+    if (cur_sess.is_memory()) begin
+      close_memory_session(cur_sess);
+    end
     cur_sess.end_shifts     = shifts[0];
     cur_sess.end_windows    = pulse_log.size();
     cur_sess.end_incomplete = incomplete_periods;
     cur_sess.seen_loads     = load_q;
     load_q.delete();
     cur_sess = null;
+  endfunction
+
+  // Port counts of a memory session, up to now
+  function void close_memory_session(lhs_session s);
+    s.mem_en_cycles = mem_en_cycles - s.mem_en_cycles;
+    s.mem_ops_seen  = steps.ops - s.base_mem_ops;
+    s.rep_end       = (collar != null) ? int'(collar.rep_q.size()) : 0;
   endfunction
 
   // Scan enable is low when a session ends, and after an abort or an engine

@@ -7,11 +7,13 @@ package lhs_tb_pkg;
 
   import lhs_pkg::*;
   import lhs_tb_log_pkg::*;
+  import lhs_mbist_tb_pkg::*;
 
   timeunit 1ps;
   timeprecision 1ps;
 
   typedef class lhs_session;
+  typedef class lhs_mem_steps;
   typedef class lhs_ref_model;
 
   `include "lhs_tb_func.svh"
@@ -29,6 +31,7 @@ package lhs_tb_pkg;
   `include "lhs_tb_corner.svh"
   `include "lhs_tb_tests_cover.svh"
   `include "lhs_tb_tests_reset_budget.svh"
+  `include "lhs_tb_tests_mem.svh"
   `include "lhs_tb_soak.svh"
 
 endpackage

@@ -165,12 +165,20 @@ class lhs_ramp_part;
   longint unsigned    cycle;
   time                keep_ps;
 
-  // Closed periods, oldest first
+  // Closed periods, oldest first. A memory step has mode MEM_MODE and a
+  // range of dividers, div being the slowest and div_hi the fastest that
+  // its length allows. div_hi is also taken from the steps on either side,
+  // because a rate change lengthens one step.
+  localparam int      MEM_MODE = -2;
+
   time                t_start[$];
   time                t_hold[$];
   int unsigned        div[$];
+  int unsigned        div_hi[$];
   int                 mode[$];
   bit                 loaded[$];
+  lhs_mem_steps       msteps;
+  int unsigned        last_raw_hi;
 
   // Session and open period
   bit                 in_session;
@@ -188,6 +196,7 @@ class lhs_ramp_part;
     this.keep_ps    = keep_ps;
     this.clk_period = 1700;
     this.sess_mode  = -1;
+    this.msteps     = new();
   endfunction
 
   task run();
@@ -229,19 +238,10 @@ class lhs_ramp_part;
     if (any && vif.shift_en[15] === 1'b1 && open) begin
       int unsigned d = int'(cycle - open_cycle) + 1;
       open = 1'b0;
-      t_start.push_back(open_t);
-      t_hold.push_back(open_t + (d + HOLD_CYCLES) * clk_period);
-      div.push_back((d < DIV_MIN) ? DIV_MIN : (d > DIV_MAX) ? DIV_MAX : d);
-      mode.push_back(sess_mode);
-      loaded.push_back(captured);
-      while (t_start.size() > 1 && t_start[1] + keep_ps < $time) begin
-        void'(t_start.pop_front());
-        void'(t_hold.pop_front());
-        void'(div.pop_front());
-        void'(mode.pop_front());
-        void'(loaded.pop_front());
-      end
+      add_period(open_t, open_t + (d + HOLD_CYCLES) * clk_period,
+                 (d < DIV_MIN) ? DIV_MIN : (d > DIV_MAX) ? DIV_MAX : d, 0, sess_mode, captured);
     end
+    memory_steps();
     if (!scan_en || vif.rst_n !== 1'b1) begin
       open = 1'b0;
     end
@@ -251,15 +251,64 @@ class lhs_ramp_part;
     end
   endfunction
 
+  function void add_period(time ts, time th, int unsigned d, int unsigned d_hi, int m, bit l);
+    t_start.push_back(ts);
+    t_hold.push_back(th);
+    div.push_back(d);
+    div_hi.push_back((d_hi == 0) ? d : d_hi);
+    mode.push_back(m);
+    loaded.push_back(l);
+    while (t_start.size() > 1 && t_start[1] + keep_ps < $time) begin
+      void'(t_start.pop_front());
+      void'(t_hold.pop_front());
+      void'(div.pop_front());
+      void'(div_hi.pop_front());
+      void'(mode.pop_front());
+      void'(loaded.pop_front());
+    end
+  endfunction
+
+  // Memory steps, recorded when the next one starts or a long gap ends them
+  function void memory_steps();
+    virtual lhs_tb_mem_if mv = env.parts[part].mvif;
+    bit                   op;
+    int unsigned          hi;
+    int                   k;
+    if (mv == null) begin
+      return;
+    end
+    op = mv.mem_en_o === 1'b1 && (mv.mem_we_o === 1'b1 || mv.mem_re_o === 1'b1);
+    if (!msteps.sample(op, cycle)) begin
+      return;
+    end
+    hi = msteps.div_hi;
+    k  = t_start.size() - 1;
+    if (k >= 0 && mode[k] == MEM_MODE && t_hold[k] >= msteps.step_t) begin
+      if (msteps.div_hi < div_hi[k]) begin
+        div_hi[k] = msteps.div_hi;
+      end
+      if (last_raw_hi < hi) begin
+        hi = last_raw_hi;
+      end
+    end
+    last_raw_hi = msteps.div_hi;
+    add_period(msteps.step_t,
+               msteps.step_t + (msteps.step_len + (msteps.step_ended ? 0 : HOLD_CYCLES)) * clk_period,
+               msteps.div_lo, hi, MEM_MODE, 1'b1);
+  endfunction
+
   // Price of the rate at time t (TOK-1), with the plain factor until the
   // first capture (TOK-2). Tables are read when priced, so a commit
   // reprices every period at once.
-  function int unsigned cost_at(time t);
+  function int unsigned cost_at(time t, bit highest = 1'b0);
     for (int i = t_start.size() - 1; i >= 0; i--) begin
       if (t_start[i] <= t) begin
         int unsigned f;
-        if (t >= t_hold[i] || mode[i] < 0) begin
+        if (t >= t_hold[i] || (mode[i] < 0 && mode[i] != MEM_MODE)) begin
           return 0;
+        end
+        if (mode[i] == MEM_MODE) begin
+          return lhs_ref_model::mem_cost(env.mbase[part], highest ? div_hi[i] : div[i]);
         end
         f = env.factor[mode[i]];
         if (!loaded[i] && env.factor[TOGGLE_PLAIN] > f) begin
@@ -298,6 +347,15 @@ class lhs_ramp_monitor;
     int unsigned total = 0;
     foreach (parts[p]) begin
       total += parts[p].cost_at(t);
+    end
+    return total;
+  endfunction
+
+  // The same with every memory step at the fastest divider it may have run at
+  function int unsigned cost_hi_at(time t);
+    int unsigned total = 0;
+    foreach (parts[p]) begin
+      total += parts[p].cost_at(t, 1'b1);
     end
     return total;
   endfunction

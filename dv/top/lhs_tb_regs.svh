@@ -39,6 +39,7 @@ localparam logic [11:0] R_RING_BASE     = 12'h120;
 localparam logic [11:0] R_RING_SIZE     = 12'h124;
 localparam logic [11:0] R_RING_HEAD     = 12'h128;
 localparam logic [11:0] R_RING_TAIL     = 12'h12c;
+localparam logic [11:0] R_MEM_BASE_COST = 12'h140;
 localparam logic [11:0] R_TRIG_MERGED   = 12'h058;
 localparam logic [11:0] R_TRIG_DROPPED  = 12'h05c;
 localparam logic [11:0] R_TEMPLATE_CMD  = 12'h200;
@@ -49,7 +50,7 @@ localparam logic [11:0] R_PERIOD        = 12'h400;
 localparam logic [11:0] R_IN_FORCE      = 12'h600;
 
 localparam logic [31:0] ID_VALUE        = 32'h4C48_5342;
-localparam logic [31:0] VERSION_VALUE   = 32'h0001_0000;
+localparam logic [31:0] VERSION_VALUE   = 32'h0001_0001;
 
 // IRQ_STATUS bits
 localparam int unsigned IRQ_SESSION_DONE    = 0;
@@ -59,6 +60,10 @@ localparam int unsigned IRQ_QUIESCE_TIMEOUT = 3;
 localparam int unsigned IRQ_UNFUNDABLE      = 4;
 localparam int unsigned IRQ_RECORD_LOST     = 5;
 localparam int unsigned IRQ_PUSH_REFUSED    = 6;
+localparam int unsigned IRQ_RECORD_WRITTEN  = 8;
+
+// PART_STATUS bits
+localparam int unsigned PART_STATUS_KIND    = 19;
 
 // Registers with their reset values, for the reset checks
 typedef struct {
@@ -93,6 +98,8 @@ function void reset_values(ref reg_reset_t regs[$]);
   regs.push_back('{R_MODE_FACTOR + 12'h4, 32'h4});
   regs.push_back('{R_LEVEL_BUDGET, 32'h3ff});
   regs.push_back('{R_CGROUP,       32'h0});
+  regs.push_back('{R_MEM_BASE_COST, 32'h40});
+  regs.push_back('{R_MEM_BASE_COST + R_IN_FORCE, 32'h40});
 endfunction
 
 // ===========================================================================
@@ -102,6 +109,7 @@ endfunction
 task program_tables();
   for (int p = 0; p < NUM_PART; p++) begin
     apb.wr(R_BASE_COST + 12'(p * 4), 32'(base[p]));
+    apb.wr(R_MEM_BASE_COST + 12'(p * 4), 32'(mbase[p]));
   end
   for (int m = 0; m < NUM_MODES; m++) begin
     apb.wr(R_MODE_FACTOR + 12'(m * 4), 32'(factor[m]));
@@ -143,7 +151,7 @@ endtask
 task push_cmd(lhs_session s, output bit err);
   bit e1;
   apb.write(R_CMD_ADDR, s.desc_addr, e1);
-  apb.write(R_CMD_PUSH, {11'h0, s.target_div, 6'h0, s.mode, 3'h0, s.part}, err);
+  apb.write(R_CMD_PUSH, {11'h0, s.target_div, 3'h0, s.kind, 2'h0, s.mode, 3'h0, s.part}, err);
   err = err | e1;
 endtask
 

@@ -45,6 +45,46 @@ class lhs_scoreboard;
     x_mask_reseed: cross cp_mask, cp_reseed;
   endgroup
 
+  // Memory records and memory session records
+  lhs_mem_record_t      cov_m;
+  lhs_mem_sess_record_t cov_ms;
+
+  covergroup cg_mem_record;
+    cp_mem_outcome: coverpoint cov_m.outcome;
+    cp_mem_reruns: coverpoint cov_m.reruns {
+      bins none = {0};
+      bins some = {[1:4]};
+    }
+    cp_mem_bad_spares: coverpoint (cov_m.bad_spares != 0);
+    cp_mem_fail_count: coverpoint cov_m.fail_count {
+      bins none     = {0};
+      bins some     = {[1:65534]};
+      bins saturate = {16'hffff};
+    }
+    cp_mem_fail_background: coverpoint cov_m.fail_background iff (cov_m.fail_count != 0);
+    x_mem_outcome_reruns: cross cp_mem_outcome, cp_mem_reruns;
+  endgroup
+
+  covergroup cg_mem_session;
+    cp_mem_status: coverpoint cov_ms.status {
+      bins pass     = {STATUS_PASS};
+      bins fail     = {STATUS_FAIL};
+      bins bad_desc = {STATUS_BAD_DESCRIPTOR};
+      bins axi_err  = {STATUS_AXI_ERROR};
+      bins timeout  = {STATUS_QUIESCE_TIMEOUT};
+      bins sw_abort = {STATUS_SOFTWARE_ABORT};
+      bins eng_rst  = {STATUS_ENGINE_RESET};
+    }
+    cp_mem_tested: coverpoint cov_ms.tested {
+      bins none = {0};
+      bins one  = {1};
+      bins some = {[2:15]};
+      bins all  = {16};
+    }
+    cp_mem_unverified: coverpoint cov_ms.unverified_valid;
+    cp_mem_throttles: coverpoint (cov_ms.throttles != 0);
+  endgroup
+
   lhs_session      pending[NUM_PART][$];
   lhs_session      done[$];
   lhs_part_model   parts[NUM_PART];
@@ -62,8 +102,15 @@ class lhs_scoreboard;
   bit              rate_changes;
   bit              strict_timing;
 
+  bit              lost_mem[int unsigned];
+  int unsigned     mem_records_checked;
+  int unsigned     mem_sessions_checked;
+  bit              mem_sessions;
+
   function new();
-    cg_record    = new();
+    cg_record      = new();
+    cg_mem_record  = new();
+    cg_mem_session = new();
     check_loads  = 1'b1;
     foreach (last_tag[p]) begin
       last_tag[p] = '0;
@@ -98,6 +145,10 @@ class lhs_scoreboard;
       unexpected++;
       tb_error($sformatf("record at 0x%08h for partition %0d with status %0d matches no session",
                          addr, rec.part, rec.status));
+      return;
+    end
+    if (pending[rec.part][0].is_memory() || rec[5]) begin
+      check_mem_record(rec, addr, slot);
       return;
     end
     s = pending[rec.part].pop_front();
@@ -247,9 +298,30 @@ class lhs_scoreboard;
       end
     end
 
-    // MEM-22: one RAS_RECORD_LOST report of severity ERROR per lost record
+    // MBS-24: memory records raise no report, so the session reports are
+    // exactly those of the failed session records
+    if (mem_sessions) begin
+      int n = 0;
+      foreach (ras.reports[k]) begin
+        n += (ras.reports[k].data.event_code == RAS_SESSION);
+      end
+      tb_check(n == failed.size(), $sformatf("MBS-24: %0d RAS_SESSION reports for %0d failed session records", n,
+                                             failed.size()));
+    end
+
+    // MEM-22: one RAS_RECORD_LOST report of severity ERROR per lost record,
+    // none for a lost memory record (MBS-24)
     foreach (lost[i]) begin
       int n = 0;
+      if (lost_mem.exists(i)) begin
+        foreach (ras.reports[k]) begin
+          lhs_ras_t d = ras.reports[k].data;
+          n += (d.event_code == RAS_RECORD_LOST && d.part == lost[i].part && d.info == 12'(lost_slot[i]));
+        end
+        tb_check(n == 0, $sformatf("MBS-24: %0d RAS reports for the lost memory record of partition %0d in slot %0d",
+                                   n, lost[i].part, lost_slot[i]));
+        continue;
+      end
       foreach (ras.reports[k]) begin
         lhs_ras_t d = ras.reports[k].data;
         if (d.event_code == RAS_RECORD_LOST && d.part == lost[i].part && d.tag == lost[i].tag
@@ -404,6 +476,319 @@ class lhs_scoreboard;
         break;
       end
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory sessions
+  // ---------------------------------------------------------------------------
+
+  // The records of a memory session are its memory records in memory order,
+  // then its session record (MBS-21, section 11.10). A record is a memory
+  // record while the model has more results and its bits 11:8 are 0, which
+  // a session record after an abort never has (STATUS). A wrong record
+  // therefore fails its bit-for-bit comparison either way.
+  function void check_mem_record(lhs_record_t rec, logic [31:0] addr, int unsigned slot);
+    lhs_session           s = pending[rec.part][0];
+    logic [255:0]         raw = rec;
+    lhs_mem_record_t      mr = raw;
+    int unsigned          n;
+    string                who;
+    logic [3:0]           tag = last_tag[rec.part] + 4'd1;
+
+    mem_sessions = 1'b1;
+    if (!s.is_memory()) begin
+      tb_error($sformatf("record at 0x%08h of partition %0d has KIND 1, the session is a logic session (%s)",
+                         addr, rec.part, s.describe()));
+      void'(pending[rec.part].pop_front());
+      done.push_back(s);
+      records_checked++;
+      return;
+    end
+    n   = (s.mref != null) ? s.mref.result.size() : 0;
+    who = $sformatf("session %0d (%s)", s.id, s.describe());
+
+    if (s.mem_seen < n && raw[11:8] == 4'h0) begin
+      lhs_mem_record_t want = s.mref.ring_record(s.mem_seen, rec.part, tag);
+      records_checked++;
+      mem_records_checked++;
+      cov_m = mr;
+      cg_mem_record.sample();
+      if (mr !== want) begin
+        tb_error($sformatf("%s: memory record %0d at 0x%08h\n  seen  %s\n  model %s", who, s.mem_seen, addr,
+                           describe_mem(mr), describe_mem(want)));
+      end else begin
+        tb_checks++;
+      end
+      s.mem_seen++;
+      if (lost.size() != 0 && lost_slot[$] == slot && lost[$] == rec) begin
+        lost_mem[lost.size() - 1] = 1'b1;
+      end
+      return;
+    end
+    void'(pending[rec.part].pop_front());
+    check_mem_session(s, rec, addr, slot, who);
+  endfunction
+
+  function string describe_mem(lhs_mem_record_t r);
+    return $sformatf("part %0d kind %0d tag %0d id %0d index %0d %s fails %0d at %0h e%0d o%0d bg%0d bits %016h reruns %0d bad %04b repair %012h rsv %h/%h/%h/%h/%h/%h",
+                     r.part, r.kind, r.tag, r.id, r.index, r.outcome.name(), r.fail_count, r.fail_addr,
+                     r.fail_element, r.fail_op, r.fail_background, r.fail_bits, r.reruns, r.bad_spares,
+                     r.repair, r.reserved0d, r.reserved0c, r.reserved0b, r.reserved0, r.reserved1,
+                     r.reserved3);
+  endfunction
+
+  function string describe_mem_sess(lhs_mem_sess_record_t r);
+    logic [255:0] raw = r;
+    return $sformatf("part %0d kind %0d status %0d tag %0d pass %0d first_not_pass %0d/%0d tested %0d repaired %0d unrepairable %0d failed %0d cycles %0d throttles %0d stalls %0d unverified %0d/%0d/%012h written %0d beats %016h %016h %016h %016h",
+                     r.part, r.kind, r.status, r.tag, r.pass, r.not_pass_valid, r.first_not_pass, r.tested,
+                     r.repaired, r.unrepairable, r.failed, r.cycles, r.throttles, r.stalls,
+                     r.unverified_valid, r.unverified_index, r.unverified, r.written, raw[255:192],
+                     raw[191:128], raw[127:64], raw[63:0]);
+  endfunction
+
+  function void check_mem_session(lhs_session s, lhs_record_t rec, logic [31:0] addr, int unsigned slot,
+                                  string who);
+    logic [255:0]         raw = rec;
+    lhs_mem_sess_record_t sr = raw;
+    lhs_mem_sess_record_t want;
+    repair_msg_t          allowed[$];
+    bit                   none_ok;
+    bit                   ran;
+    int unsigned          n = (s.mref != null) ? s.mref.result.size() : 0;
+
+    records_of[rec.part]++;
+    records_checked++;
+    mem_sessions_checked++;
+    s.t_record    = $time;
+    s.seen_status = rec.status;
+    done.push_back(s);
+    cov_ms = sr;
+    cg_mem_session.sample();
+    if (!s.started) begin
+      lhs_part_model pm = parts[rec.part];
+      for (int i = 0; i < pm.sess_q.size(); i++) begin
+        if (pm.sess_q[i] == s) begin
+          pm.sess_q.delete(i);
+          break;
+        end
+      end
+    end
+    if (s.abort_ok && rec.status == STATUS_SOFTWARE_ABORT) begin
+      s.exp_status = STATUS_SOFTWARE_ABORT;
+    end
+    if (s.reset_ok && rec.status == STATUS_ENGINE_RESET) begin
+      s.exp_status = STATUS_ENGINE_RESET;
+    end
+    tb_check(rec.status == s.exp_status,
+             $sformatf("%s: session record status %0d, expected %0d (%0d memory records seen)", who, rec.status,
+                       s.exp_status, s.mem_seen));
+    if (rec.status != STATUS_PASS) begin
+      failed.push_back(rec);
+      failed_slot.push_back(slot);
+    end
+    tb_check(rec.tag == last_tag[rec.part] + 4'd1,
+             $sformatf("%s: SES-2 tag %0d, expected %0d", who, rec.tag, last_tag[rec.part] + 4'd1));
+    last_tag[rec.part] = rec.tag;
+
+    // Fields from the model over the memory records written
+    ran        = rec.status inside {STATUS_PASS, STATUS_FAIL};
+    want       = '0;
+    want.part  = rec.part;
+    want.kind  = KIND_MEMORY;
+    want.status = rec.status;
+    want.tag   = rec.tag;
+    want.pass  = rec.status == STATUS_PASS;
+    if (s.mref != null) begin
+      s.mref.session_fields(want, s.mem_seen);
+    end
+    want.written = MEM_COUNT_W'(s.mem_seen);
+    if (ran) begin
+      tb_check(s.mem_seen == n, $sformatf("%s: %0d memory records before a session record with status %0d, model %0d",
+                                          who, s.mem_seen, rec.status, n));
+      want.cycles    = sr.cycles;
+      want.throttles = sr.throttles;
+      unverified_set(s, 1'b0, allowed, none_ok);
+    end else begin
+      unverified_set(s, rec.status == STATUS_ENGINE_RESET, allowed, none_ok);
+      foreach (allowed[i]) begin
+        if (sr.unverified_valid && sr.unverified_index == allowed[i].index
+            && sr.unverified == allowed[i].word) begin
+          want.unverified_valid = 1'b1;
+          want.unverified_index = allowed[i].index;
+          want.unverified       = allowed[i].word;
+        end
+      end
+      if (!want.unverified_valid && !none_ok && allowed.size() != 0) begin
+        want.unverified_valid = 1'b1;
+        want.unverified_index = allowed[0].index;
+        want.unverified       = allowed[0].word;
+      end
+    end
+    if (sr !== want) begin
+      string options = none_ok ? "none" : "";
+      foreach (allowed[i]) begin
+        options = {options, $sformatf("%s%0d:%012h", (options.len() != 0) ? ", " : "", allowed[i].index,
+                                      allowed[i].word)};
+      end
+      tb_error($sformatf("%s: session record at 0x%08h\n  seen  %s\n  model %s\n  unverified words allowed: %s",
+                         who, addr, describe_mem_sess(sr), describe_mem_sess(want), options));
+    end else begin
+      tb_checks++;
+    end
+
+    if (ran) begin
+      check_mem_run(s, sr, who);
+    end
+  endfunction
+
+  // MBS-19, MBS-21: the REPAIR word that the row may still hold. The words
+  // of the memories without a record, in order, are matched with the repair
+  // writes that the collar saw. The row holds the last loaded one or the
+  // next one, whose message may have gone up before the abort stopped its
+  // load. With the link down, messages still in the up FIFO are lost, so any
+  // earlier word or none is possible as well.
+  function void unverified_set(lhs_session s, bit link_lost, output repair_msg_t allowed[$], output bit none_ok);
+    repair_msg_t   words[$];
+    int unsigned   loaded;
+    int unsigned   stop;
+    lhs_mem_collar collar = parts[s.part].collar;
+    allowed.delete();
+    if (s.mref == null || collar == null) begin
+      none_ok = 1'b1;
+      return;
+    end
+    for (int i = s.mem_seen; i < s.mref.result.size(); i++) begin
+      foreach (s.mref.result[i].messages[k]) begin
+        words.push_back(s.mref.result[i].messages[k]);
+      end
+    end
+    stop   = (s.rep_end >= 0) ? s.rep_end : collar.rep_q.size();
+    loaded = 0;
+    for (int k = s.rep_base; k < stop; k++) begin
+      int index = index_of_id(s, collar.rep_q[k].id);
+      if (index < int'(s.mem_seen) || index < 0) begin
+        continue;
+      end
+      if (collar.rep_q[k].data[REPAIR_W-1:0] == s.mdesc.entry[index].prior) begin
+        continue;
+      end
+      if (loaded < words.size() && words[loaded].word == collar.rep_q[k].data[REPAIR_W-1:0]
+          && words[loaded].index == MEM_IDX_W'(index)) begin
+        loaded++;
+      end else begin
+        tb_error($sformatf("session %0d: repair write %012h to memory %0d is not the model's next word",
+                           s.id, collar.rep_q[k].data[REPAIR_W-1:0], collar.rep_q[k].id));
+      end
+    end
+    none_ok = (loaded == 0) || link_lost;
+    if (link_lost) begin
+      for (int k = 0; k <= int'(loaded) && k < words.size(); k++) begin
+        allowed.push_back(words[k]);
+      end
+    end else begin
+      if (loaded > 0) begin
+        allowed.push_back(words[loaded-1]);
+      end
+      if (loaded < words.size()) begin
+        allowed.push_back(words[loaded]);
+      end
+    end
+  endfunction
+
+  function int index_of_id(lhs_session s, int unsigned id);
+    for (int i = 0; i < int'(s.mdesc.count); i++) begin
+      if (s.mdesc.entry[i].id == id) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A memory session that ran to its end: operations and repair writes at
+  // the collar, cycles, throttles, sequencer and descriptor reads
+  function void check_mem_run(lhs_session s, lhs_mem_sess_record_t sr, string who);
+    lhs_mem_collar collar = parts[s.part].collar;
+    lhs_mbist_ref  m      = s.mref;
+    int unsigned   k;
+    longint unsigned ops;
+
+    tb_check(s.started && s.ended,
+             $sformatf("%s: partition never saw the session's quiesce request rise and fall", who));
+
+    // Every operation of the model at the port, and nothing else
+    ops = m.total_ops();
+    tb_check(s.mem_ops_seen == ops,
+             $sformatf("%s: %0d operations at the memory port, model %0d", who, s.mem_ops_seen, ops));
+
+    // Repair writes in order: PRIOR, then each load of section 11.6
+    if (collar != null) begin
+      k = s.rep_base;
+      foreach (m.result[i]) begin
+        foreach (m.result[i].loads[j]) begin
+          if (k >= s.rep_end || collar.rep_q[k].id != m.result[i].id
+              || collar.rep_q[k].data[REPAIR_W-1:0] != m.result[i].loads[j]) begin
+            tb_error($sformatf("%s: repair write %0d of memory %0d (id %0d) is %s, model %012h", who, j, i,
+                               m.result[i].id,
+                               (k < s.rep_end) ? $sformatf("%012h to id %0d", collar.rep_q[k].data[REPAIR_W-1:0],
+                                                           collar.rep_q[k].id) : "missing",
+                               m.result[i].loads[j]));
+            return;
+          end
+          k++;
+        end
+      end
+      tb_check(k == s.rep_end, $sformatf("%s: %0d repair writes at the port, model %0d", who,
+                                         s.rep_end - int'(s.rep_base), k - s.rep_base));
+    end
+
+    // MBS-22: cycles are the cycles of mem_en_o, and every operation takes one
+    tb_check(sr.cycles + 2 >= s.mem_en_cycles && sr.cycles <= s.mem_en_cycles + 2 && sr.cycles >= ops,
+             $sformatf("%s: MBS-22 cycles %0d, mem_en_o high for %0d cycles, %0d operations", who, sr.cycles,
+                       s.mem_en_cycles, ops));
+    if (!rate_changes && !s.reserve_seen) begin
+      tb_check(sr.throttles == 0, $sformatf("%s: %0d throttles without a cut or reservation", who, sr.throttles));
+    end
+    check_mem_sequencer(s, who);
+    if (!s.reused) begin
+      check_mem_reads(s, who, 1'b1);
+    end
+  endfunction
+
+  // PAR-3, PAR-5, MBS-4: sequencer timing of a memory session
+  function void check_mem_sequencer(lhs_session s, string who);
+    lhs_part_model pm = parts[s.part];
+    lhs_seq_times  t;
+    if (pm.seq_log.size() <= s.base_seq) begin
+      tb_error($sformatf("%s: the quiesce request never fell before the record", who));
+      return;
+    end
+    t = pm.seq_log[s.base_seq];
+    tb_check(t.clamp_rise == t.ack_seen + 3,
+             $sformatf("%s: PAR-3 clamp rose %0d edges after the acknowledge, expected 3", who,
+                       longint'(t.clamp_rise) - longint'(t.ack_seen)));
+    tb_check(t.first_mem >= t.clamp_rise + 4,
+             $sformatf("%s: MBS-4 mem_en_o %0d edges after the clamp, at least 4 expected", who,
+                       longint'(t.first_mem) - longint'(t.clamp_rise)));
+    tb_check(t.first_scan == 0, $sformatf("%s: scan enable in a memory session", who));
+    tb_check(t.reset_fall - t.reset_rise == 16,
+             $sformatf("%s: PAR-5 reset pulse of %0d cycles, expected 16", who,
+                       longint'(t.reset_fall) - longint'(t.reset_rise)));
+    tb_check(t.clamp_fall - t.reset_fall == 4 && t.req_fall - t.clamp_fall == 4,
+             $sformatf("%s: PAR-5 clamp fell %0d and quiesce request %0d cycles after, expected 4 and 4", who,
+                       longint'(t.clamp_fall) - longint'(t.reset_fall),
+                       longint'(t.req_fall) - longint'(t.clamp_fall)));
+  endfunction
+
+  // MBS-5: every word of the descriptor read once, exactly once when all of
+  // it was needed
+  function void check_mem_reads(lhs_session s, string who, bit exact);
+    int unsigned bad = 0;
+    foreach (s.mdesc_words[w]) begin
+      int unsigned n = axi.times_read(s.desc_addr + 32'(w * 8));
+      bad += exact ? (n != 1) : (n > 1);
+    end
+    tb_check(bad == 0, $sformatf("%s: %0d of %0d descriptor words not read %s", who, bad, s.mdesc_words.size(),
+                                 exact ? "exactly once" : "at most once"));
   endfunction
 
   function void final_check();

@@ -37,6 +37,21 @@ class lhs_session;
   bit                           reused;
   status_e                      seen_status;
 
+  // Memory BIST session: descriptor, memories as the partition holds them
+  // at the start, and the reference model run on copies of them
+  sess_kind_e                   kind;
+  lhs_mem_desc                  mdesc;
+  lhs_mem_model                 mmodels[$];
+  lhs_mbist_ref                 mref;
+  int unsigned                  page_offset;
+  logic [63:0]                  mdesc_words[$];
+  int unsigned                  mem_seen;
+  longint unsigned              mem_en_cycles;
+  longint unsigned              mem_ops_seen;
+  int unsigned                  rep_base;
+  int                           rep_end;
+  int unsigned                  base_mem_ops;
+
   // Memory images
   logic [AXI_ADDR_W-1:0]        desc_addr;
   logic [AXI_ADDR_W-1:0]        seed_addr;
@@ -73,6 +88,7 @@ class lhs_session;
   time                          t_record;
   longint unsigned              c_push;
   bit                           reserve_seen;
+  bit                           admitted;
 
   constraint c_ranges {
     part < NUM_PART;
@@ -121,6 +137,27 @@ class lhs_session;
     c_push         = 0;
     reserve_seen   = 1'b0;
     want_status    = -1;
+    kind           = KIND_LOGIC;
+    rep_end        = -1;
+  endfunction
+
+  function bit is_memory();
+    return kind == KIND_MEMORY;
+  endfunction
+
+  // A memory session runs the descriptor given. Its memories are built
+  // fault-free from the descriptor when it is prepared, unless a test has
+  // put its own in mmodels.
+  function void make_memory(lhs_mem_desc desc);
+    kind      = KIND_MEMORY;
+    mdesc     = desc;
+    flush     = 1'b0;
+    reseed    = 1'b0;
+    mask_mode = MASK_NONE;
+    x_enable  = 1'b0;
+    seeds     = new[0];
+    masks     = new[0];
+    mmodels.delete();
   endfunction
 
   function void post_randomize();
@@ -204,6 +241,12 @@ class lhs_session;
   endfunction
 
   function string describe();
+    if (kind == KIND_MEMORY) begin
+      return $sformatf("part %0d memory div %0d: %0d memories, repair %0d, %0d elements, backgrounds %04b%s",
+                       part, target_div, mdesc.count, mdesc.repair, mdesc.elements, mdesc.backgrounds,
+                       (mdesc.violation != MDV_NONE) ? $sformatf(", %s at %0d", mdesc.violation.name(),
+                                                                 mdesc.violation_at) : "");
+    end
     return $sformatf("part %0d mode %0d div %0d len %0d patterns %0d wexp %0d flush %0d reseed %0d mask %0d/%0d order %0d dead %0d/%0d x %0d",
                      part, mode, target_div, chain_len, pattern_count, window_exp, flush, reseed,
                      mask_mode, mask_count, order, dead_before, dead_after, x_enable);

@@ -10,7 +10,7 @@ typedef enum int {
   HOLD_EITHER = 2
 } lhs_hold_e;
 
-class lhs_test_soak extends lhs_test_base;
+class lhs_test_soak extends lhs_test_mem;
 
   localparam int unsigned IRQ_TRIGGER_DROPPED = 7;
 
@@ -70,6 +70,8 @@ class lhs_test_soak extends lhs_test_base;
   // ===========================================================================
 
   int unsigned         n_sessions;
+  int unsigned         n_mem_sessions;
+  int unsigned         n_memories;
   int unsigned         n_mode[NUM_MODES];
   int unsigned         n_mask[3];
   int unsigned         n_reseed;
@@ -226,6 +228,9 @@ class lhs_test_soak extends lhs_test_base;
       if (env.base[play_parts[i]] > m) begin
         m = env.base[play_parts[i]];
       end
+      if (env.mbase[play_parts[i]] > m) begin
+        m = env.mbase[play_parts[i]];
+      end
     end
     return m;
   endfunction
@@ -233,7 +238,8 @@ class lhs_test_soak extends lhs_test_base;
   // Level 0 lies below most prices at divider 16, the top level above all
   function void random_tables();
     foreach (play_parts[i]) begin
-      env.base[play_parts[i]] = tb_range(10, 90);
+      env.base[play_parts[i]]  = tb_range(10, 90);
+      env.mbase[play_parts[i]] = tb_range(10, 90);
     end
     env.factor[TOGGLE_PLAIN] = 8;
     for (int m = 1; m < NUM_MODES; m++) begin
@@ -340,9 +346,13 @@ class lhs_test_soak extends lhs_test_base;
     return env.sb.pending[p].size() == 0 && !held_busy[p] && !exclusive[p] && int'(p) != periodic_part;
   endfunction
 
+  // One session in four is a memory session of up to three small memories
   function lhs_session new_session(int unsigned p);
     lhs_session  s = new();
     int unsigned shape = tb_range(0, 19);
+    if (tb_chance(25)) begin
+      return random_mem_session(p, 3, 4);
+    end
     if (shape < 12) begin
       s.max_len      = 24;
       s.max_patterns = 12;
@@ -370,6 +380,11 @@ class lhs_test_soak extends lhs_test_base;
 
   function void count_session(lhs_session s);
     n_sessions++;
+    if (s.is_memory()) begin
+      n_mem_sessions++;
+      n_memories += s.mdesc.count;
+      return;
+    end
     n_mode[s.mode]++;
     n_mask[s.mask_mode]++;
     n_reseed += s.reseed;
@@ -470,6 +485,17 @@ class lhs_test_soak extends lhs_test_base;
   task launch_bad_desc(lhs_session s);
     logic [63:0] w;
     int unsigned word;
+    if (s.is_memory()) begin
+      s.mdesc.make_violation(lhs_mdesc_violation_e'(tb_range(1, MDV_LAST)), tb_range(0, s.mdesc.count - 1));
+      env.prepare(s);
+      exclusive[s.part]   = 1'b1;
+      bad_desc[s.id]      = 1'b1;
+      seen_at_push[s.id]  = env.parts[s.part].sessions_seen;
+      n_bad_desc++;
+      count_session(s);
+      env.launch_prepared(s);
+      return;
+    end
     env.prepare(s);
     case (tb_range(0, 4))
       0:       begin word = 0; w = env.axi.read64(s.desc_addr); w[15:0] = 16'h1234;  end
@@ -497,7 +523,9 @@ class lhs_test_soak extends lhs_test_base;
     env.prepare(s);
     resp  = tb_chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
     which = tb_range(0, 3);
-    if (which == 1 && s.reseed) begin
+    if (s.is_memory()) begin
+      a = s.desc_addr + 32'(tb_range(0, s.mdesc_words.size() - 1) * 8);
+    end else if (which == 1 && s.reseed) begin
       a = s.seed_addr + 32'(tb_range(0, s.seeds.size() - 1) * 8);
     end else if (which == 2 && s.mask_mode == MASK_MEMORY) begin
       a = s.mask_addr + 32'(tb_range(0, s.masks.size() * MASK_BEATS - 1) * 8);
@@ -1029,6 +1057,7 @@ class lhs_test_soak extends lhs_test_base;
     bit go;
     forever begin
       int unsigned new_base[NUM_PART];
+      int unsigned new_mbase[NUM_PART];
       int unsigned new_factor[NUM_MODES];
       int unsigned new_level[NUM_LEVELS];
       int unsigned new_cap;
@@ -1040,9 +1069,13 @@ class lhs_test_soak extends lhs_test_base;
       end
       top_base = 0;
       for (int p = 0; p < NUM_PART; p++) begin
-        new_base[p] = (play[p] && tb_chance(60)) ? tb_range(10, 90) : env.base[p];
+        new_base[p]  = (play[p] && tb_chance(60)) ? tb_range(10, 90) : env.base[p];
+        new_mbase[p] = (play[p] && tb_chance(60)) ? tb_range(10, 90) : env.mbase[p];
         if (play[p] && new_base[p] > top_base) begin
           top_base = new_base[p];
+        end
+        if (play[p] && new_mbase[p] > top_base) begin
+          top_base = new_mbase[p];
         end
       end
       new_factor[TOGGLE_PLAIN] = 8;
@@ -1062,6 +1095,7 @@ class lhs_test_soak extends lhs_test_base;
       bus.get(1);
       for (int p = 0; p < NUM_PART; p++) begin
         env.apb.wr(lhs_env::R_BASE_COST + 12'(p * 4), 32'(new_base[p]));
+        env.apb.wr(lhs_env::R_MEM_BASE_COST + 12'(p * 4), 32'(new_mbase[p]));
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         env.apb.wr(lhs_env::R_MODE_FACTOR + 12'(m * 4), 32'(new_factor[m]));
@@ -1076,6 +1110,9 @@ class lhs_test_soak extends lhs_test_base;
         if (new_base[p] < env.base[p]) begin
           env.base[p] = new_base[p];
         end
+        if (new_mbase[p] < env.mbase[p]) begin
+          env.mbase[p] = new_mbase[p];
+        end
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         if (new_factor[m] < env.factor[m]) begin
@@ -1084,6 +1121,7 @@ class lhs_test_soak extends lhs_test_base;
       end
       env.commit();
       env.base         = new_base;
+      env.mbase        = new_mbase;
       env.factor       = new_factor;
       env.level_budget = new_level;
       env.cap          = new_cap;
@@ -1102,6 +1140,8 @@ class lhs_test_soak extends lhs_test_base;
     for (int p = 0; p < NUM_PART; p++) begin
       env.apb.rd(lhs_env::R_BASE_COST + lhs_env::R_IN_FORCE + 12'(p * 4), v);
       bad += (v != 32'(env.base[p]));
+      env.apb.rd(lhs_env::R_MEM_BASE_COST + lhs_env::R_IN_FORCE + 12'(p * 4), v);
+      bad += (v != 32'(env.mbase[p]));
     end
     for (int l = 0; l < NUM_LEVELS; l++) begin
       env.apb.rd(lhs_env::R_LEVEL_BUDGET + lhs_env::R_IN_FORCE + 12'(l * 4), v);
@@ -1273,7 +1313,7 @@ class lhs_test_soak extends lhs_test_base;
     env.apb.rd(lhs_env::R_TRIG_DROPPED, dropped);
     ep_merged  = merged[15:0];
     ep_dropped = dropped[15:0];
-    env.apb.wr(lhs_env::R_TEMPLATE_CMD + 12'(p * 4), {11'h0, s.target_div, 6'h0, s.mode, 8'h0});
+    env.apb.wr(lhs_env::R_TEMPLATE_CMD + 12'(p * 4), {11'h0, s.target_div, 3'h0, s.kind, 2'h0, s.mode, 8'h0});
     env.apb.wr(lhs_env::R_TEMPLATE_ADDR + 12'(p * 4), s.desc_addr);
     env.apb.wr(lhs_env::R_PERIOD + 12'(p * 4), 32'(period));
     start_exec = env.cycle;
@@ -1452,6 +1492,7 @@ class lhs_test_soak extends lhs_test_base;
     env.sb.failed_slot.delete();
     env.sb.lost.delete();
     env.sb.lost_slot.delete();
+    env.sb.lost_mem.delete();
     lost_seen = 0;
     env.ras.reports.delete();
     ep_done                = 1'b0;
@@ -1640,7 +1681,10 @@ class lhs_test_soak extends lhs_test_base;
                        "register checks %0d"},
                       n_bad_desc, n_read_err, n_write_err, n_timeout, n_refused, n_ring_full, n_ring_holds,
                       n_releases, n_held_checks, n_irq_checks));
+    tb_info($sformatf("soak: %0d memory sessions of %0d memories, %0d memory records and %0d memory session records checked",
+                      n_mem_sessions, n_memories, env.sb.mem_records_checked, env.sb.mem_sessions_checked));
     tb_check(n_sessions > 0 && env.sb.records_checked > 0, "soak: no session ran");
+    tb_check(n_mem_sessions > 0 && env.sb.mem_sessions_checked > 0, "soak: no memory session ran");
   endtask
 
 endclass

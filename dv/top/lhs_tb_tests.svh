@@ -200,8 +200,8 @@ class lhs_test_plain_smoke extends lhs_test_base;
     din[p] = 1'b1;
     env.tap.shift(1'b0, NUM_PART, din, dout, en_ok);
     repeat (8) env.tap.tms_step(1'b0);
-    env.tap.shift(1'b0, NUM_PART + 176, din, dout, en_ok);
-    tb_check(dout[p + 176] === 1'b1, "TAP-12: open SIB does not capture 1");
+    env.tap.shift(1'b0, NUM_PART + 224, din, dout, en_ok);
+    tb_check(dout[p + 224] === 1'b1, "TAP-12: open SIB does not capture 1");
     tb_check(dout[p + 112 +: 64] === s.exp_signature,
              $sformatf("TAP-13: debug segment MISR %016h, final signature %016h", dout[p + 112 +: 64],
                        s.exp_signature));
@@ -915,6 +915,16 @@ class lhs_test_model extends lhs_test_base;
                    $sformatf("model: cost(%0d, %0d, %0d) = %0d, expected %0d", b, f, d,
                              lhs_ref_model::cost(b, f, d), want));
         end
+      end
+    end
+
+    // MBS-8: a memory session at divider 16 costs its memory base cost
+    for (int b = 0; b < 1024; b += 31) begin
+      for (int d = DIV_MIN; d <= DIV_MAX; d++) begin
+        int unsigned want = int'($ceil(real'(b) * real'(RATE_TABLE[d]) / 16.0));
+        tb_check(lhs_ref_model::mem_cost(b, d) == want && (d != DIV_MAX || want == b),
+                 $sformatf("model: memory cost(%0d, %0d) = %0d, expected %0d", b, d, lhs_ref_model::mem_cost(b, d),
+                           want));
       end
     end
   endtask

@@ -120,7 +120,7 @@ endclass
 function automatic lhs_test_base lhs_cover_test(string name, lhs_env env);
   lhs_test_cover t;
   if (!(name inside {"cover_write_decerr", "cover_por_alone", "cover_pause_points"})) begin
-    return null;
+    return lhs_mem_test(name, env);
   end
   t = new(env, name);
   return t;

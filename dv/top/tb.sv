@@ -120,11 +120,43 @@ module tb;
   logic [NUM_PART-1:0]                 capture_half;
   logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_in;
   logic [NUM_PART-1:0][NUM_CHAINS-1:0] chain_out;
+  logic [NUM_PART-1:0]                 mem_en;
+  logic [NUM_PART-1:0][MEM_IDX_W-1:0]  mem_id;
+  logic [NUM_PART-1:0][MEM_ADDR_W-1:0] mem_addr;
+  logic [NUM_PART-1:0]                 mem_we;
+  logic [NUM_PART-1:0]                 mem_re;
+  logic [NUM_PART-1:0][MEM_DATA_W-1:0] mem_wdata;
+  logic [NUM_PART-1:0][MEM_DATA_W-1:0] mem_rdata;
+  logic [NUM_PART-1:0]                 rep_we;
+  logic [NUM_PART-1:0][MEM_IDX_W-1:0]  rep_id;
+  logic [NUM_PART-1:0][REPAIR_W-1:0]   rep_data;
 
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part_if
     lhs_part_if u_if (
       .clk_i (part_clk[p])
     );
+    lhs_tb_mem_if u_mem_if (
+      .clk_i (part_clk[p])
+    );
+    assign u_mem_if.mem_en_o      = mem_en[p];
+    assign u_mem_if.mem_id_o      = mem_id[p];
+    assign u_mem_if.mem_addr_o    = mem_addr[p];
+    assign u_mem_if.mem_we_o      = mem_we[p];
+    assign u_mem_if.mem_re_o      = mem_re[p];
+    assign u_mem_if.mem_wdata_o   = mem_wdata[p];
+    assign mem_rdata[p]           = u_mem_if.mem_rdata_i;
+    assign u_mem_if.rep_we_o      = rep_we[p];
+    assign u_mem_if.rep_id_o      = rep_id[p];
+    assign u_mem_if.rep_data_o    = rep_data[p];
+    assign u_mem_if.quiesce_req_o = quiesce_req[p];
+    assign u_mem_if.quiesce_ack_i = quiesce_ack[p];
+    assign u_mem_if.clamp_o       = clamp[p];
+    assign u_mem_if.part_reset_o  = part_reset[p];
+    assign u_mem_if.part_por_ni   = u_sys_if.part_por_n[p];
+    assign u_if.mem_en       = mem_en[p];
+    assign u_if.mem_we       = mem_we[p];
+    assign u_if.mem_re       = mem_re[p];
+    assign u_if.rep_we       = rep_we[p];
     assign u_if.rst_n        = u_sys_if.part_rst_n[p];
     assign u_if.por_n        = u_sys_if.part_por_n[p];
     assign u_if.quiesce_req  = quiesce_req[p];
@@ -216,7 +248,17 @@ module tb;
     .capture_full_o (capture_full),
     .capture_half_o (capture_half),
     .chain_in_o     (chain_in),
-    .chain_out_i    (chain_out)
+    .chain_out_i    (chain_out),
+    .mem_en_o       (mem_en),
+    .mem_id_o       (mem_id),
+    .mem_addr_o     (mem_addr),
+    .mem_we_o       (mem_we),
+    .mem_re_o       (mem_re),
+    .mem_wdata_o    (mem_wdata),
+    .mem_rdata_i    (mem_rdata),
+    .rep_we_o       (rep_we),
+    .rep_id_o       (rep_id),
+    .rep_data_o     (rep_data)
   );
 
 `ifndef LHS_TARGETS
@@ -280,9 +322,13 @@ module tb;
 
   lhs_env                   env;
   virtual lhs_part_if       part_vifs[NUM_PART];
+  virtual lhs_tb_mem_if     mem_vifs[NUM_PART];
 
   for (genvar p = 0; p < NUM_PART; p++) begin : g_vif
-    initial part_vifs[p] = g_part_if[p].u_if;
+    initial begin
+      part_vifs[p] = g_part_if[p].u_if;
+      mem_vifs[p]  = g_part_if[p].u_mem_if;
+    end
   end
 
   initial begin
@@ -293,7 +339,7 @@ module tb;
       name = DEFAULT_TEST;
     end
     #1;
-    env  = new(u_sys_if, u_apb_if, u_axi_if, u_pwr_if, u_ras_if, u_tap_if, part_vifs);
+    env  = new(u_sys_if, u_apb_if, u_axi_if, u_pwr_if, u_ras_if, u_tap_if, part_vifs, mem_vifs);
 `ifdef LHS_TARGETS
     test = test_t::make(name, env);
 `else
