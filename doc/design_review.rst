@@ -455,3 +455,85 @@ cycle by cycle. The table lists them in the same form.
        ``a_chain_in_period`` of ``lhs_eng`` checks that the chain inputs hold
        within a period.
      - ``top_flush_abort``, ``eng_flush_abort``, ``top_soak``
+
+6 Findings of the memory BIST review
+====================================
+
+The memory BIST with repair was reviewed before its design by a reviewer who
+had the requirements and the whole plan. Each finding below was shown with a
+failing case, and the specification (section 11 of the interface
+specification) carries every fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - A descriptor of 16 memories is 36 words. Read as one 8-beat burst like
+       a logic descriptor, only the header and two entries arrive, and the
+       session fails or stays ADMITTED. Read as one burst, 36 beats exceed
+       the burst length and can cross 4 KB, and holding the whole descriptor
+       for the check costs thousands of flops in the central controller.
+     - high
+     - The descriptor is read as an 8-beat burst and then in bursts of at
+       most 16 beats that never cross 4 KB. Each word is checked as it
+       passes to the engine as CONFIG, and START is held until the last
+       entry has passed (MBS-5 to MBS-7).
+     - ``top_mem_desc``, ``sess_mem_basic``, ``sess_mem_bad_desc``,
+       ``dma_mdesc``
+   * - 37
+     - A ring of 8 records is drained on the completion interrupt. A session
+       of 12 memories fills the ring with memory records that raise no
+       interrupt, and the whole block stops with no interrupt pending.
+     - high
+     - Every record written raises RECORD_WRITTEN (MBS-24).
+     - ``top_mem_irq_ring``, ``log_memory``
+   * - 38
+     - An engine that stalls at a memory boundary for a result credit either
+       pauses itself, reserves and keeps the token manager busy while
+       software leaves the ring full, or restarts at its full divider outside
+       the ramp.
+     - high
+     - Results are queued in the seed memory, so testing never waits. DONE
+       releases the tokens when testing ends, and the queued results follow
+       under credit (MBS-18, MBS-20, MBS-21).
+     - ``top_mem_ring_full``, ``sess_mem_slot``, model
+       ``lhs_mem_result.m``
+   * - 39
+     - Two spare rows, one failing row, spare row 0 faulty. The first pass
+       maps the row to spare 0, the verify pass fails in the spare, and a
+       repairable memory is reported UNREPAIRABLE on every rerun.
+     - high
+     - A verify fail in a spare that the new word assigned marks that spare
+       bad, and the first pass runs again without it, at most once per
+       spare. A faulty spare of the prior repair makes the memory
+       UNREPAIRABLE (11.6, step 5).
+     - ``top_mem_spares``, ``mbist_spare_new``, the random runs of
+       ``bira_spares``
+   * - 40
+     - Software aborts during the verify pass. The new repair word stays in
+       the partition, unverified and reported nowhere. An engine reset at
+       the write edge can tear a repair write that only the power-on reset
+       clears.
+     - high
+     - The engine sends every new word up as REPAIR before loading it, and an
+       aborted session's record reports it as unverified (MBS-19). The repair
+       outputs are registers on the power-on reset, with inputs that the
+       engine reset forces low (MBS-3).
+     - ``top_mem_repair_abort``, ``eng_mem_reset``, ``sess_mem_abort``,
+       ``sess_mem_link_loss``
+   * - 41
+     - At divider 16 a step of six operations and its idle cycles lasts 24
+       cycles, more than the 16 cycles that the cut latency budget gives to
+       the boundary wait.
+     - medium
+     - A rate change is taken once the step's operations have issued and its
+       reads are compared. Idle cycles owed do not delay it, so the wait is
+       at most 12 cycles (MBS-15).
+     - ``top_mem_step_cuts``, ``top_mem_step_cuts_d4``,
+       ``targets_cut_latency_mem``
