@@ -860,3 +860,90 @@ Module                Lines     Branches
 ====================  ========  ==========
 
 Every bin of every cover point of section 7.2 and of ``cg_record`` was hit.
+
+8 Memory BIST
+=============
+
+8.1 Models and checks
+---------------------
+
+The memory BIST is checked against its own transaction-level model in
+``dv/common/mbist``, written from the interface specification, chapter 11.
+The package holds a fault model of one memory with its spare rows and IOs and
+its soft repair register, a collar that plays up to 16 such memories behind
+one partition's memory and repair ports, a descriptor class, and the
+reference model. The fault model takes stuck-at, transition, inversion and
+idempotent coupling faults, address decoder faults, whole failing rows and
+IOs, and faults in spare rows and IOs. Its storage is sparse, so a memory of
+65,536 words costs only the words written.
+
+The reference model runs the test sequence of section 11.6 and the analysis
+of section 11.7 on its own copy of each fault model and predicts every port
+operation, every repair write, every REPAIR message and every memory and
+session record. The collar flags an operation or repair write without
+``mem_en_o``, a read and write together, an operation outside the memory, an
+access while the partition is not acknowledged and clamped, a change of the
+memory selected between operations, and a torn repair write. The top-level
+scoreboard compares every memory record and every session record of a memory
+session bit for bit with the model, and the token, conflict-group and ramp
+checks of section 2 apply to memory sessions unchanged.
+
+The repair analyzer has a second, independent check. The testbench of
+``lhs_bira`` holds its own model of section 11.7 and an exhaustive search over
+every allocation of the free spares. On random fault maps (single cells, whole
+rows and IOs, clusters, many-bit fails, faults inside the prior repair, bad
+spares) a map that the search repairs and the analyzer does not is a failure,
+and every word found is checked cell by cell against the map.
+
+8.2 Tests
+---------
+
+The following table lists the memory BIST tests. Unit tests take their
+expected values from the model of their own testbench, the top-level tests
+from the reference model.
+
+==============================  ==================================================================
+Tests                           What they cover
+==============================  ==================================================================
+``bira_*``                      Analyzer directed cases, the six orderings, bad spares, prior
+                                repair, the exhaustive comparison on 5,000 maps per seed, timing
+``mbist_*``                     March sequencing, every fault class, repair and reruns, geometry
+                                extremes, rates at every divider, pause and rate points, stop,
+                                credits, 16 memories
+``eng_mem*``                    Engine message order and counts, port gating, repair port at an
+                                engine reset, results after a link fall
+``sess_mem_*``, ``dma_mdesc``,  Descriptor streaming and checks, the 4 KB split, START held until
+``log_memory``                  the last entry, result slot and credits, link loss, records
+``regs_kind``,                  Command kind, merging, MEM_BASE_COST, memory pricing and start
+``sched_memory``,               cost
+``pwr_memory``
+``top_mem_*``                   The review cases MB1 to MB6, fault classes, spares, geometry
+                                (widths 1 and 64, latencies 1 and 4, column mux 1 and 8, 2 and
+                                65,536 words), repair off, no spares, prior words, quiesce
+                                timeout and late acknowledge, every reset, periodic templates,
+                                random traffic with logic sessions, cuts and commits
+``targets_mem_rate``,           Operation rate at divider 4 and at every divider, cut latency
+``targets_cut_latency_mem``     with memory sessions in the traffic
+==============================  ==================================================================
+
+8.3 Model and proofs
+--------------------
+
+The model ``dv/murphi/lhs_mem_result.m`` (``make model``) checks the memory
+result credits across one link: results before and after DONE, an abort at
+any point, and one link loss per run that can cut a result in half, with up to
+three memories, two words per result and a link FIFO of two entries. It
+checks that no result word reaches a full slot, that results are written in
+order and whole, that one slot token circulates per session, and that no
+state is a deadlock. It found no fault in the rules of section 11.9. Planted
+faults (a result sent without credit, no credit returned, no credit at START,
+a wrong count in DONE) are each caught. It leaves out the contents of the
+results and the timing of the log.
+
+``make formal`` proves three properties of ``lhs_bira`` to depth 12 with up
+to six fails per memory, rows drawn from four values and failing bits from
+six positions: the word covers every fail given, keeps the prior entries and
+uses only free spares (``lhs_bira``), a word is found whenever some
+allocation of the free spares covers the fails (``lhs_bira_found``), and the
+interesting cases are reached (``lhs_bira_cover``). The same properties run
+as assertions in every simulation of the analyzer.
