@@ -337,7 +337,9 @@ MBS-16
 MBS-17
   An abort (section 9) stops the test at the next edge. ``mem_en_o`` and every
   memory output drop with the scan and clock enables. A repair word already
-  loaded stays in the partition. Memory results already queued are sent after
+  loaded stays in the partition. A repair write that the engine presents in
+  the cycle of the abort is dropped whole, so no repair write reaches the
+  partition after ``mem_en_o`` has fallen. Memory results already queued are sent after
   ABORTED under credit (11.9). An ABORT that arrives after testing has ended has
   no effect, as PAR-28 gives.
 

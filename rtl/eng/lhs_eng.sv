@@ -626,6 +626,7 @@ module lhs_eng
     .rst_ni     (rst_n),
     .por_ni     (por_n),
     .gate_i     (iso_gate),
+    .stop_i     (mem_stop),
     .mem_en_i   (bist_mem_en),
     .mem_id_i   (bist_mem_id),
     .mem_addr_i (bist_mem_addr),

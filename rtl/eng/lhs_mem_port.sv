@@ -12,8 +12,9 @@ module lhs_mem_port
   input logic rst_ni,
   input logic por_ni,
 
-  // Scan permission of the partition sequencer
+  // Scan permission of the partition sequencer, and the abort of the test
   input logic gate_i,
+  input logic stop_i,
 
   // Memory BIST unit, from its registers
   input logic                  mem_en_i,
@@ -45,9 +46,17 @@ module lhs_mem_port
   // The partition's repair registers must never see a torn write, so these
   // flops are cleared only by the power-on reset. The engine reset clears
   // their inputs instead, which ends a write at the next edge.
+  //
+  // This stage lags the unit's registers by one cycle, while an abort drops
+  // mem_en_i at the edge after the stop. A write that the unit presents in
+  // the cycle of the stop is therefore dropped whole, so that no repair write
+  // reaches the partition without mem_en_o.
   logic                 rep_we_q;
   logic [MEM_IDX_W-1:0] rep_id_q;
   logic [ REPAIR_W-1:0] rep_data_q;
+  logic                 rep_pass;
+
+  assign rep_pass = rst_ni && !stop_i;
 
   always_ff @(posedge clk_i or negedge por_ni) begin
     if (!por_ni) begin
@@ -55,9 +64,9 @@ module lhs_mem_port
       rep_id_q   <= '0;
       rep_data_q <= '0;
     end else begin
-      rep_we_q   <= rep_we_i && rst_ni;
-      rep_id_q   <= rep_id_i & {MEM_IDX_W{rst_ni}};
-      rep_data_q <= rep_data_i & {REPAIR_W{rst_ni}};
+      rep_we_q   <= rep_we_i && rep_pass;
+      rep_id_q   <= rep_id_i & {MEM_IDX_W{rep_pass}};
+      rep_data_q <= rep_data_i & {REPAIR_W{rep_pass}};
     end
   end
 
