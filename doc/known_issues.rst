@@ -24,14 +24,16 @@ under Verilator (``make coverage``), where it is not counted.
      - The test holds the engine's resets low from time zero with test enable
        low. Verilator gives every clock a rising edge at time zero, and at
        that edge the engine's synchronized power-on reset is still random, so
-       ``a_scan_not_in_reset`` of ``lhs_eng`` samples that state before any
-       reset has acted. The test passes in the default simulator and from a
-       zero start.
+       ``a_scan_not_in_reset`` of ``lhs_eng`` (and now also
+       ``a_repair_zero_between`` of ``lhs_mem_port``, whose repair registers
+       are on the same reset) samples that state before any reset has acted.
+       The test passes in the default simulator and from a zero start.
 
 2 Targets not met
 =================
 
-Every target of the requirements is met on the release RTL. The README
+Every target of the requirements was met on the release 1.0 RTL. Section 3
+lists what has not been measured again on the memory BIST RTL. The README
 gives each figure with the make target that measured it. The setup slack of
 ``lhs_top`` at synthesis was missed in two earlier attempts and is met now
 (+127.2 ps on ``clk_i``, +71.2 ps on the worst partition clock, ``make
@@ -39,7 +41,39 @@ synth``). The routed ``lhs_core`` had given no answer in the equivalence
 check in two earlier attempts and is proved now, unit by unit (``make
 pnr``).
 
-3 Limits of the checks
+3 Memory BIST
+=============
+
+The memory BIST with repair (interface specification, chapter 11) is built
+and runs at the top level with its unit tests, top-level tests, targets,
+mutants, model and proofs. Its closure is not complete. The following items
+are open.
+
+- The covergroups of the top-level testbench have no points for the memory
+  BIST yet: every outcome, every fault class, every background and address
+  order, and a pause in each phase of a step. The tests reach these cases,
+  but no cover point records them.
+- ``make coverage`` has not been run to its end on the memory BIST RTL, so
+  the line and branch figures of ``lhs_mbist``, ``lhs_bira`` and the changed
+  modules are not measured yet.
+- ``make pnr`` and ``make gates`` have not been run to their end on the memory
+  BIST RTL. The layout and equivalence figures of the README are those of
+  release 1.0.
+- ``make synth`` on the memory BIST RTL (before the one-line repair-port
+  change of the abort fix) met ``lhs_eng`` (+102.8 ps) and ``lhs_core``
+  (+146.0 ps), and ``lhs_top`` met ``clk_i`` (+96.9 ps) but missed on some
+  partition clocks (worst -99.2 ps on ``part_clk_17``, -47.9 ps on
+  ``part_clk_5``), while ``lhs_eng`` alone meets. Engine paths move by up to
+  about 100 ps between synthesis runs of the top, as noted below. This is
+  the first attempt at the top with the memory BIST.
+- The lhs_bira proofs are bounded at depth 12, with six fails per memory,
+  rows from four values and failing bits from six positions.
+- A repair word of PRIOR with two entries on one row or one bit is not
+  refused by the descriptor check, and which spare then serves is not
+  specified. The testbench models take entry 0 and their generators never
+  produce such a word.
+
+4 Limits of the checks
 ======================
 
 The following checks run with limits that the reader should know.
@@ -80,7 +114,7 @@ The following checks run with limits that the reader should know.
   RTL, and the smallest margin of ``lhs_top`` on the release RTL is 71.2 ps
   (``part_clk_1``, physical design document, section 6).
 
-4 Deliberate deviations
+5 Deliberate deviations
 =======================
 
 - Ramp grants stay charged for 272 central cycles, 16 beyond the 256-cycle
@@ -111,7 +145,7 @@ The following checks run with limits that the reader should know.
   wrap, and that cycle throttles nothing. The next cycle uses the settled
   values.
 
-5 Code left as it is
+6 Code left as it is
 ====================
 
 - The duplicates tool lists the port lists repeated across ``lhs_core``,

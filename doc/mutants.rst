@@ -877,11 +877,13 @@ The same run covers the whole table of 97 rows with ``MUTANT_UNITS`` of
 section 4, in 7 minutes 49 seconds of wall time on a machine at a load of about
 40. It ended with ``87 passed, 3 failed``. Five rows are listed apart as
 equivalent (m13, m42, m85, m90 and m108) and two as waived (m22 and m25), and
-no row survived. The three failures are m23, m43 and m61, which were not run
-because ``stim`` seed 1 fails on the product: the stimulus testbench leaves the
+no row survived. The three failures were m23, m43 and m61, which were not run
+because ``stim`` seed 1 failed on the product: the stimulus testbench left the
 new seed memory port of the memory BIST unit (``bist_sel_i`` and the signals
-with it) unconnected, and ``lhs_seed_ring`` asserts on the unknown values.
-These rows count as failed until the stimulus testbench drives that port.
+with it) unconnected. The testbench now ties that port off, and
+``dv/mutants/run.py --ids m23,m43,m61,m109`` then killed all four (m109 after
+its line moved to 63 of ``lhs_mem_port.sv``). The whole table was not run
+again after that change.
 
 14 Survivors of the memory BIST draw
 ====================================
