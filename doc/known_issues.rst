@@ -49,10 +49,16 @@ and runs at the top level with its unit tests, top-level tests, targets,
 mutants, model and proofs. Its closure is not complete. The following items
 are open.
 
-- The covergroups of the top-level testbench have no points for the memory
-  BIST yet: every outcome, every fault class, every background and address
-  order, and a pause in each phase of a step. The tests reach these cases,
-  but no cover point records them.
+- The top-level scoreboard samples memory cover points (``cg_mem_record``:
+  outcome, reruns, bad spares, fail count, background of the first fail;
+  ``cg_mem_session``: status, memories tested, unverified word, throttles).
+  There are no points yet for the fault class, the address order and a pause
+  in each phase of a step, and the verification plan does not list the
+  memory points.
+- ``top_soak`` under Verilator took 1,760 s to 2,160 s per seed on a heavily
+  loaded machine, near or over the 1,800 s limit of a coverage run. Memory
+  sessions in the soak were then cut to at most 3 memories of 16 words, and
+  the run time has not been measured again.
 - ``make coverage`` has not been run to its end on the memory BIST RTL, so
   the line and branch figures of ``lhs_mbist``, ``lhs_bira`` and the changed
   modules are not measured yet.

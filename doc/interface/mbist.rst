@@ -454,7 +454,8 @@ MBS-24
   Every record written raises RECORD_WRITTEN. A session record raises
   SESSION_DONE, and SESSION_FAIL and a RAS_SESSION report when its STATUS is not
   PASS (section 6.6). A memory record raises no RAS report. A memory record
-  whose write fails is lost, raises RECORD_LOST and is counted in WRITTEN.
+  whose write fails is lost, raises RECORD_LOST and is counted in WRITTEN,
+  and it sends no RAS report.
 
 11.11 Engine debug segment
 --------------------------
