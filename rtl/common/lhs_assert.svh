@@ -12,19 +12,27 @@
 
 // Every property is sampled at the rising clock edge and disabled while the
 // active-low reset is asserted. All forms vanish when SYNTHESIS is defined.
+//
+// Nothing is sampled at time zero. A simulator may clock the design there
+// before a reset held low from time zero has cleared the stages of a reset
+// synchronizer, so a synchronized reset and the state behind it still hold
+// their power-up values at that edge.
 
 `ifndef SYNTHESIS
 
+`define LHS_CHECK_OFF(rst_n) (!(rst_n) || ($realtime == 0))
+
 `define LHS_ASSERT(name, prop, clk, rst_n)                                    \
-  name: assert property (@(posedge (clk)) disable iff (!(rst_n)) (prop))      \
-    else $error("assertion %m failed");
+  name: assert property (@(posedge (clk)) disable iff (`LHS_CHECK_OFF(rst_n)) \
+    (prop)) else $error("assertion %m failed");
 
 `define LHS_ASSUME(name, prop, clk, rst_n)                                    \
-  name: assume property (@(posedge (clk)) disable iff (!(rst_n)) (prop))      \
-    else $error("assumption %m failed");
+  name: assume property (@(posedge (clk)) disable iff (`LHS_CHECK_OFF(rst_n)) \
+    (prop)) else $error("assumption %m failed");
 
-`define LHS_COVER(name, prop, clk, rst_n) \
-  name: cover property (@(posedge (clk)) disable iff (!(rst_n)) (prop));
+`define LHS_COVER(name, prop, clk, rst_n)                                     \
+  name: cover property (@(posedge (clk)) disable iff (`LHS_CHECK_OFF(rst_n))  \
+    (prop));
 
 `define LHS_ASSERT_KNOWN(name, sig, clk, rst_n) \
   `LHS_ASSERT(name, !$isunknown(sig), clk, rst_n)
