@@ -403,6 +403,7 @@ module lhs_eng
     .occ_busy_i         (occ_busy),
     .apply_i            (apply),
     .rate_in_force_i    (rate_in_force),
+    .occ_pause_i        (occ_rate.pause),
     .shift_en_i         (occ_shift_en),
     .chain_out_i        (chain_out_i),
     .mem_run_o          (mem_run),

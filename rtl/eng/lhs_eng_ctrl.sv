@@ -52,6 +52,7 @@ module lhs_eng_ctrl
   input  logic                   occ_busy_i,
   input  logic                   apply_i,
   input  rate_t                  rate_in_force_i,
+  input  logic                   occ_pause_i,
   input  logic  [NUM_GROUPS-1:0] shift_en_i,
   input  logic  [NUM_CHAINS-1:0] chain_out_i,
 
@@ -220,7 +221,10 @@ module lhs_eng_ctrl
   assign arm_closes = arm_final || window_close_q;
   assign arm_blocked = (!arm_final && cfg_i.reseed && !seed_ready_i)
                     || (arm_closes && window_full_i);
-  assign arm_paused = rate_req_q.pause || rate_in_force_i.pause;
+  // ARM is reached in logic sessions only, so the pause comes straight from
+  // the clock controller. Taken through the select by session kind, it would
+  // sit in front of the pattern take and the 64-bit mask seed load.
+  assign arm_paused = rate_req_q.pause || occ_pause_i;
   assign arm_go = (state_q == C_ARM) && !arm_paused && !arm_blocked;
 
   // The end of the last period of a block
@@ -693,6 +697,9 @@ module lhs_eng_ctrl
 
   // Memory session
   `LHS_ASSERT(a_mem_kind, (state_q == C_MEM) |-> kind_q == KIND_MEMORY, clk_i, rst_ni)
+  `LHS_ASSERT(a_arm_kind, (state_q == C_ARM) |-> kind_q == KIND_LOGIC, clk_i, rst_ni)
+  `LHS_ASSERT(a_arm_pause, (state_q == C_ARM) |-> occ_pause_i == rate_in_force_i.pause, clk_i,
+              rst_ni)
   `LHS_ASSERT(a_logic_kind, running_q || blk_flush_q |-> kind_q == KIND_LOGIC, clk_i, rst_ni)
   `LHS_ASSERT(a_mem_run_after_grant, mem_run_q |-> granted_q && run_req_q, clk_i, rst_ni)
   `LHS_ASSERT(a_mem_run_decode, mem_run_q == (state_q == C_MEM), clk_i, rst_ni)

@@ -182,6 +182,11 @@ module lhs_mbist_march
 
   // The generator holds the next step ready, together with the element and
   // background that follow it, so a step can start in every cycle.
+  //
+  // The element after the next one is selected in the cycle after the take
+  // that ends an element (advance_q), so the take only steers a register
+  // copy. This needs two takes between element ends, which every memory of
+  // at least two words gives (a_advance_spaced).
   logic                              gen_valid_q;
   logic        [     MEM_ADDR_W-1:0] gen_addr_q;
   logic        [    MARCH_IDX_W-1:0] gen_elem_q;
@@ -190,6 +195,7 @@ module lhs_mbist_march
   background_e                       gen_bg_q;
   logic        [    MARCH_IDX_W-1:0] nxt_idx_q;
   march_elem_t                       nxt_march_q;
+  logic                              advance_q;
 
   logic                              gen_valid_d;
   logic        [     MEM_ADDR_W-1:0] gen_addr_d;
@@ -250,18 +256,21 @@ module lhs_mbist_march
       nxt_idx_d       = (elements_i <= 4'd1) ? '0 : MARCH_IDX_W'(1);
       nxt_march_d     = elem_i[nxt_idx_d];
       gen_bg_d        = bg_first;
-    end else if (take) begin
-      if (!gen_last) begin
+    end else begin
+      if (advance_q) begin
+        nxt_idx_d   = wrap_nxt;
+        nxt_march_d = elem_i[wrap_nxt];
+      end
+
+      if (take && !gen_last) begin
         // Next address of the element
         gen_addr_d = next_addr(gen_addr_q, gen_march_q.down);
-      end else begin
+      end else if (take) begin
         // First address of the next element, or of the next background
         gen_elem_d      = nxt_idx_q;
         gen_march_d     = nxt_march_q;
         gen_addr_d      = nxt_march_q.down ? addr_mask_i : '0;
         gen_last_elem_d = (wrap_nxt == '0);
-        nxt_idx_d       = wrap_nxt;
-        nxt_march_d     = elem_i[wrap_nxt];
         if (gen_last_elem_q) begin
           gen_bg_d = bg_next;
           if (!bg_more) begin
@@ -286,6 +295,7 @@ module lhs_mbist_march
       gen_bg_q        <= BG_SOLID;
       nxt_idx_q       <= '0;
       nxt_march_q     <= '0;
+      advance_q       <= 1'b0;
     end else begin
       gen_valid_q     <= gen_valid_d;
       gen_addr_q      <= gen_addr_d;
@@ -295,6 +305,7 @@ module lhs_mbist_march
       gen_bg_q        <= gen_bg_d;
       nxt_idx_q       <= nxt_idx_d;
       nxt_march_q     <= nxt_march_d;
+      advance_q       <= take && gen_last;
     end
   end
 
@@ -535,6 +546,7 @@ module lhs_mbist_march
   `LHS_ASSERT_I(a_no_take_paused, !take || !rate_q.pause, clk_i, rst_ni)
   `LHS_ASSERT_I(a_take_keeps_rate, !take || !apply_o || (rate_i == rate_q), clk_i, rst_ni)
   `LHS_ASSERT(a_rate_held, !apply_o |=> $stable(rate_q), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_advance_spaced, !(advance_q && take && gen_last), clk_i, rst_ni)
   `LHS_ASSERT_I(a_idle_bounded, idle_q <= IDLE[DIV_MAX-DIV_MIN][MARCH_OPS_MAX], clk_i, rst_ni)
 
 endmodule
