@@ -356,10 +356,14 @@ TOK-27
 ----------
 
 TOK-28
-  While COMMIT_PENDING is 1, grants stop and every session that holds tokens is
-  repriced under the shadow tables at its covered divider (with the factor of
-  TOK-2, or for a memory session with the shadow MEM_BASE_COST of TOK-3a). The
-  new budget is the budget of the acknowledged level under the shadow tables.
+  While COMMIT_PENDING is 1, grants stop and every session that is neither idle
+  nor paused is repriced under the shadow tables at its covered divider (with
+  the factor of TOK-2, or for a memory session with the shadow MEM_BASE_COST of
+  TOK-3a). This includes a session that holds nothing because its start cost
+  was 0, and a session whose pause is sent but not yet confirmed. A paused
+  session is not repriced, because it is re-booked or resumed at the prices in
+  force. The new budget is the budget of the acknowledged level under the
+  shadow tables.
 
 TOK-29
   If the repriced total fits the new budget, the commit is applied. Otherwise the
@@ -369,13 +373,13 @@ TOK-29
   while a cut is pending.
 
 TOK-30
-  A commit is applied in one cycle: at its edge the shadow tables come into force,
-  COMMIT_PENDING clears, and every session that holds tokens takes its repriced
-  holding. The commit is applied no earlier than 7 cycles after COMMIT_PENDING
-  rises, after the shadow tables last changed and after the last shadow price of
-  a session that holds tokens came in. It is decided one cycle before it is
-  applied, and is not applied if the acknowledged level, the shadow tables or a
-  shadow price change in that cycle.
+  A commit is applied in one cycle. At its edge the shadow tables come into
+  force, COMMIT_PENDING clears, and every session repriced by TOK-28 takes its
+  repriced holding, whatever it held before. The commit is applied no earlier
+  than 7 cycles after COMMIT_PENDING rises, after the shadow tables last changed
+  and after the last shadow price of a session repriced by TOK-28 came in. It is
+  decided one cycle before it is applied, and is not applied if the
+  acknowledged level, the shadow tables or a shadow price change in that cycle.
 
 8.9 Invariants
 --------------

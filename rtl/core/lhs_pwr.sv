@@ -8,7 +8,10 @@
 module lhs_pwr
   import lhs_pkg::*;
 #(
-  parameter int unsigned NUM_SESS = NUM_PART
+  parameter int unsigned NUM_SESS    = NUM_PART,
+  parameter int unsigned RAMP_CYCLES = RAMP_WINDOW,
+  parameter int unsigned RAMP_MARGIN = 16,
+  parameter int unsigned RAMP_SLOT   = 8
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -62,9 +65,9 @@ module lhs_pwr
 
   // A grant stays charged 16 cycles beyond the 256-cycle window, because the
   // delay from a grant to its first shift period at the ports varies by about
-  // 10 cycles (a full down FIFO and the wait for a rate point).
-  localparam int unsigned RAMP_MARGIN = 16;
-  localparam int unsigned RAMP_HOLD = RAMP_WINDOW + RAMP_MARGIN;
+  // 10 cycles (a full down FIFO and the wait for a rate point). Only the
+  // bounded proofs set a shorter window, margin and slot.
+  localparam int unsigned RAMP_HOLD = RAMP_CYCLES + RAMP_MARGIN;
 
   typedef enum logic [MODE_W-1:0] {
     SOLVE_NONE    = 2'd0,
@@ -353,7 +356,9 @@ module lhs_pwr
   end
 
   lhs_pwr_ramp #(
-    .MARGIN(RAMP_MARGIN)
+    .WINDOW     (RAMP_CYCLES),
+    .MARGIN     (RAMP_MARGIN),
+    .SLOT_CYCLES(RAMP_SLOT)
   ) u_ramp (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -378,7 +383,7 @@ module lhs_pwr
     .level_i         (level),
     .cut_i           (cut),
     .live_i          (live),
-    .held_i          (held),
+    .paused_i        (paused),
     .shadow_valid_i  (shadow_rate_valid & shadow_slow_valid),
     .solve_commit_i  (solve_current && (solve_mode == SOLVE_COMMIT)),
     .solve_total_i   (solve_total),
@@ -465,8 +470,8 @@ module lhs_pwr
     // counts at its holding, so the solve never waits for a price.
     for (int s = 0; s < NUM_SESS; s++) begin
       if (solve_mode == SOLVE_COMMIT) begin
-        solve_now[s] = (held[s] != '0) ? shadow_prices[s].now : '0;
-        solve_low[s] = (held[s] != '0) ? shadow_prices[s].slow : '0;
+        solve_now[s] = (live[s] && !paused[s]) ? shadow_prices[s].now : '0;
+        solve_low[s] = (live[s] && !paused[s]) ? shadow_prices[s].slow : '0;
       end else begin
         solve_now[s] = held[s];
         solve_low[s] = (started[s] && !paused[s] && slow_valid[s]) ? prices[s].slow : held[s];
@@ -591,7 +596,7 @@ module lhs_pwr
     commit_exact = '0;
     for (int s = 0; s < NUM_SESS; s++) begin
       held_exact   = held_exact + TOTAL_W'(held[s]);
-      commit_exact = commit_exact + TOTAL_W'((held[s] != '0) ? shadow_prices[s].now : '0);
+      commit_exact = commit_exact + TOTAL_W'((live[s] && !paused[s]) ? shadow_prices[s].now : '0);
     end
   end
 

@@ -19,9 +19,9 @@ module lhs_pwr_commit
   input logic                      cut_i,
 
   // Sessions and their shadow prices
-  input logic [NUM_SESS-1:0]             live_i,
-  input logic [NUM_SESS-1:0][COST_W-1:0] held_i,
-  input logic [NUM_SESS-1:0]             shadow_valid_i,
+  input logic [NUM_SESS-1:0] live_i,
+  input logic [NUM_SESS-1:0] paused_i,
+  input logic [NUM_SESS-1:0] shadow_valid_i,
 
   // Solver run on the shadow prices
   input logic               solve_commit_i,
@@ -55,11 +55,11 @@ module lhs_pwr_commit
                          shadow_i.level_budget[level_i] : shadow_i.cap;
   assign shadow_change = (shadow_i != shadow_last_q);
 
-  // Every session that holds tokens has its shadow prices in
+  // Shadow prices of every session the commit reprices
   always_comb begin
     shadow_ready = 1'b1;
     for (int s = 0; s < NUM_SESS; s++) begin
-      if (live_i[s] && held_i[s] != '0 && !shadow_valid_i[s]) begin
+      if (live_i[s] && !paused_i[s] && !shadow_valid_i[s]) begin
         shadow_ready = 1'b0;
       end
     end

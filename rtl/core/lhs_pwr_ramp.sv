@@ -8,7 +8,9 @@
 module lhs_pwr_ramp
   import lhs_pkg::*;
 #(
-  parameter int unsigned MARGIN = 0
+  parameter int unsigned WINDOW      = RAMP_WINDOW,
+  parameter int unsigned MARGIN      = 0,
+  parameter int unsigned SLOT_CYCLES = 8
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -24,11 +26,15 @@ module lhs_pwr_ramp
   // A grant is charged to the slot of the cycle after it and returned when
   // the slot SLOTS + 1 later begins, 2 to SLOT_CYCLES + 1 cycles after HOLD,
   // so any HOLD consecutive cycles see every grant made in them still charged.
-  localparam int unsigned HOLD = RAMP_WINDOW + MARGIN;
-  localparam int unsigned SLOT_CYCLES = 8;
+  localparam int unsigned HOLD = WINDOW + MARGIN;
   localparam int unsigned SLOT_W = $clog2(SLOT_CYCLES);
   localparam int unsigned SLOTS = HOLD / SLOT_CYCLES;
   localparam int unsigned SUM_W = COST_W;
+
+  // The slot counter wraps, and the ring needs two slots
+  if ((SLOT_CYCLES & (SLOT_CYCLES - 1)) != 0 || HOLD % SLOT_CYCLES != 0 || SLOTS < 2) begin : g_bad_slots
+    $error("ramp hold of %0d cycles in slots of %0d cycles", HOLD, SLOT_CYCLES);
+  end
 
   // ===========================================================================
   // Slot sums

@@ -274,9 +274,10 @@ module lhs_pwr_sess
         div_d[s] = DIV_SLOW;
         held_d[s] = admit_cost_i;
       end else if (live_q[s]) begin
-        // Repricing under the committed tables
-        if (commit_apply_i) begin
-          held_d[s] = (held_q[s] != '0) ? shadow_prices_i[s].now : '0;
+        // Repricing keys on the pause state rather than the holding, because
+        // a session admitted at a start cost of 0 holds nothing
+        if (commit_apply_i && !paused_q[s]) begin
+          held_d[s] = shadow_prices_i[s].now;
         end
 
         // Confirmation of the newest rate change
@@ -471,6 +472,14 @@ module lhs_pwr_sess
 
   for (genvar s = 0; s < NUM_SESS; s++) begin : g_assert
     `LHS_ASSERT_I(a_raise_amount_exact, !raise_req[s] || raise_amount_q[s] == raise_amount[s],
+                  clk_i, rst_ni)
+  end
+
+  // Commit repricing
+  for (genvar s = 0; s < NUM_SESS; s++) begin : g_assert_commit
+    `LHS_ASSERT_I(a_commit_repriced,
+                  !(commit_apply_i && live_q[s] && !paused_d[s] && !end_i[s] && !grant_start_i[s] &&
+                    !grant_raise_i[s]) || held_d[s] == shadow_prices_i[s].now,
                   clk_i, rst_ni)
   end
 

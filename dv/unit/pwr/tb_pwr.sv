@@ -155,6 +155,10 @@ module tb_pwr;
   int       idle_until[NUM_PART];
   int       start_at  [NUM_PART];
   bit       cut_throttled[NUM_PART];
+  bit       early_paused[NUM_PART];
+  int       held_last [NUM_PART];
+  int       n_part_throttle[NUM_PART];
+  int       n_part_pause[NUM_PART];
 
   // Engine models
   bit       eng_started [NUM_PART];
@@ -338,6 +342,7 @@ module tb_pwr;
   int          ramp_amount[$];
   int          admissions;
   bit          admit_last;
+  bit          commit_last;
   lhs_cmd_t    admit_cmd_last;
   int          fit_cycles;
   int          hold_sum;
@@ -391,9 +396,12 @@ module tb_pwr;
       commit_at      = -100;
       cut_window     = 1'b0;
       admit_last     = 1'b0;
+      commit_last    = 1'b0;
       fit_cycles     = 0;
       for (int p = 0; p < NUM_PART; p++) begin
         live[p]         = 1'b0;
+        early_paused[p] = 1'b0;
+        held_last[p]    = 0;
         expect_held[p]  = 1'b0;
         expect_raise[p] = 1'b0;
         eng_started[p]  = 1'b0;
@@ -426,6 +434,21 @@ module tb_pwr;
         expect_held[p]  = 1'b0;
         expect_raise[p] = 1'b0;
       end
+
+      // A session paused before its start grant gets no message (TOK-26). It
+      // shows as a booking that falls to 0 outside a commit, and it is
+      // re-booked when its holding returns. A booking of 0 shows neither.
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (live[p] && !started[p]) begin
+          if (held[p] != 0) begin
+            early_paused[p] = 1'b0;
+          end else if (held_last[p] != 0 && !commit_last) begin
+            early_paused[p] = 1'b1;
+          end
+        end
+        held_last[p] = int'(held[p]);
+      end
+      commit_last = commit_apply;
 
       // Budget request, with edge 0 the first edge that samples it high
       if (pwr_req && !req_q) begin
@@ -604,6 +627,7 @@ module tb_pwr;
         cov_div[p]      = DIV_MAX;
         started[p]      = 1'b0;
         paused[p]       = 1'b0;
+        early_paused[p] = 1'b0;
         slowing[p]      = 1'b0;
         newest_kind[p]  = KIND_NONE;
         last_seq[p]     = -1;
@@ -655,6 +679,7 @@ module tb_pwr;
             newest_kind[p] = KIND_PAUSE;
             slowing[p]     = 1'b1;
             n_pause++;
+            n_part_pause[p]++;
             check_newest_first(p, 1'b1);
           end else if (paused[p]) begin
             newest_kind[p]  = KIND_RESUME;
@@ -687,6 +712,7 @@ module tb_pwr;
             slowing[p]     = 1'b1;
             cut_throttled[p] = cut_throttled[p] || cut_window;
             n_throttle++;
+            n_part_throttle[p]++;
             check_newest_first(p, 1'b0);
           end else begin
             fail($sformatf("partition %0d: rate message %0d not understood", p, m.rate.div));
@@ -710,7 +736,7 @@ module tb_pwr;
         automatic int repriced = 0;
         for (int p = 0; p < NUM_PART; p++) begin
           automatic int value = 0;
-          if (live[p] && held[p] != 0) begin
+          if (commit_repriced(p)) begin
             value = table_price(shadow, p, cov_div[p]);
           end
           repriced += value;
@@ -773,6 +799,11 @@ module tb_pwr;
       end
     end
   endtask
+
+  // TOK-28: every session that is neither idle nor paused, whatever it holds
+  function automatic bit commit_repriced(int p);
+    return live[p] && !paused[p] && !early_paused[p];
+  endfunction
 
   function automatic int budget_in_force_model();
     int acked_budget;
@@ -1722,6 +1753,7 @@ module tb_pwr;
 
   `include "tb_pwr_paused_age.svh"
   `include "tb_pwr_memory.svh"
+  `include "tb_pwr_zero_cost.svh"
 
   // ===========================================================================
   // Main
@@ -1754,6 +1786,8 @@ module tb_pwr;
     n_memory   = 0;
     mem_raises = '{default: 0};
     n_done_with_send = '{default: 0};
+    n_part_throttle  = '{default: 0};
+    n_part_pause     = '{default: 0};
     quiet          = 1'b0;
     in_reset_check = 1'b0;
     resets         = $test$plusargs("resets");
@@ -1857,6 +1891,12 @@ module tb_pwr;
         p_stall = 0;
         p_abort = 0;
         run_memory();
+      end
+      "zero_cost": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        run_zero_cost();
       end
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
