@@ -315,13 +315,32 @@ model:
 
 # Each proof is dv/formal/fv_NAME.sby. A proof passes only when SymbiYosys
 # ends with PASS, so a counterexample, an undecided or timed-out proof, an
-# error or a missing file fails.
-FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant lhs_bira lhs_bira_found lhs_bira_cover
+# error or a missing file fails. The proofs run JOBS at a time.
+FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant \
+                 lhs_pwr_deep_budget lhs_pwr_deep_grant lhs_pwr_deep_cover \
+                 lhs_pwr_unb_acct lhs_pwr_unb_acct_cover lhs_pwr_unb_sess lhs_pwr_unb_sess_cover \
+                 lhs_pwr_unb_sess_zero lhs_pwr_unb_grant lhs_pwr_unb_order lhs_pwr_unb_ramp \
+                 lhs_pwr_unb_grant_cover lhs_bira lhs_bira_found lhs_bira_cover
+
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
 FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
-             cd dv/formal && sby -f fv_$$top.sby -d $(abspath $(BUILD_DIR))/formal/$$top
+             cd dv/formal && sby -f fv_$$top.sby -d $(FORMAL_DIR)/$$top
 
 .PHONY: formal
 
 formal:
-	$(call run_checks,formal,$(BUILD_DIR)/formal,$(FORMAL_PROOFS),$(FORMAL_CMD))
+	@mkdir -p $(FORMAL_DIR) && rm -f $(FORMAL_DIR)/*.status
+	-@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .status,$(FORMAL_PROOFS)))
+	@passed=0; failed=0; \
+	for top in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat $(FORMAL_DIR)/$$top.status 2>/dev/null)" = PASS ]; then \
+	    echo "PASS  formal $$top"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL  formal $$top  (see $(FORMAL_DIR)/$$top.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+$(FORMAL_DIR)/%.status:
+	@top=$*; if ( $(FORMAL_CMD) ) > $(FORMAL_DIR)/$*.log 2>&1; then echo PASS > $@; else echo FAIL > $@; fi
