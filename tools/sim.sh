@@ -54,7 +54,7 @@ case "$simulator" in
     # reach the flops behind it, as the level-sensitive reset does in silicon.
     # It also gives every clock a rising edge at time zero, so a testbench
     # must hold its resets low from time zero.
-    jobs=${SIM_BUILD_JOBS:-2}
+    jobs=${SIM_BUILD_JOBS:-4}
     objdir=$(realpath -m "${SIM_BUILD_DIR:-$workdir/obj}")
     options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
              --timescale 1ns/1ps --x-assign unique --x-initial unique
