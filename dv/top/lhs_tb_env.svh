@@ -77,6 +77,11 @@ class lhs_env;
   bit                   ack_reset_strict;
   int unsigned          reg_token_checks;
 
+  // Partition edges come from the testbench module (part_rise and the
+  // functions after it) instead of each model's own thread
+  bit                   clocked_from_tb;
+  bit                   ramp_clocked;
+
   function new(virtual lhs_sys_if sys, virtual lhs_apb_if apb_vif, virtual lhs_axi_if axi_vif,
                virtual lhs_pwr_if pwr_vif, virtual lhs_ras_if ras_vif, virtual lhs_tap_if tap_vif,
                virtual lhs_part_if part_vifs[NUM_PART], virtual lhs_tb_mem_if mem_vifs[NUM_PART]);
@@ -168,18 +173,39 @@ class lhs_env;
       reserve_monitor();
       admission_monitor();
     join_none
-    ramp_ports.start();
+    if (clocked_from_tb) begin
+      ramp_clocked = 1'b1;
+    end else begin
+      ramp_ports.start();
+    end
     for (int p = 0; p < NUM_PART; p++) begin
       automatic int q = p;
       if ($test$plusargs("NO_PART_MODELS")) begin
         break;
       end
+      parts[q].clocked_from_tb = clocked_from_tb;
       fork
         parts[q].run();
       join_none
     end
     power_on_reset();
   endtask
+
+  // Edges of partition p, called from the testbench module
+  function void part_rise(int unsigned p);
+    if (ramp_clocked) begin
+      ramp_ports.parts[p].clock_rise();
+    end
+    parts[p].clock_rise();
+  endfunction
+
+  function void part_fall(int unsigned p);
+    parts[p].clock_fall();
+  endfunction
+
+  function void part_settled(int unsigned p);
+    parts[p].clock_settled();
+  endfunction
 
   task count_cycles();
     forever begin

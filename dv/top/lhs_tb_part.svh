@@ -34,6 +34,7 @@ class lhs_seq_times;
   longint unsigned reset_fall;
   longint unsigned clamp_fall;
   longint unsigned req_fall;
+  bit              por_cut;
 endclass
 
 // ===========================================================================
@@ -275,6 +276,10 @@ class lhs_part_model;
   bit                  prev_clamp;
   bit                  prev_reset;
 
+  // Set before run() when the testbench module calls the clock functions
+  bit                  clocked_from_tb;
+  bit                  clocked;
+
   function new(virtual lhs_part_if vif, int unsigned part, lhs_part_func func);
     this.vif       = vif;
     this.part      = part;
@@ -373,6 +378,13 @@ class lhs_part_model;
   task run();
     vif.quiesce_ack <= 1'b0;
     vif.chain_out   <= scan_out();
+    if (clocked_from_tb) begin
+      if (collar != null) begin
+        collar.start();
+      end
+      clocked = 1'b1;
+      return;
+    end
     if (collar != null) begin
       fork
         collar.run();
@@ -384,6 +396,30 @@ class lhs_part_model;
       step();
     end
   endtask
+
+  // Edges of the partition clock once run() has started, collar first
+  function void clock_rise();
+    if (!clocked) begin
+      return;
+    end
+    if (collar != null) begin
+      collar.clock_rise();
+    end
+    cycle++;
+    step();
+  endfunction
+
+  function void clock_fall();
+    if (clocked && collar != null) begin
+      collar.clock_fall();
+    end
+  endfunction
+
+  function void clock_settled();
+    if (clocked && collar != null) begin
+      collar.clock_settled();
+    end
+  endfunction
 
   function void step();
     bit           isolated;
@@ -833,6 +869,15 @@ class lhs_part_model;
     bit clamp = vif.clamp === 1'b1;
     bit rst   = vif.part_reset === 1'b1;
     if (vif.por_n !== 1'b1) begin
+      // The power-on reset drops the request at once (PAR-9), which ends a
+      // release sequence under way
+      if (cur != null && prev_req && cur.reset_rise != 0) begin
+        cur.req_fall = cycle;
+        cur.por_cut  = 1'b1;
+        seq_log.push_back(cur);
+        cur = null;
+        finish_session();
+      end
       prev_req   = 1'b0;
       prev_clamp = 1'b0;
       prev_reset = 1'b0;

@@ -188,6 +188,7 @@ class lhs_ramp_part;
   bit                 open;
   time                open_t;
   longint unsigned    open_cycle;
+  time                t_prev = 0;
 
   function new(lhs_env env, virtual lhs_part_if vif, int unsigned part, time keep_ps);
     this.env        = env;
@@ -200,17 +201,20 @@ class lhs_ramp_part;
   endfunction
 
   task run();
-    time t_prev = 0;
     forever begin
       @(posedge vif.clk_i);
-      if (t_prev != 0 && $time - t_prev < clk_period) begin
-        clk_period = $time - t_prev;
-      end
-      t_prev = $time;
-      cycle++;
-      step();
+      clock_rise();
     end
   endtask
+
+  function void clock_rise();
+    if (t_prev != 0 && $time - t_prev < clk_period) begin
+      clk_period = $time - t_prev;
+    end
+    t_prev = $time;
+    cycle++;
+    step();
+  endfunction
 
   function void step();
     bit scan_en = vif.scan_en === 1'b1;

@@ -851,6 +851,7 @@ class lhs_test_mem extends lhs_test_base;
       wait_session_ops(s, int'(first_ops) + point);
       env.sw_abort(REPAIR_PART);
     end else begin
+      collar_errors = collar.errors;
       case (point)
         0, 1: begin
           // One and three cycles after the last operation of the first pass
@@ -861,11 +862,8 @@ class lhs_test_mem extends lhs_test_base;
         2, 3: begin
           // Inside the cycle that writes the new word. The reset drops
           // mem_en_o at once and the write ends at the next edge (MBS-3,
-          // MBS-4), which the collar's rule of a write only under mem_en_o
-          // does not allow for, so that one report is taken here.
+          // MBS-4).
           wait_new_write(mv, prior);
-          collar_errors = collar.errors;
-          collar.report = 1'b0;
           #((point == 2) ? 700 : 1500);
         end
         4, 5: begin
@@ -881,20 +879,20 @@ class lhs_test_mem extends lhs_test_base;
         end
       endcase
       env.sys.part_rst_n[REPAIR_PART] = 1'b0;
+      if (point inside {2, 3}) begin
+        #(1);
+        tb_check(mv.mem_en_o === 1'b0 && mv.rep_we_o === 1'b1,
+                 $sformatf("MB5: engine reset at %0d is not in the cycle of the repair write, test set-up", point));
+      end
       repeat (12) @(posedge env.sys.part_clk_i[REPAIR_PART]);
       env.sys.part_rst_n[REPAIR_PART] <= 1'b1;
-      if (!collar.report) begin
-        collar.report = 1'b1;
-        tb_check(collar.errors == collar_errors
-                 || (collar.errors == collar_errors + 1
-                     && collar.last_error == "MBS-3: repair write while mem_en_o is low"),
-                 $sformatf("MB5: the collar reported %0d errors at the write, the last: %s",
-                           collar.errors - collar_errors, collar.last_error));
-      end
       @(posedge env.sys.part_clk_i[REPAIR_PART]);
       @(posedge env.sys.part_clk_i[REPAIR_PART]);
       tb_check(mv.mem_en_o === 1'b0 && mv.rep_we_o === 1'b0,
                "MBS-4: memory or repair output in the first cycles after an engine reset");
+      tb_check(collar.errors == collar_errors,
+               $sformatf("MB5: the collar reported %0d errors around the engine reset at %0d, the last: %s",
+                         collar.errors - collar_errors, point, collar.last_error));
     end
     env.wait_records(1000000);
 
@@ -1530,7 +1528,7 @@ function automatic lhs_test_base lhs_mem_test(string name, lhs_env env);
                      "mem_repair_abort", "mem_step_cuts", "mem_random", "mem_cut_below", "mem_quiesce_timeout",
                      "mem_quiesce_late", "mem_reset_central", "mem_reset_engine", "mem_reset_por",
                      "mem_periodic", "mem_abort_race"})) begin
-    return null;
+    return lhs_mem_cover_test(name, env);
   end
   t = new(env, name);
   return t;

@@ -61,16 +61,26 @@ module tb;
   // Partition clocks near 600 MHz, each with its own period and phase. A
   // test may stop the clocks of partitions it does not use, because the
   // simulation time is dominated by the 24 engine clocks.
+  //
+  // A stopped clock sleeps until its enable changes, then waits for the next
+  // half period of its own grid and samples the enable there. The edges are
+  // those of a clock that polls the enable every half period, without a time
+  // step at each poll. An enable written exactly on a grid point is taken
+  // one half period later, as a poll at that point runs before the writer,
+  // which wakes on a clock edge of the same time step.
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part_clk
     initial begin
       int unsigned half_ps;
+      time         low_at;
       half_ps = 830 + ((p * 7) % 13);
       #(100 + p * 37);
       forever begin
         #(half_ps) part_clk[p] = 1'b1;
         #(half_ps) part_clk[p] = 1'b0;
+        low_at = $time;
         while (u_sys_if.part_clk_en[p] !== 1'b1) begin
-          #(half_ps);
+          @(u_sys_if.part_clk_en[p]);
+          #(half_ps - ($time - low_at) % half_ps);
         end
       end
     end
@@ -153,6 +163,7 @@ module tb;
     assign u_mem_if.clamp_o       = clamp[p];
     assign u_mem_if.part_reset_o  = part_reset[p];
     assign u_mem_if.part_por_ni   = u_sys_if.part_por_n[p];
+    assign u_mem_if.part_rst_ni   = u_sys_if.part_rst_n[p];
     assign u_if.mem_en       = mem_en[p];
     assign u_if.mem_we       = mem_we[p];
     assign u_if.mem_re       = mem_re[p];
@@ -316,6 +327,47 @@ module tb;
   end
 `endif
 
+`ifdef VERILATOR
+  // ===========================================================================
+  // Partition edges of the models
+  // ===========================================================================
+
+  // A class thread that waits on a virtual interface is woken by Verilator
+  // at every time step, to test for its edge. With 24 partition clocks that
+  // costs more than the models' own work, so in Verilator the models take
+  // their partition edges from these module processes. Other simulators keep
+  // the models' own threads, whose random streams are per thread.
+  for (genvar p = 0; p < NUM_PART; p++) begin : g_part_edges
+    initial begin
+      forever begin
+        @(posedge part_clk[p]);
+        if (env != null) begin
+          env.part_rise(p);
+        end
+      end
+    end
+
+    initial begin
+      forever begin
+        @(negedge part_clk[p]);
+        if (env != null) begin
+          env.part_fall(p);
+        end
+      end
+    end
+
+    initial begin
+      forever begin
+        @(posedge part_clk[p]);
+        #1;
+        if (env != null) begin
+          env.part_settled(p);
+        end
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -340,6 +392,9 @@ module tb;
     end
     #1;
     env  = new(u_sys_if, u_apb_if, u_axi_if, u_pwr_if, u_ras_if, u_tap_if, part_vifs, mem_vifs);
+`ifdef VERILATOR
+    env.clocked_from_tb = 1'b1;
+`endif
 `ifdef LHS_TARGETS
     test = test_t::make(name, env);
 `else

@@ -128,6 +128,8 @@ class lhs_mem_collar;
   protected bit              id_wandered;
   protected logic [52:0]     rep_at_negedge;
   protected bit              negedge_seen;
+  protected bit              en_at_start;
+  protected bit              engine_reset_q;
 
   function new(virtual lhs_tb_mem_if vif, string name = "collar");
     this.vif  = vif;
@@ -208,21 +210,45 @@ class lhs_mem_collar;
   // Clocked behaviour
   // -------------------------------------------------------------------------
 
+  // A testbench that owns the partition clock may call the edge functions
+  // itself in place of run(), which saves three waiting threads per collar
   task run();
-    vif.mem_rdata_i <= lhs_tb_log_pkg::tb_rand64();
+    start();
     fork
       forever begin
         @(negedge vif.clk_i);
-        rep_at_negedge = {vif.rep_we_o, vif.rep_id_o, vif.rep_data_o};
-        negedge_seen   = 1'b1;
+        clock_fall();
+      end
+      forever begin
+        @(posedge vif.clk_i);
+        #1;
+        clock_settled();
       end
     join_none
     forever begin
       @(posedge vif.clk_i);
-      cycle++;
-      step();
+      clock_rise();
     end
   endtask
+
+  function void start();
+    vif.mem_rdata_i <= lhs_tb_log_pkg::tb_rand64();
+  endfunction
+
+  function void clock_rise();
+    cycle++;
+    step();
+  endfunction
+
+  function void clock_fall();
+    rep_at_negedge = {vif.rep_we_o, vif.rep_id_o, vif.rep_data_o};
+    negedge_seen   = 1'b1;
+  endfunction
+
+  // 1 ns after the rising edge
+  function void clock_settled();
+    en_at_start = vif.mem_en_o === 1'b1;
+  endfunction
 
   protected function void step();
     bit                    por;
@@ -236,6 +262,8 @@ class lhs_mem_collar;
     logic [MEM_IDX_W-1:0]  rep_id;
     lhs_repair_t           rep_word;
     bit                    ready;
+    bit                    engine_reset;
+    bit                    reset_cut;
     bit                    any_output;
     lhs_mem_model          mem;
     lhs_mem_op_t           op;
@@ -248,6 +276,11 @@ class lhs_mem_collar;
       have_id     = 1'b0;
       prev_rep_we = 1'b0;
     end
+
+    // Engine reset asserted within the cycle that this edge ends
+    engine_reset   = vif.part_rst_ni === 1'b0;
+    reset_cut      = engine_reset && !engine_reset_q;
+    engine_reset_q = engine_reset;
 
     // Sequencer view, with the synchronizer delay on a falling acknowledge
     ack_low = (vif.quiesce_ack_i === 1'b1) ? 0 : ack_low + 1;
@@ -299,9 +332,11 @@ class lhs_mem_collar;
       fail("MBS-3: repair outputs changed within a cycle (torn repair write)");
     end
 
-    // Repair write
+    // Repair write. An engine reset drops mem_en_o at once but lets a repair
+    // write finish its cycle (MBS-3, MBS-4), so mem_en_o may be low in the one
+    // cycle in which the reset is asserted, if it was high when the cycle began.
     if (rep_we) begin
-      if (!en) fail("MBS-3: repair write while mem_en_o is low");
+      if (!en && !(reset_cut && en_at_start)) fail("MBS-3: repair write while mem_en_o is low");
       if (we || re) fail("MBS-3: repair write in a cycle with an operation");
       if (check_single_rep && prev_rep_we) fail("MBS-3: rep_we_o high in two consecutive cycles");
       mem = memory(rep_id);

@@ -25,11 +25,13 @@ interface lhs_tb_mem_if
   logic [MEM_IDX_W-1:0]  rep_id_o;
   logic [REPAIR_W-1:0]   rep_data_o;
 
-  // Partition sequencing, as the partition sees it. part_reset_o and
-  // part_por_ni may be left unconnected, which the collar reads as inactive.
+  // Partition sequencing and resets, as the partition sees them.
+  // part_reset_o, part_por_ni and part_rst_ni may be left unconnected, which
+  // the collar reads as inactive.
   logic                  quiesce_req_o;
   logic                  quiesce_ack_i;
   logic                  clamp_o;
   logic                  part_reset_o;
   logic                  part_por_ni;
+  logic                  part_rst_ni;
 endinterface

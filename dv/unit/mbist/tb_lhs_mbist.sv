@@ -137,6 +137,7 @@ module tb_lhs_mbist;
   assign mem_if.clamp_o       = 1'b1;
   assign mem_if.part_reset_o  = 1'b0;
   assign mem_if.part_por_ni   = 1'b1;
+  assign mem_if.part_rst_ni   = rst_n;
   assign mem_rdata            = mem_if.mem_rdata_i;
 
   lhs_mem_collar collar;
@@ -1060,10 +1061,14 @@ module tb_lhs_mbist;
       "mux8":    session_desc = one_memory(6, 24, 3, 2, 1, 3);
       "words2":  session_desc = one_memory(1, 8, 1, 1, 1, 2);
       "words65536": session_desc = one_memory(16, 32, 3, 2, 2, 2);
+      "saturate": session_desc = one_memory(16, 1, 0, 0, 0, 1, 1'b0);
       default: tb_error($sformatf("unknown geometry %s", kind));
     endcase
     mem = collar.memory(session_desc.entry[0].id);
-    if (kind == "words65536") begin
+    if (kind == "saturate") begin
+      // Every r0 of March C- fails, three reads per word
+      mem.add_fault(lhs_mem_fault::io_fault(0, 1'b1));
+    end else if (kind == "words65536") begin
       mem.add_fault(lhs_mem_fault::stuck_at(65535, 31, 1'b0));
       mem.add_fault(lhs_mem_fault::stuck_at(12345, 0, 1'b1));
     end else begin
@@ -1073,6 +1078,9 @@ module tb_lhs_mbist;
       session_desc.order       = tb_chance(50);
     end
     run_session(session_desc, DIV_MIN);
+    if (kind == "saturate") begin
+      check(reference.result[0].record.fail_count == 16'hffff, {"FAIL_COUNT saturation: ", reference.describe(0)});
+    end
   endtask
 
   // 16 memories of random geometry and faults

@@ -517,6 +517,17 @@ module tb_mbist_model;
     @(posedge clk);
     tb_check(collar.errors > errors_before, "two-cycle repair write flagged");
 
+    // Engine reset in the cycle of a repair write
+    errors_before = collar.errors;
+    repair_under_reset(1'b1, 1'b0);
+    tb_check(collar.errors == errors_before, "repair write finishing after an engine reset accepted");
+    errors_before = collar.errors;
+    repair_under_reset(1'b0, 1'b0);
+    tb_check(collar.errors > errors_before, "repair write with mem_en_o low from the cycle start flagged");
+    errors_before = collar.errors;
+    repair_under_reset(1'b1, 1'b1);
+    tb_check(collar.errors > errors_before, "repair write under an engine reset already asserted flagged");
+
     // mem_id_o leaves memory 2 between two of its operations
     other = new(3, 2, 8, 0, 0, 0, 1, 64'h31);
     collar.add_memory(other);
@@ -590,6 +601,34 @@ module tb_mbist_model;
     mem_if.rep_id_o      <= '0;
     mem_if.quiesce_ack_i <= 1'b1;
     mem_if.clamp_o       <= 1'b1;
+  endtask
+
+  // One repair write in whose cycle the engine reset falls and takes mem_en_o
+  // and mem_id_o down. The reset may already be low when the cycle starts.
+  task automatic repair_under_reset(bit en_at_start, bit reset_at_start);
+    if (reset_at_start) begin
+      @(negedge clk);
+      mem_if.part_rst_ni = 1'b0;
+    end
+    @(posedge clk);
+    mem_if.mem_en_o    <= en_at_start;
+    mem_if.mem_id_o    <= en_at_start ? 4'd2 : 4'd0;
+    mem_if.rep_we_o    <= 1'b1;
+    mem_if.rep_id_o    <= 4'd2;
+    mem_if.rep_data_o  <= row_word(0, 5);
+    #0.4;
+    mem_if.part_rst_ni = 1'b0;
+    mem_if.mem_en_o    = 1'b0;
+    mem_if.mem_id_o    = '0;
+    @(posedge clk);
+    mem_if.rep_we_o    <= 1'b0;
+    mem_if.rep_id_o    <= '0;
+    mem_if.rep_data_o  <= '0;
+    repeat (2) @(posedge clk);
+    mem_if.part_rst_ni <= 1'b1;
+    mem_if.mem_en_o    <= 1'b1;
+    mem_if.mem_id_o    <= 4'd2;
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic expect_collar_error(string label, port_case_t port);
@@ -737,6 +776,7 @@ module tb_mbist_model;
     mem_if.clamp_o       = 1'b0;
     mem_if.part_reset_o  = 1'b0;
     mem_if.part_por_ni   = 1'b1;
+    mem_if.part_rst_ni   = 1'b1;
     fork
       collar.run();
     join_none
