@@ -94,7 +94,10 @@ PAR-9
   ``part_por_ni`` low returns the sequencer to IDLE with every sequencing output
   and every scan and capture enable low. A session that was live is aborted with
   status INVALID_STATE, and the sequencer enters HELD once the power-on reset has
-  ended.
+  ended. A session whose release sequence of PAR-5 has started has compared every
+  window, so it is not aborted. The power-on reset ends the release sequence, the
+  sequencer stays in IDLE, and the session ends with its record and DONE as
+  PAR-27 gives, as it does for an ABORT in that phase (PAR-28).
 
 9.2 Shift timing
 ----------------

@@ -1,20 +1,28 @@
 // =============================================================================
 // lhs_tb_tests_reset_budget.svh
-// Power-on reset in sequencing and budget level tests
+// Power-on reset, seed credit and budget level tests
 // =============================================================================
 
 typedef enum int {
-  POR_IN_QUIESCE  = 0,
-  POR_IN_CLAMP    = 1,
-  POR_IN_READY    = 2,
-  POR_IN_SHIFT    = 3
+  POR_IN_QUIESCE      = 0,
+  POR_IN_CLAMP        = 1,
+  POR_IN_READY        = 2,
+  POR_IN_SHIFT        = 3,
+  POR_IN_RESET        = 4,
+  POR_IN_UNCLAMP      = 5,
+  POR_IN_UNQUIESCE    = 6,
+  POR_IN_ACK_WAIT_END = 7,
+  POR_IN_ACK_WAIT     = 8
 } lhs_por_point_e;
 
 class lhs_test_reset_budget extends lhs_test_base;
 
-  localparam int unsigned CLK_PERIOD_PS = 3334;
-  localparam int unsigned VICTIM        = 5;
-  localparam int unsigned BYSTANDER     = 9;
+  localparam int unsigned CLK_PERIOD_PS   = 3334;
+  localparam int unsigned VICTIM          = 5;
+  localparam int unsigned BYSTANDER       = 9;
+  localparam int unsigned ACK_HOLD_CYCLES = 20000;
+  localparam int unsigned CREDIT_PART     = 7;
+  localparam int unsigned CREDIT_PATTERNS = 520;
 
   function new(lhs_env env, string name);
     super.new(env, name);
@@ -25,6 +33,18 @@ class lhs_test_reset_budget extends lhs_test_base;
       "por_quiesce": begin
         setup();
         run_por_quiesce();
+      end
+      "por_release": begin
+        setup();
+        run_por_release();
+      end
+      "por_ack_wait": begin
+        setup();
+        run_por_ack_wait();
+      end
+      "seed_credit": begin
+        setup();
+        run_seed_credit();
       end
       "budget_level": begin
         env.level_budget[0]  = 10;
@@ -56,10 +76,15 @@ class lhs_test_reset_budget extends lhs_test_base;
 
   function string point_name(lhs_por_point_e point);
     case (point)
-      POR_IN_QUIESCE: return "QUIESCE";
-      POR_IN_CLAMP:   return "CLAMP";
-      POR_IN_READY:   return "READY";
-      default:        return "shifting";
+      POR_IN_QUIESCE:      return "QUIESCE";
+      POR_IN_CLAMP:        return "CLAMP";
+      POR_IN_READY:        return "READY";
+      POR_IN_RESET:        return "RESET of the release sequence";
+      POR_IN_UNCLAMP:      return "UNCLAMP of the release sequence";
+      POR_IN_UNQUIESCE:    return "UNQUIESCE of the release sequence";
+      POR_IN_ACK_WAIT_END: return "ACK_WAIT at the end of the session";
+      POR_IN_ACK_WAIT:     return "ACK_WAIT at the start of the session";
+      default:             return "shifting";
     endcase
   endfunction
 
@@ -136,6 +161,217 @@ class lhs_test_reset_budget extends lhs_test_base;
                        bystander.seen_status, where));
   endtask
 
+  // ===========================================================================
+  // Power-on reset in the release sequence and in ACK_WAIT
+  // ===========================================================================
+
+  task run_por_release();
+    lhs_por_point_e points[4] = '{POR_IN_RESET, POR_IN_UNCLAMP, POR_IN_UNQUIESCE, POR_IN_ACK_WAIT_END};
+    // Room for every point to report when the first ones fail
+    lhs_tb_log_pkg::tb_max_errors = 60;
+    env.sb.check_loads = 1'b0;
+    foreach (points[i]) begin
+      por_release_phase(points[i]);
+    end
+    env.sb.check_loads = 1'b1;
+    env.launch(plain_session(VICTIM, 9, 3, 5, CAPTURE_HALF_FULL));
+    env.wait_records(1000000);
+  endtask
+
+  // The session starts while the sequencer still waits for the acknowledge
+  // of the request that a RELEASE dropped
+  task run_por_ack_wait();
+    env.sb.check_loads = 1'b0;
+    hold_partition(VICTIM);
+    por_release_phase(POR_IN_ACK_WAIT);
+    env.sb.check_loads = 1'b1;
+    env.launch(plain_session(VICTIM, 9, 3, 5, CAPTURE_HALF_FULL));
+    env.wait_records(1000000);
+  endtask
+
+  // Software abort in READY, which leaves the partition held (SES-13)
+  task hold_partition(int unsigned p);
+    lhs_session  s = plain_session(p, 10, 4, 4, CAPTURE_FULL);
+    logic [31:0] v;
+    bit          reached;
+    s.want_status = STATUS_SOFTWARE_ABORT;
+    env.launch(s);
+    wait_port(p, "clamp", 200000, reached);
+    env.sw_abort(p);
+    env.wait_records(1000000);
+    env.apb.rd(lhs_env::R_HELD, v);
+    tb_check(v[p] === 1'b1, $sformatf("partition %0d not held after a software abort in READY, test set-up", p));
+  endtask
+
+  task por_release_phase(lhs_por_point_e point);
+    lhs_session         victim;
+    lhs_session         bystander;
+    lhs_part_model      pm = env.parts[VICTIM];
+    virtual lhs_part_if vif = pm.vif;
+    string              where = point_name(point);
+    int unsigned        bystander_shifts;
+    bit                 reached;
+    logic [31:0]        v;
+
+    // Bystander shifting throughout
+    bystander = plain_session(BYSTANDER, 40, 30, 8, CAPTURE_HALF);
+    env.launch(bystander);
+    wait_shifts_of(BYSTANDER, 10, reached);
+
+    env.apb.wr(lhs_env::R_IRQ_STATUS, 32'hff);
+    env.apb.wr(lhs_env::R_FAULT_STATUS, 32'hf);
+
+    // A session that is live while the sequencer waits in ACK_WAIT with
+    // its request low (PAR-2) starts from a RELEASE whose acknowledge stays up
+    if (point == POR_IN_ACK_WAIT) begin
+      check_release(VICTIM, "ACK_WAIT after RELEASE", 1'b1);
+    end
+
+    victim = plain_session(VICTIM, 10, 4, 4, CAPTURE_FULL);
+    victim.want_status = in_release(point) ? STATUS_PASS : STATUS_INVALID_STATE;
+    env.launch(victim);
+
+    // Reach the point
+    case (point)
+      POR_IN_RESET: begin
+        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
+        repeat (tb_range(0, 12)) @(posedge vif.clk_i);
+      end
+      POR_IN_UNCLAMP: begin
+        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
+        wait_level(VICTIM, "part_reset", 1'b0, 100, reached);
+        repeat (tb_range(0, 2)) @(posedge vif.clk_i);
+      end
+      POR_IN_UNQUIESCE: begin
+        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
+        wait_level(VICTIM, "clamp", 1'b0, 100, reached);
+        repeat (tb_range(0, 2)) @(posedge vif.clk_i);
+      end
+      POR_IN_ACK_WAIT_END: begin
+        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
+        pm.qdrop_countdown = ACK_HOLD_CYCLES;
+        wait_level(VICTIM, "quiesce_req", 1'b0, 100, reached);
+        wait_iso_reported(VICTIM, ISO_ACK_WAIT, ROW_RUNNING, where);
+        repeat (tb_range(0, 40)) @(posedge vif.clk_i);
+      end
+      default: begin
+        wait_iso_reported(VICTIM, ISO_ACK_WAIT, ROW_STARTING, where);
+        repeat (2000) @(posedge env.sys.clk_i);
+        env.apb.rd(lhs_env::R_PART_STATUS + 12'(VICTIM * 4), v);
+        tb_check(v[2:0] == ROW_STARTING && v[7:4] == ISO_ACK_WAIT,
+                 $sformatf("PAR-2: PART_STATUS %08h with the acknowledge still up, row STARTING and ISO 8 expected",
+                           v));
+      end
+    endcase
+    tb_check(pins_at(VICTIM, point),
+             $sformatf("partition %0d sequencing outputs req %b clamp %b reset %b ack %b do not show %s, test set-up",
+                       VICTIM, vif.quiesce_req, vif.clamp, vif.part_reset, vif.quiesce_ack, where));
+    tb_check(vif.scan_en === 1'b0, $sformatf("PAR-5: scan enable high in %s", where));
+    tb_check(victim.t_record == 0,
+             $sformatf("the victim's session ended before the power-on reset in %s, test set-up", where));
+    tb_check(bystander.t_record == 0 && env.parts[BYSTANDER].running,
+             $sformatf("the bystander's session ended before the power-on reset in %s, test set-up", where));
+    tb_info($sformatf("%s: power-on reset of partition %0d in %s", name, VICTIM, where));
+
+    // Pulse, then the acknowledge falls as it would after any request
+    bystander_shifts = env.parts[BYSTANDER].shifts[0];
+    pulse_por(VICTIM, tb_range(3, 30), where);
+    pm.qdrop_countdown = 0;
+
+    // PAR-9: in the release sequence every window has been compared, so
+    // the session ends with DONE and the partition is left idle. Before it
+    // the session is aborted and the partition held.
+    if (in_release(point)) begin
+      check_released_idle(victim, where);
+    end else begin
+      wait_held_outputs(VICTIM, 16, where);
+    end
+    tb_check(env.parts[BYSTANDER].shifts[0] > bystander_shifts,
+             $sformatf("PAR-9: partition %0d stopped shifting after the power-on reset of partition %0d (%s)",
+                       BYSTANDER, VICTIM, where));
+    if (!in_release(point)) begin
+      wait_record(victim, where);
+      check_aborted(victim, where);
+      if (vif.part_reset === 1'b1) begin
+        check_release(VICTIM, where);
+      end else begin
+        tb_error($sformatf("PAR-6: partition %0d not held after the power-on reset in %s, so no RELEASE is checked",
+                           VICTIM, where));
+      end
+    end
+    env.wait_records(1000000);
+    tb_check(bystander.seen_status == STATUS_PASS,
+             $sformatf("the bystander's session ended with status %0d beside the power-on reset in %s",
+                       bystander.seen_status, where));
+  endtask
+
+  function bit in_release(lhs_por_point_e point);
+    return point inside {POR_IN_RESET, POR_IN_UNCLAMP, POR_IN_UNQUIESCE, POR_IN_ACK_WAIT_END};
+  endfunction
+
+  // PAR-9, PAR-27: a power-on reset in the release sequence leaves the
+  // sequencer in IDLE, the session ends with its record and DONE, and no
+  // fault is raised
+  task check_released_idle(lhs_session s, string where);
+    virtual lhs_part_if vif = env.parts[s.part].vif;
+    logic [31:0] v;
+    int unsigned bad = 0;
+    repeat (200) begin
+      @(posedge vif.clk_i);
+      if (vif.quiesce_req !== 1'b0 || vif.clamp !== 1'b0 || vif.part_reset !== 1'b0 || vif.scan_en !== 1'b0
+          || vif.capture_full !== 1'b0 || vif.capture_half !== 1'b0) begin
+        bad++;
+      end
+    end
+    tb_check(bad == 0, $sformatf("PAR-9: partition %0d sequencing outputs high in %0d of 200 cycles after its power-on reset in %s",
+                                 s.part, bad, where));
+    wait_record(s, where);
+    tb_check(s.seen_status == STATUS_PASS,
+             $sformatf("PAR-9, PAR-27: session of partition %0d ended with status %0d after the power-on reset in %s, DONE with PASS expected",
+                       s.part, s.seen_status, where));
+    repeat (4) @(posedge env.sys.clk_i);
+    env.apb.rd(lhs_env::R_FAULT_STATUS, v);
+    tb_check(v[3:0] === 4'b0000,
+             $sformatf("PAR-9: FAULT_STATUS %01h after the power-on reset in %s, none expected", v[3:0], where));
+    env.apb.rd(lhs_env::R_PART_STATUS + 12'(s.part * 4), v);
+    tb_check(v[2:0] == ROW_IDLE && v[3] === 1'b0 && v[7:4] == ISO_IDLE && v[12] === 1'b1,
+             $sformatf("SES-11: PART_STATUS %08h after the power-on reset in %s, row IDLE, not held, ISO 0 and link up expected",
+                       v, where));
+    env.apb.rd(lhs_env::R_PART_TOKENS + 12'(s.part * 4), v);
+    tb_check(v[12:0] == '0, $sformatf("PART_TOKENS %0d after the session ended (%s)", v[12:0], where));
+    env.apb.rd(lhs_env::R_HELD, v);
+    tb_check(v[s.part] === 1'b0, $sformatf("PAR-9: HELD %06h after the power-on reset in %s", v[23:0], where));
+  endtask
+
+  // Sequencing outputs and acknowledge of each point, at the partition's pins
+  function bit pins_at(int unsigned p, lhs_por_point_e point);
+    virtual lhs_part_if vif = env.parts[p].vif;
+    logic [3:0]         pins = {vif.quiesce_req, vif.clamp, vif.part_reset, vif.quiesce_ack};
+    case (point)
+      POR_IN_RESET:        return pins === 4'b1111;
+      POR_IN_UNCLAMP:      return pins === 4'b1101;
+      POR_IN_UNQUIESCE:    return pins === 4'b1001;
+      POR_IN_ACK_WAIT_END,
+      POR_IN_ACK_WAIT:     return pins === 4'b0001;
+      default:             return 1'b0;
+    endcase
+  endfunction
+
+  // PART_STATUS shows the sequencer state reported by the engine and the
+  // session's row state. The acknowledge is held, so ACK_WAIT lasts.
+  task wait_iso_reported(int unsigned p, iso_state_e iso, row_state_e row, string where);
+    logic [31:0] v;
+    int unsigned n = 0;
+    do begin
+      repeat (10) @(posedge env.sys.clk_i);
+      env.apb.rd(lhs_env::R_PART_STATUS + 12'(p * 4), v);
+      n++;
+    end while (!(v[7:4] == iso && v[2:0] == row) && n < 500);
+    tb_check(v[7:4] == iso && v[2:0] == row,
+             $sformatf("PART_STATUS %08h before the power-on reset in %s, ISO %0d and row %0d expected", v, where,
+                       iso, row));
+  endtask
+
   task wait_shifts_of(int unsigned p, int unsigned shifts, output bit reached);
     int unsigned start = env.parts[p].shifts[0];
     int unsigned n     = 0;
@@ -149,15 +385,25 @@ class lhs_test_reset_budget extends lhs_test_base;
 
   // Waits for a sequencing output sampled high at a partition edge
   task wait_port(int unsigned p, string which, int unsigned max_cycles, output bit reached);
+    wait_level(p, which, 1'b1, max_cycles, reached);
+  endtask
+
+  task wait_level(int unsigned p, string which, bit level, int unsigned max_cycles, output bit reached);
     virtual lhs_part_if vif = env.parts[p].vif;
     int unsigned n = 0;
+    logic        pin;
     reached = 1'b0;
     while (!reached && n < max_cycles) begin
       @(posedge vif.clk_i);
       n++;
-      reached = (which == "clamp") ? (vif.clamp === 1'b1) : (vif.quiesce_req === 1'b1);
+      case (which)
+        "clamp":      pin = vif.clamp;
+        "part_reset": pin = vif.part_reset;
+        default:      pin = vif.quiesce_req;
+      endcase
+      reached = pin === level;
     end
-    tb_check(reached, $sformatf("partition %0d: %s never rose", p, which));
+    tb_check(reached, $sformatf("partition %0d: %s never %s", p, which, level ? "rose" : "fell"));
   endtask
 
   // RST-4, PAR-9: every sequencing output and every enable low in every
@@ -196,7 +442,7 @@ class lhs_test_reset_budget extends lhs_test_base;
       n++;
     end
     if (vif.quiesce_req === 1'b1 && vif.clamp === 1'b1 && vif.part_reset === 1'b1) begin
-      tb_info($sformatf("por_quiesce: HELD %0d cycles after the power-on reset in %s ended", n, where));
+      tb_info($sformatf("%s: HELD %0d cycles after the power-on reset in %s ended", name, n, where));
     end
     tb_check(vif.quiesce_req === 1'b1 && vif.clamp === 1'b1 && vif.part_reset === 1'b1,
              $sformatf("PAR-9: partition %0d not HELD %0d cycles after its power-on reset in %s (req %b clamp %b reset %b)",
@@ -251,6 +497,9 @@ class lhs_test_reset_budget extends lhs_test_base;
     end
     tb_check(found, $sformatf("PAR-9: last failed record is not INVALID_STATE for partition %0d (%s)",
                               s.part, where));
+    if (!found) begin
+      return;
+    end
 
     // Events of section 6.6 and the fault of an engine's invalid state
     repeat (4) @(posedge env.sys.clk_i);
@@ -277,14 +526,21 @@ class lhs_test_reset_budget extends lhs_test_base;
   endtask
 
   // PAR-6: RELEASE removes the reset, then the clamp 4 cycles later, then
-  // the request 4 cycles after that
-  task check_release(int unsigned p, string where);
+  // the request 4 cycles after that. With ack_held the partition keeps its
+  // acknowledge up, so the sequencer is left waiting in ACK_WAIT.
+  task check_release(int unsigned p, string where, bit ack_held = 1'b0);
     virtual lhs_part_if vif = env.parts[p].vif;
     longint unsigned t_reset;
     longint unsigned t_clamp;
     longint unsigned t_req;
     longint unsigned n = 0;
     logic [31:0]     v;
+    iso_state_e      want_iso = ack_held ? ISO_ACK_WAIT : ISO_IDLE;
+    if (ack_held) begin
+      tb_check(vif.quiesce_ack === 1'b1,
+               $sformatf("acknowledge low before RELEASE after the power-on reset in %s, test set-up", where));
+      env.parts[p].qdrop_countdown = ACK_HOLD_CYCLES;
+    end
     env.sw_release(p);
     while (vif.part_reset !== 1'b0 && n < 20000) begin
       @(posedge vif.clk_i);
@@ -309,9 +565,123 @@ class lhs_test_reset_budget extends lhs_test_base;
       repeat (100) @(posedge env.sys.clk_i);
       env.apb.rd(lhs_env::R_PART_STATUS + 12'(p * 4), v);
       n++;
-    end while ((v[3] !== 1'b0 || v[7:4] != ISO_IDLE) && n < 100);
-    tb_check(v[3] === 1'b0 && v[7:4] == ISO_IDLE,
-             $sformatf("SES-17: PART_STATUS %08h after RELEASE (%s), not held and ISO 0 expected", v, where));
+    end while ((v[3] !== 1'b0 || v[7:4] != want_iso) && n < 100);
+    tb_check(v[3] === 1'b0 && v[7:4] == want_iso,
+             $sformatf("SES-17: PART_STATUS %08h after RELEASE (%s), not held and ISO %0d expected", v, where,
+                       want_iso));
+  endtask
+
+  // ===========================================================================
+  // Seed credits across the end of a session
+  // ===========================================================================
+
+  // A reseeded session is aborted while its seed words are still arriving,
+  // then the next session of the partition needs more than its 512 seed
+  // credits. Its acknowledge is slow, so the ring is full before READY and
+  // one stray credit would send a word that the ring cannot take.
+  task run_seed_credit();
+    lhs_part_model pm = env.parts[CREDIT_PART];
+    pm.qack_min = 3500;
+    pm.qack_max = 4000;
+    for (int unsigned r = 0; r < 8; r++) begin
+      lhs_session  first = reseeded_session(CREDIT_PART);
+      lhs_session  next;
+      logic [31:0] v;
+      int unsigned delay;
+      int unsigned words;
+      bit          held;
+      bit          reached;
+
+      // First session, aborted near its first seed words or while shifting
+      first.want_status  = STATUS_SOFTWARE_ABORT;
+      env.sb.check_loads = 1'b0;
+      env.launch(first);
+      if (r < 6) begin
+        wait_seed_read(first);
+        delay = r * 8 + tb_range(0, 7);
+        repeat (delay) @(posedge env.sys.clk_i);
+        tb_info($sformatf("seed_credit: round %0d, abort %0d cycles after the first seed read", r, delay));
+      end else begin
+        delay = tb_range(20, 1000);
+        wait_shifts_of(CREDIT_PART, delay, reached);
+        tb_info($sformatf("seed_credit: round %0d, abort after %0d shifts", r, delay));
+      end
+      env.sw_abort(CREDIT_PART);
+      env.wait_records(1000000);
+      tb_check(first.seen_status == STATUS_SOFTWARE_ABORT,
+               $sformatf("SES-13: the aborted session ended with status %0d in round %0d", first.seen_status, r));
+
+      // Held only when START had reached the engine (SES-13)
+      env.apb.rd(lhs_env::R_HELD, v);
+      held = v[CREDIT_PART] === 1'b1;
+      if (held) begin
+        env.sw_release(CREDIT_PART);
+        wait_not_held(CREDIT_PART, r);
+      end
+
+      // Next session. Before its first load it may have asked for 512 words
+      // and the one that went on into the prefetch register (MEM-5, DP-9).
+      env.sb.check_loads = 1'b1;
+      next = reseeded_session(CREDIT_PART);
+      env.launch(next);
+      wait_port(CREDIT_PART, "clamp", 200000, reached);
+      words = seed_words_read(next);
+      tb_check(words <= SEED_DEPTH + 1,
+               $sformatf("MEM-5, DP-9: %0d seed words read before the first load in round %0d, at most %0d credited",
+                         words, r, SEED_DEPTH + 1));
+      tb_check(words == SEED_DEPTH + 1,
+               $sformatf("%0d seed words read before the first load in round %0d, the ring was not full, test set-up",
+                         words, r));
+      tb_info($sformatf("seed_credit: round %0d, first session %s, %0d seed words read before the next session's first load",
+                        r, held ? "held" : "ended before START", words));
+      env.wait_records(4000000);
+      tb_check(next.seen_status == STATUS_PASS,
+               $sformatf("DP-9: the session after the abort ended with status %0d in round %0d",
+                         next.seen_status, r));
+      tb_check(next.seen_loads.size() == CREDIT_PATTERNS,
+               $sformatf("%0d loads seen in round %0d, %0d expected", next.seen_loads.size(), r, CREDIT_PATTERNS));
+    end
+  endtask
+
+  function lhs_session reseeded_session(int unsigned p);
+    lhs_session s = plain_session(p, 2, 8, 4, CAPTURE_FULL);
+    s.pattern_count = PATTERN_W'(CREDIT_PATTERNS);
+    s.window_exp    = WINDOW_EXP_W'(4);
+    s.reseed        = 1'b1;
+    s.dead_before   = '0;
+    s.dead_after    = '0;
+    s.size_arrays();
+    return s;
+  endfunction
+
+  function int unsigned seed_words_read(lhs_session s);
+    int unsigned words = 0;
+    foreach (s.seeds[i]) begin
+      words += env.axi.times_read(s.seed_addr + 32'(i * 8));
+    end
+    return words;
+  endfunction
+
+  // The first AXI read of the session's seed block
+  task wait_seed_read(lhs_session s);
+    int unsigned n = 0;
+    while (env.axi.times_read(s.seed_addr) == 0 && n < 200000) begin
+      @(posedge env.sys.clk_i);
+      n++;
+    end
+    tb_check(env.axi.times_read(s.seed_addr) != 0,
+             $sformatf("the seeds of session %0d were never read, test set-up", s.id));
+  endtask
+
+  task wait_not_held(int unsigned p, int unsigned round);
+    logic [31:0] v;
+    int unsigned n = 0;
+    do begin
+      repeat (100) @(posedge env.sys.clk_i);
+      env.apb.rd(lhs_env::R_HELD, v);
+      n++;
+    end while (v[p] !== 1'b0 && n < 200);
+    tb_check(v[p] === 1'b0, $sformatf("SES-17: partition %0d still held after RELEASE in round %0d", p, round));
   endtask
 
   // ===========================================================================
@@ -489,7 +859,7 @@ endclass
 // Tests of this file by name, then those of the coverage file, or null
 function automatic lhs_test_base lhs_more_test(string name, lhs_env env);
   lhs_test_reset_budget t;
-  if (!(name inside {"por_quiesce", "budget_level"})) begin
+  if (!(name inside {"por_quiesce", "por_release", "por_ack_wait", "budget_level", "seed_credit"})) begin
     return lhs_cover_test(name, env);
   end
   t = new(env, name);
