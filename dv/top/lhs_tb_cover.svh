@@ -120,6 +120,71 @@ for (genvar p = 0; p < NUM_PART; p++) begin : g_cover_pause
 end
 
 // =============================================================================
+// Pauses and throttles in memory address steps
+// =============================================================================
+
+covergroup cg_cover_mem_rate with function sample(lhs_mem_step_e phase, bit pause);
+  cp_mem_pause_phase: coverpoint phase iff (pause) {
+    bins issue      = {MEM_STEP_ISSUE};
+    bins reads      = {MEM_STEP_READS};
+    bins compare    = {MEM_STEP_COMPARE};
+    bins idle       = {MEM_STEP_IDLE};
+    bins boundary   = {MEM_STEP_BOUNDARY};
+    bins element    = {MEM_STEP_ELEMENT};
+    bins background = {MEM_STEP_BACKGROUND};
+    bins between    = {MEM_STEP_BETWEEN};
+  }
+  cp_mem_throttle_phase: coverpoint phase iff (!pause) {
+    bins issue      = {MEM_STEP_ISSUE};
+    bins reads      = {MEM_STEP_READS};
+    bins compare    = {MEM_STEP_COMPARE};
+    bins idle       = {MEM_STEP_IDLE};
+    bins boundary   = {MEM_STEP_BOUNDARY};
+    bins element    = {MEM_STEP_ELEMENT};
+    bins background = {MEM_STEP_BACKGROUND};
+    bins between    = {MEM_STEP_BETWEEN};
+  }
+endgroup
+
+cg_cover_mem_rate cov_mem_rate = new();
+
+// The rate request, rate point, operations and debug phase are those of the
+// memory BIST unit, whose operations reach the port in the same cycle.
+for (genvar p = 0; p < NUM_PART; p++) begin : g_cover_mem_rate
+  lhs_mem_step_monitor monitor = new();
+
+  always @(posedge part_clk[p]) begin
+    lhs_mem_step_e where;
+    bit            pause;
+    lhs_session    running;
+    logic [47:0]   dbg;
+
+    running = null;
+    if (env != null && env.sb.pending[p].size() != 0) begin
+      running = env.sb.pending[p][0];
+    end
+    dbg = u_dut.g_eng[p].u_eng.u_mbist.dbg_o;
+
+    // done_o stays high until the next load, so the load is looked at first
+    if (u_sys_if.part_rst_n[p] !== 1'b1 || running == null || !running.is_memory()) begin
+      monitor.stop();
+    end else if (u_dut.g_eng[p].u_eng.u_mbist.load_i) begin
+      monitor.start(running.mdesc);
+    end else if (u_dut.g_eng[p].u_eng.u_mbist.done_o || u_dut.g_eng[p].u_eng.u_mbist.stop_i) begin
+      monitor.stop();
+    end
+
+    if (monitor.sample(u_dut.g_eng[p].u_eng.u_mbist.rate_wait_i, u_dut.g_eng[p].u_eng.u_mbist.rate_i,
+                       u_dut.g_eng[p].u_eng.u_mbist.rate_o, u_dut.g_eng[p].u_eng.u_mbist.apply_o,
+                       u_dut.g_eng[p].u_eng.u_mbist.mem_we_o || u_dut.g_eng[p].u_eng.u_mbist.mem_re_o,
+                       u_dut.g_eng[p].u_eng.u_mbist.mem_re_o, dbg[42:40], dbg[3:0], where, pause)) begin
+      cov_mem_rate.sample(where, pause);
+      lhs_mem_step_hits::count[pause][where]++;
+    end
+  end
+end
+
+// =============================================================================
 // Budget cuts, record ring and AXI errors
 // =============================================================================
 
@@ -226,6 +291,23 @@ final begin
     $display("cover: cg_record.cp_throttles %0.1f", env.sb.cg_record.cp_throttles.get_coverage());
     $display("cover: cg_record.x_order_mode %0.1f", env.sb.cg_record.x_order_mode.get_coverage());
     $display("cover: cg_record.x_mask_reseed %0.1f", env.sb.cg_record.x_mask_reseed.get_coverage());
+    $display("cover: cp_mem_pause_phase %0.1f", cov_mem_rate.cp_mem_pause_phase.get_coverage());
+    $display("cover: cp_mem_throttle_phase %0.1f", cov_mem_rate.cp_mem_throttle_phase.get_coverage());
+    $display("cover: cg_mem_record.cp_mem_outcome %0.1f", env.sb.cg_mem_record.cp_mem_outcome.get_coverage());
+    $display("cover: cg_mem_record.cp_mem_reruns %0.1f", env.sb.cg_mem_record.cp_mem_reruns.get_coverage());
+    $display("cover: cg_mem_record.cp_mem_bad_spares %0.1f", env.sb.cg_mem_record.cp_mem_bad_spares.get_coverage());
+    $display("cover: cg_mem_record.cp_mem_fail_count %0.1f", env.sb.cg_mem_record.cp_mem_fail_count.get_coverage());
+    $display("cover: cg_mem_record.cp_mem_fail_background %0.1f",
+             env.sb.cg_mem_record.cp_mem_fail_background.get_coverage());
+    $display("cover: cg_mem_session.cp_mem_status %0.1f", env.sb.cg_mem_session.cp_mem_status.get_coverage());
+    $display("cover: cg_mem_session.cp_mem_tested %0.1f", env.sb.cg_mem_session.cp_mem_tested.get_coverage());
+    $display("cover: cg_mem_session.cp_mem_unverified %0.1f", env.sb.cg_mem_session.cp_mem_unverified.get_coverage());
+    $display("cover: cg_mem_session.cp_mem_throttles %0.1f", env.sb.cg_mem_session.cp_mem_throttles.get_coverage());
+    $display("cover: cg_mem_fault.cp_mem_fault_class %0.1f",
+             env.sb.cg_mem_fault.cp_mem_fault_class.get_coverage());
+    $display("cover: cg_mem_algorithm.cp_mem_background %0.1f",
+             env.sb.cg_mem_algorithm.cp_mem_background.get_coverage());
+    $display("cover: cg_mem_algorithm.cp_mem_order %0.1f", env.sb.cg_mem_algorithm.cp_mem_order.get_coverage());
   end
 end
 `endif

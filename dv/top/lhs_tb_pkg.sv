@@ -32,6 +32,7 @@ package lhs_tb_pkg;
   `include "lhs_tb_tests_cover.svh"
   `include "lhs_tb_tests_reset_budget.svh"
   `include "lhs_tb_tests_mem.svh"
+  `include "lhs_tb_tests_mem_cover.svh"
   `include "lhs_tb_soak.svh"
 
 endpackage

@@ -50,7 +50,12 @@ class lhs_scoreboard;
   lhs_mem_sess_record_t cov_ms;
 
   covergroup cg_mem_record;
-    cp_mem_outcome: coverpoint cov_m.outcome;
+    cp_mem_outcome: coverpoint cov_m.outcome {
+      bins pass         = {MEM_PASS};
+      bins repaired     = {MEM_REPAIRED};
+      bins unrepairable = {MEM_UNREPAIRABLE};
+      bins fail         = {MEM_FAIL};
+    }
     cp_mem_reruns: coverpoint cov_m.reruns {
       bins none = {0};
       bins some = {[1:4]};
@@ -85,6 +90,52 @@ class lhs_scoreboard;
     cp_mem_throttles: coverpoint (cov_ms.throttles != 0);
   endgroup
 
+  // Fault classes, backgrounds and address orders
+  typedef enum int {
+    MEM_FAULT_STUCK,
+    MEM_FAULT_TRANSITION,
+    MEM_FAULT_COUPLING_INV,
+    MEM_FAULT_COUPLING_IDEM,
+    MEM_FAULT_DECODER,
+    MEM_FAULT_ROW,
+    MEM_FAULT_IO,
+    MEM_FAULT_NEW_SPARE,
+    MEM_FAULT_PRIOR_SPARE
+  } mem_fault_class_e;
+
+  localparam int unsigned MEM_FAULT_CLASSES = 9;
+
+  mem_fault_class_e cov_fault;
+  background_e      cov_background;
+  bit               cov_row_fast;
+
+  covergroup cg_mem_fault;
+    cp_mem_fault_class: coverpoint cov_fault {
+      bins stuck_at      = {MEM_FAULT_STUCK};
+      bins transition    = {MEM_FAULT_TRANSITION};
+      bins coupling_inv  = {MEM_FAULT_COUPLING_INV};
+      bins coupling_idem = {MEM_FAULT_COUPLING_IDEM};
+      bins decoder       = {MEM_FAULT_DECODER};
+      bins row           = {MEM_FAULT_ROW};
+      bins io            = {MEM_FAULT_IO};
+      bins new_spare     = {MEM_FAULT_NEW_SPARE};
+      bins prior_spare   = {MEM_FAULT_PRIOR_SPARE};
+    }
+  endgroup
+
+  covergroup cg_mem_algorithm;
+    cp_mem_background: coverpoint cov_background {
+      bins solid        = {BG_SOLID};
+      bins checkerboard = {BG_CHECKER};
+      bins row          = {BG_ROW};
+      bins column       = {BG_COLUMN};
+    }
+    cp_mem_order: coverpoint cov_row_fast {
+      bins column_fast = {1'b0};
+      bins row_fast    = {1'b1};
+    }
+  endgroup
+
   lhs_session      pending[NUM_PART][$];
   lhs_session      done[$];
   lhs_part_model   parts[NUM_PART];
@@ -111,6 +162,8 @@ class lhs_scoreboard;
     cg_record      = new();
     cg_mem_record  = new();
     cg_mem_session = new();
+    cg_mem_fault   = new();
+    cg_mem_algorithm = new();
     check_loads  = 1'b1;
     foreach (last_tag[p]) begin
       last_tag[p] = '0;
@@ -425,6 +478,10 @@ class lhs_scoreboard;
     tb_check(t.first_scan >= t.clamp_rise + 4,
              $sformatf("%s: PAR-3 scan enable %0d edges after the clamp, at least 4 expected", who,
                        longint'(t.first_scan) - longint'(t.clamp_rise)));
+    // A power-on reset in the release sequence cuts it short (PAR-9)
+    if (t.por_cut) begin
+      return;
+    end
     tb_check(t.reset_fall - t.reset_rise == 16,
              $sformatf("%s: PAR-5 reset pulse of %0d cycles, expected 16", who,
                        longint'(t.reset_fall) - longint'(t.reset_rise)));
@@ -513,6 +570,7 @@ class lhs_scoreboard;
       mem_records_checked++;
       cov_m = mr;
       cg_mem_record.sample();
+      sample_fault_classes(s, mr);
       if (mr !== want) begin
         tb_error($sformatf("%s: memory record %0d at 0x%08h\n  seen  %s\n  model %s", who, s.mem_seen, addr,
                            describe_mem(mr), describe_mem(want)));
@@ -527,6 +585,92 @@ class lhs_scoreboard;
     end
     void'(pending[rec.part].pop_front());
     check_mem_session(s, rec, addr, slot, who);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Fault classes seen in a memory record
+  // -------------------------------------------------------------------------
+
+  // A main-array fault counts when the first fail lies on it and PRIOR does
+  // not replace its cell. A spare fault counts when PRIOR assigned the spare
+  // and the first fail lies in it, or when the record marks the spare bad.
+  function void sample_fault_classes(lhs_session s, lhs_mem_record_t mr);
+    lhs_mem_model model;
+    lhs_repair_t  prior;
+    int unsigned  row;
+    int unsigned  n;
+    bit           row_spared;
+    bit           hit;
+    bit           found[MEM_FAULT_CLASSES];
+
+    if (mr.index >= s.mmodels.size() || s.mdesc == null) begin
+      return;
+    end
+    model = s.mmodels[mr.index];
+    prior = s.mdesc.entry[mr.index].prior;
+    row   = model.row_of(mr.fail_addr);
+    row_spared = (prior.row[0].valid && prior.row[0].row == row) ||
+                 (prior.row[1].valid && prior.row[1].row == row);
+    foreach (found[c]) begin
+      found[c] = 1'b0;
+    end
+
+    foreach (model.faults[i]) begin
+      lhs_mem_fault f = model.faults[i];
+      n = f.spare;
+      if (f.region == MR_MAIN) begin
+        if (mr.fail_count == 0 || row_spared) begin
+          continue;
+        end
+        case (f.kind)
+          MF_DECODER: hit = (mr.fail_addr == f.index) || (mr.fail_addr == f.other_index);
+          MF_ROW:     hit = f.index == row;
+          MF_IO:      hit = mr.fail_bits[f.bit_index] && !io_spared(prior, f.bit_index);
+          default:    hit = (mr.fail_addr == f.index) && mr.fail_bits[f.bit_index] &&
+                            !io_spared(prior, f.bit_index);
+        endcase
+        if (hit) begin
+          found[fault_class_of(f.kind)] = 1'b1;
+        end
+      end else if (f.region == MR_SPARE_ROW && n < MEM_SPARES_MAX) begin
+        if (prior.row[n].valid) begin
+          found[MEM_FAULT_PRIOR_SPARE] |= mr.fail_count != 0 && prior.row[n].row == row;
+        end else begin
+          found[MEM_FAULT_NEW_SPARE] |= mr.bad_spares[n];
+        end
+      end else if (f.region == MR_SPARE_IO && n < MEM_SPARES_MAX) begin
+        if (prior.io[n].valid) begin
+          found[MEM_FAULT_PRIOR_SPARE] |= mr.fail_count != 0 && !row_spared &&
+                                          mr.fail_bits[prior.io[n].bit_index];
+        end else begin
+          found[MEM_FAULT_NEW_SPARE] |= mr.bad_spares[2+n];
+        end
+      end
+    end
+
+    foreach (found[c]) begin
+      if (found[c]) begin
+        cov_fault = mem_fault_class_e'(c);
+        cg_mem_fault.sample();
+      end
+    end
+  endfunction
+
+  static function bit io_spared(lhs_repair_t prior, int unsigned bit_index);
+    return (prior.io[0].valid && prior.io[0].bit_index == bit_index) ||
+           (prior.io[1].valid && prior.io[1].bit_index == bit_index);
+  endfunction
+
+  static function mem_fault_class_e fault_class_of(lhs_mem_fault_e kind);
+    case (kind)
+      MF_STUCK:         return MEM_FAULT_STUCK;
+      MF_TRANSITION:    return MEM_FAULT_TRANSITION;
+      MF_COUPLING_INV:  return MEM_FAULT_COUPLING_INV;
+      MF_COUPLING_IDEM: return MEM_FAULT_COUPLING_IDEM;
+      MF_DECODER:       return MEM_FAULT_DECODER;
+      MF_ROW:           return MEM_FAULT_ROW;
+      default:          return MEM_FAULT_IO;
+    endcase
   endfunction
 
   function string describe_mem(lhs_mem_record_t r);
@@ -564,6 +708,15 @@ class lhs_scoreboard;
     done.push_back(s);
     cov_ms = sr;
     cg_mem_session.sample();
+    if (sr.tested != 0 && s.mdesc != null) begin
+      cov_row_fast = s.mdesc.order;
+      for (int g = 0; g < NUM_BACKGROUNDS; g++) begin
+        if (s.mdesc.backgrounds[g]) begin
+          cov_background = background_e'(g);
+          cg_mem_algorithm.sample();
+        end
+      end
+    end
     if (!s.started) begin
       lhs_part_model pm = parts[rec.part];
       for (int i = 0; i < pm.sess_q.size(); i++) begin
@@ -654,6 +807,14 @@ class lhs_scoreboard;
     lhs_mem_collar collar = parts[s.part].collar;
     allowed.delete();
     if (s.mref == null || collar == null) begin
+      none_ok = 1'b1;
+      return;
+    end
+
+    // A session that ended before its partition saw the quiesce request sent
+    // no REPAIR and loaded nothing. Its rep_base was never taken, so the scan
+    // below would reach back into the repair writes of earlier sessions.
+    if (!s.started) begin
       none_ok = 1'b1;
       return;
     end
