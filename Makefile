@@ -199,8 +199,8 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 
 # Cells and registers of each unit of the central controller
 CORE_UNITS = lhs_regs lhs_cmd_queue lhs_tap lhs_sched lhs_pwr lhs_sess lhs_sess_row \
-             lhs_sess_link lhs_sess_check lhs_dma lhs_dma_rd lhs_dma_buf lhs_dma_wr \
-             lhs_dma_stream lhs_log
+             lhs_sess_rec lhs_sess_cred lhs_sess_link lhs_sess_check lhs_sess_rules \
+             lhs_dma lhs_dma_rd lhs_dma_buf lhs_dma_wr lhs_dma_stream lhs_log
 
 .PHONY: synth-units
 

@@ -162,7 +162,7 @@ estimate. Synthesis estimates each wire from its fan-out and the area of the
 whole design, which is 30 times larger for ``lhs_top`` (196,207 um2 against
 6,558 um2), so each sink carries about 1.45 times the wire load. The
 following table shows this on the signature-buffer path ``count_q`` to
-``entry_q[1][16]`` of the RTL before the changes of section 7 (engine 13 in
+``entry_q[1][16]`` of the RTL before the changes of section 7.1 (engine 13 in
 ``lhs_top``), timed once with wires and once with the pin loads alone.
 
 ================================  ==============  ==============
@@ -186,11 +186,157 @@ the late paths instead.
 6 Results
 =========
 
-The following table gives the results of ``make synth`` before and after
-the changes of section 7. The RTL before is the one on which the earlier
-figures of this document were taken, and the RTL after is that of this
-release with every change of section 7. The run times were taken on a
-shared machine with 4 threads.
+The following table gives the results of ``make synth`` on the RTL with the
+memory BIST, first as it was delivered and then after the changes of section
+7.2. The run times were taken on a shared machine with 4 threads, while other
+jobs loaded it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 12 13 13 12 13
+
+   * - Result
+     - ``lhs_eng`` first
+     - ``lhs_eng`` after
+     - ``lhs_core`` first
+     - ``lhs_core`` after
+     - ``lhs_top`` first
+     - ``lhs_top`` after
+   * - Cells
+     - 33,212
+     - 33,206
+     - 274,436
+     - 273,864
+     - 1,074,209
+     - 1,078,153
+   * - Registers
+     - 8,270
+     - 8,274
+     - 55,323
+     - 55,323
+     - 253,803
+     - 253,899
+   * - Area (um2)
+     - 8,138.8
+     - 8,140.2
+     - 42,362.4
+     - 42,341.1
+     - 238,406.6
+     - 238,766.2
+   * - Worst slack ``clk`` (ps)
+     - +69.6
+     - +102.8
+     - -77.0
+     - +146.0
+     - -3.9
+     - +96.9
+   * - Worst slack of the partition clocks (ps)
+     - (``clk``)
+     - (``clk``)
+     - none
+     - none
+     - -75.3 to +138.5
+     - -99.2 to +154.7
+   * - Partition clocks below 0 ps
+     - \-
+     - \-
+     - \-
+     - \-
+     - 13 of 24
+     - 6 of 24
+   * - Worst slack ``tck`` (ps)
+     - +11,387.5
+     - +11,339.2
+     - +1,874.8
+     - +1,874.6
+     - +9,429.0
+     - +9,450.5
+   * - Total negative slack (ps)
+     - 0
+     - 0
+     - -4,885.0
+     - 0
+     - -11,421.1
+     - -16,801.9
+   * - Failing endpoints
+     - 0
+     - 0
+     - 64
+     - 0
+     - 377
+     - 400
+   * - Layout estimate
+     - met by 14 ps
+     - met by 18 ps
+     - met by 51 ps
+     - met by 54 ps
+     - met by 1 ps
+     - met by 7 ps
+   * - Run time
+     - 22 s
+     - 106 s
+     - 272 s
+     - 385 s
+     - 2,175 s
+     - 1,141 s
+
+``lhs_eng`` and ``lhs_core`` meet every clock after the changes. ``lhs_top``
+does not. Its central clock meets by 96.9 ps, but 6 of its 24 partition
+clocks keep negative slack, the worst -99.2 ps at ``part_clk_17``, on the two
+groups that the last changes of section 7.2 address. ``make synth`` was run
+twice on this RTL, and the second run is the one given as after.
+
+A third run followed those last changes, with ``make synth-lhs_eng`` and
+``make synth-lhs_top``. The following table gives the third run. The RTL of
+``lhs_core`` then changed in the commit of the token manager, which now
+reprices every session that is neither idle nor paused. ``make
+synth-lhs_core`` on that RTL meets ``clk`` by +186.1 ps (area 42,302.0 um2),
+and ``make synth-lhs_top`` was not run again after that change.
+
+=========================================  ===========  ==================
+Result                                     ``lhs_eng``  ``lhs_top``
+=========================================  ===========  ==================
+Cells                                      33,321       1,076,684
+Registers                                  8,275        253,923
+Area (um2)                                 8,150.8      238,704.5
+Worst slack ``clk`` (ps)                   +32.0        +201.0
+Worst slack of the partition clocks (ps)   (``clk``)    -44.8 to +221.9
+Partition clocks below 0 ps                \-           3 of 24
+Worst slack ``tck`` (ps)                   +11,345.2    +9,460.9
+Total negative slack (ps)                  0            -1,964.4
+Failing endpoints                          0            55
+Layout estimate                            met by 18    met by 6 ps
+                                           ps
+Run time                                   32 s         1,287 s
+=========================================  ===========  ==================
+
+The first attempt at this run of ``lhs_top`` was ended by the out-of-memory
+killer of the shared machine (8.1 GB at its peak) while it wrote its
+reports. It was repeated on the same RTL, gave the same summary and is the
+run in the table. ``lhs_top`` is still not signed off at synthesis, but the
+third run gives the best figures of the three on the memory BIST RTL: a
+worst slack of -44.8 ps against -75.3 ps and -99.2 ps, 3 failing partition
+clocks against 13 and 6, and a total negative slack of -1,964.4 ps against
+-11,421.1 ps and -16,801.9 ps. The failing groups are new to this run and
+are listed in section 7.2.
+
+In ``lhs_eng`` the worst path of the third run goes from the head of the
+link's CONFIG FIFO (``u_link.conf_head_q``) through the credit decode and
+the 8-bit credit sum to ``u_mbist.u_res.credit_q``, at +32.0 ps. Its RTL did
+not change, and it was above 100 ps in the earlier runs and in ``lhs_top``.
+
+The spread between the partition clocks of ``lhs_top`` comes from the
+synthesis of each copy, because the engines share their RTL and differ only
+in ``PART``. The same group can also move between runs when other parts of
+the design change. The path from ``u_ctrl.kind_q`` to
+``u_stim.u_ring.mask_seed_q`` went from +27.4 ps to -99.2 ps with no change
+to its own RTL, so a margin under about 130 ps in ``lhs_top`` is not a
+reliable pass.
+
+The following table gives the results of ``make synth`` in release 1.0,
+before and after the changes of section 7.1. The RTL before is the one on
+which the earlier figures of release 1.0 were taken. These runs were not
+repeated.
 
 .. list-table::
    :header-rows: 1
@@ -281,46 +427,30 @@ shared machine with 4 threads.
      - 421 s
      - 291 s
 
-The RTL of this release carries further changes made after those runs: the
+The release 1.0 RTL carried further changes made after those runs: the
 fixes of rows 31 to 35 of the design review table, the padded array reads of
 the session checker, and a retimed freshness check of the raise amount in
 ``lhs_pwr_sess``. That last change was made because the first run of
-``lhs_top`` on the release RTL failed by -58.7 ps from the tables in force
+``lhs_top`` on that RTL failed by -58.7 ps from the tables in force
 (``u_regs.u_tables.force_q``) through the grant decision to
 ``u_pwr.u_sess.raise_fresh_q``. The check now compares the holding with its
 copy of the cycle before instead of with the next holding, and the equivalence
-passes of Yosys proved the retimed unit equal to the one before. The following
-table gives ``make synth`` on the release RTL.
-
-=========================  ===========  ============  ==============
-Result                     ``lhs_eng``  ``lhs_core``  ``lhs_top``
-=========================  ===========  ============  ==============
-Cells                      23,262       249,611       802,193
-Registers                  6,222        50,715        200,027
-Area (um2)                 6,599.9      38,694.9      197,402.0
-Worst slack ``clk`` (ps)   +162.2       +307.4        +127.2
-Worst slack of the         (``clk``)    none          +71.2 to
-partition clocks (ps)                                 +350.6
-Worst slack ``tck`` (ps)   +11,096.3    +1,875.2      +9,348.1
-Total negative slack (ps)  0            0             0
-Layout estimate            met by 67    met by 27 ps  met by 20 ps
-                           ps
-Run time                   5 s          114 s         556 s
-=========================  ===========  ============  ==============
-
-Every clock of every block has positive slack on the release RTL, so
-``lhs_top`` is signed off at synthesis. The smallest margin is 71.2 ps, at
-``part_clk_1``.
-The spread between the partition clocks of ``lhs_top`` comes from the
-synthesis of each copy, because the engines share their RTL and differ only
-in ``PART``. The report of ``lhs_top`` lists only its 5,000 worst endpoints,
-so the failing endpoints before the changes are given as a lower bound.
+passes of Yosys proved the retimed unit equal to the one before. On the
+release 1.0 RTL every clock of every block had positive slack, the smallest
+margin 71.2 ps at ``part_clk_1`` of ``lhs_top``. The report of ``lhs_top``
+lists only its 5,000 worst endpoints, so the failing endpoints before the
+changes of section 7.1 are given as a lower bound.
 
 7 Failing and near-failing paths
 ================================
 
-The following table lists every group of endpoints with less than 100 ps of
-slack in the runs of section 6, worst first. A dash means that the group was
+7.1 Release 1.0
+---------------
+
+The paths of this part were found and removed in release 1.0, and their
+figures were not measured again. The following table lists every group of
+endpoints with less than 100 ps of slack in the release 1.0 runs of section
+6, worst first. A dash means that the group was
 not under that limit in that run, and "not listed" that the group was not
 among the 5,000 endpoints that the ``lhs_top`` report lists. Names in
 ``lhs_top`` carry the prefix ``u_core.`` or ``g_eng[p].u_eng.``.
@@ -553,6 +683,218 @@ changes below.
      - The returned credit is added first and the issued burst taken off
        last.
 
+7.2 Memory BIST
+---------------
+
+The following table lists every group of endpoints that failed in the first
+two runs of ``make synth`` on the RTL with the memory BIST, worst first in
+the run in which it failed. A dash means 100 ps or more. The block is ``lhs_eng`` for an
+engine path and ``lhs_core`` for a central one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 9 9 9 9 18
+
+   * - Start
+     - End
+     - Block first (ps)
+     - Block after (ps)
+     - ``lhs_top`` first (ps)
+     - ``lhs_top`` after (ps)
+     - Unit
+   * - ``u_ctrl.kind_q``
+     - ``u_stim.u_ring.mask_seed_q``
+     - \-
+     - \-
+     - +27.4
+     - -99.2
+     - ``lhs_eng``, ``lhs_eng_ctrl``, ``lhs_stim``, ``lhs_seed_ring``
+   * - ``u_sess.u_check.slot_part_q``
+     - ``u_dma.u_buf.desc_word_o``
+     - -77.0
+     - \-
+     - -3.9
+     - +96.9
+     - ``lhs_sess_check``, ``lhs_dma_buf``
+   * - ``u_mbist.latency_q``
+     - ``u_mbist.u_cmp.fail_q``
+     - \-
+     - \-
+     - -75.3
+     - \-
+     - ``lhs_mbist_cmp``
+   * - ``u_link.u_conf.mbist_load_q``, ``u_ctrl.state_q``,
+       ``u_link.u_up.u_resync.phase_q``
+     - ``u_mbist.msg_q``
+     - +69.6
+     - \-
+     - -50.4
+     - +20.7
+     - ``lhs_mbist``
+   * - ``u_mbist.state_q``
+     - ``u_mbist.first_addr_q``, ``first_op_q`` and ``first_bg_q``
+     - \-
+     - \-
+     - -40.5
+     - \-
+     - ``lhs_mbist``
+   * - ``u_mbist.state_q``
+     - ``u_mbist.u_bira.word_q``
+     - \-
+     - \-
+     - -37.5
+     - \-
+     - ``lhs_mbist``, ``lhs_bira``
+   * - ``u_mbist.state_q``, after the changes ``u_mbist.start_q``
+     - ``u_mbist.u_march.nxt_march_q``
+     - \-
+     - \-
+     - +42.2
+     - -31.6
+     - ``lhs_mbist_march``
+   * - ``u_ctrl.state_q``
+     - ``u_ctrl.blk_unload_q`` and ``shift_q``
+     - \-
+     - \-
+     - -18.4
+     - \-
+     - ``lhs_eng_ctrl``
+   * - ``u_link.u_down.u_resync.phase_q``
+     - write data of the seed memory macros
+     - \-
+     - \-
+     - -6.4
+     - \-
+     - ``lhs_eng_conf``, ``lhs_mbist``, ``lhs_seed_ring``
+
+The changes below were made in the RTL between the two runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Path
+     - Cause
+     - Change
+   * - ``u_sess.u_check.slot_part_q`` to ``u_dma.u_buf.desc_word_o``
+       (``lhs_core`` -77.0 ps)
+     - The room for a held memory descriptor word went through each slot's
+       partition select of the row state (``slot_live``) and then through the
+       buffer's pick and its 8 x 16 word select.
+     - The room reads the row state of each partition directly and tests the
+       fill of each slot with and without the word given in the cycle. The
+       function is unchanged, and the equivalence passes of Yosys proved the
+       unit equal to the one before.
+   * - ``u_mbist.latency_q`` to ``u_mbist.u_cmp.fail_q`` (``lhs_top``
+       -75.3 ps)
+     - The compare read the latency line at the stage of the memory's
+       latency, so the clamped latency selected the expected data bits that
+       fan out to the 64 data compares in front of the fail reduction.
+     - A read enters the line at the stage of its latency and moves down to
+       stage 1, which the compare reads. The latency is held while reads are
+       in the line (assertion ``a_latency_held``).
+   * - Abort, reload and link inputs to ``u_mbist.msg_q`` (``lhs_top``
+       -50.4 ps)
+     - The 64-bit payload load was decoded from the whole next state, which
+       takes the abort and reload last.
+     - The load takes the terms of the step from ANALYZE to MSG alone. The
+       abort and reload terms were already excluded by its branch.
+   * - ``u_mbist.state_q`` to ``first_addr_q`` and the other first-fail
+       fields (``lhs_top`` -40.5 ps)
+     - The capture of the first fail (88 flops) decoded the pass, verify and
+       first-run flags and compared the 16-bit fail count with zero.
+     - The counting flag is registered from the next state and a first-fail
+       flag follows the count (assertions ``a_counting_decode`` and
+       ``a_first_open_decode``).
+   * - ``u_mbist.state_q`` to ``u_mbist.u_bira.word_q`` (``lhs_top``
+       -37.5 ps)
+     - The analysis start was decoded from the state and the verify flag and
+       fans out to every analyzer and to the result word.
+     - The pass start and the analysis start are registered from the next
+       state (assertions ``a_start_decode`` and ``a_init_decode``).
+   * - ``u_link.u_down.u_resync.phase_q`` to the seed memory write data
+       (``lhs_top`` -6.4 ps)
+     - The write data was selected by the entry write, which comes from the
+       link decode of a CONFIG word.
+     - The write data is selected by the result state, because entry words
+       never meet a result write (assertion ``a_no_entry_write_in_access``).
+       Only the data of cycles without a write changes.
+
+None of these changes moves an operation, a compare, a fail, a message, a
+repair write or a seed memory write by a cycle. The group to
+``u_ctrl.blk_unload_q`` and ``shift_q`` was not changed and met in the second
+run, within the spread of section 6.
+
+The two groups still open after the second run were changed as follows
+before the third run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Path
+     - Cause
+     - Change
+   * - ``u_ctrl.kind_q`` to ``u_stim.u_ring.mask_seed_q`` and
+       ``u_stim.prpg_q`` (``lhs_top`` -99.2 ps)
+     - The pause of the rate in force was selected by the session kind
+       between the clock controller and the memory BIST unit. The kind
+       register drives about 40 loads, and the pause gates the pattern take,
+       which loads the 64-bit mask seed and the PRPG.
+     - The pattern boundary (ARM) is reached in logic sessions alone, so the
+       sequencer reads the pause of the clock controller directly
+       (``occ_pause_i``). The kind select still serves the link and the
+       session record, off the take. Assertions ``a_arm_kind`` and
+       ``a_arm_pause`` check that the two pauses agree in ARM.
+   * - ``u_mbist.start_q`` to ``u_mbist.u_march.nxt_march_q`` (``lhs_top``
+       -31.6 ps)
+     - The take of the step generator enabled the load of the element after
+       the next one, whose data came from the select among eight behind it.
+     - That element is selected in the cycle after the take that ends an
+       element (``advance_q``), so the take only copies registers. This needs
+       two takes between element ends, which every memory of two or more
+       words gives (assertion ``a_advance_spaced``).
+
+Neither change moves a port by a cycle. Inside the March generator,
+``nxt_idx_q`` and ``nxt_march_q`` change one cycle after the take that ends
+an element instead of at it. Neither group is under 100 ps in the third run,
+in ``lhs_eng`` or in ``lhs_top``.
+
+The following table lists the groups that fail in the third run of
+``lhs_top``. All of them met in the earlier runs. The RTL of the first two
+did not change, so they show the spread of section 6. They are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 10 10 16
+
+   * - Start
+     - End
+     - ``lhs_top`` third (ps)
+     - Endpoints
+     - Unit
+   * - ``u_mbist.u_bira.half_q``
+     - ``u_mbist.u_bira.g_analyzer[1].u_analyzer.io_hit_q``
+       (``part_clk_7``)
+     - -44.8
+     - 1
+     - ``lhs_bira``, ``lhs_bira_analyzer``
+   * - ``u_mbist.prior_q``
+     - ``u_mbist.msg_q`` (``part_clk_13``)
+     - -38.9
+     - 52
+     - ``lhs_mbist``
+   * - ``u_mbist.start_q``
+     - ``u_mbist.u_march.gen_addr_q[15]`` (``part_clk_19`` and
+       ``part_clk_13``)
+     - -19.4
+     - 2
+     - ``lhs_mbist_march``
+
+The last group passes through the same take of the step generator as the
+element select did, and ends at the address step of ``next_addr``, which
+the last change did not touch.
+
 8 Area of the central controller
 ================================
 
@@ -613,7 +955,7 @@ OpenROAD flow for each block from its synthesized netlist
 is not run. The engine's macros come in through ``ADDITIONAL_LEFS`` and
 ``ADDITIONAL_LIBS`` with a halo of 2 um. Both blocks are timed at the slow
 corner ``WC`` and the fast corner ``BC``. The core is sized for 40%
-utilization. The central controller has 15,522 pins, mostly the 24 link
+utilization. The central controller has 15,618 pins, mostly the 24 link
 bundles, so its pins may take every track of the core's edge
 (``PLACE_PINS_ARGS``). Layout times recovery and removal on the built reset
 trees, because the pre-placement exception of section 4 is not set there.
@@ -643,13 +985,18 @@ Unit                Places  Contents
 
 The 24 places of ``lhs_sess_link`` are built where they stand, so the
 netlist holds 24 variants of it (``lhs_sess_link``, ``lhs_sess_link$1`` to
-``lhs_sess_link$23``), all with the ports of the RTL. Keeping the units
-costs 14,481 cells and 2,736 registers against the flat run of section 6,
-because registers and logic are no longer shared across the borders. With
-ideal clocks the worst setup slack of this netlist is -89.1 ps (an APB read
-path into ``lhs_regs``), against +47.5 ps flat. The synthesis estimate of
-the layout meets the clock by 31 ps, and the layout figures below are the
-ones that sign off.
+``lhs_sess_link$23``), all with the ports of the RTL. The session record,
+credit and rule modules of the memory BIST (``lhs_sess_rec`` and
+``lhs_sess_cred`` in each session row, ``lhs_sess_rules`` in the descriptor
+check) are not kept. They are flattened into ``lhs_sess`` and
+``lhs_sess_check`` and proved with them, which the run times of section 10
+allow. Keeping the units costs 9,141 cells and 2,614 registers against the
+flat run of section 6, because registers and logic are no longer shared
+across the borders. With ideal clocks the worst setup slack of this netlist
+is -119.3 ps, on the descriptor room path of section 7.2, which crosses the
+borders of ``lhs_sess_check`` and ``lhs_dma``, against +146.0 ps flat. The
+synthesis estimate of the layout meets the clock by 65 ps, and the layout
+figures below are the ones that sign off.
 
 After the final report, ``syn/corner_report.tcl`` writes the worst and total
 negative setup and hold slack of each corner and counts the signal nets of two
@@ -660,35 +1007,42 @@ DRC violation, negative slack at either corner or any equivalence proof that
 did not pass.
 
 ``make pnr`` synthesizes, lays out and proves each block in turn, then runs
-the check. The following table gives its results on the release RTL. Its
-steps were run one at a time (``make pnr-synth-<block>``, ``pnr-<block>``
-and ``eq-<block>``), followed by ``syn/check_layout.py``, which passed for
-both blocks. ``lhs_core`` is laid out whole, with its units flattened, and
-needs no split.
+the check. The following table gives the results on the final RTL with the
+memory BIST. The ``lhs_core`` column is from a run of ``make pnr`` whose
+layout check passed for both blocks, on the RTL before the change of the
+token manager's commit named in section 6 (three lines of ``lhs_pwr``,
+``lhs_pwr_commit`` and ``lhs_pwr_sess``). The layout, its equivalence proof
+and ``make gates`` were not run again on ``lhs_core`` after that change. The
+``lhs_eng`` column is from the steps of ``make pnr`` for
+that block alone (``make pnr-synth-lhs_eng pnr-lhs_eng eq-lhs_eng``) on the
+engine RTL of section 7.2, followed by ``syn/check_layout.py`` for
+``lhs_eng``, which passed. ``lhs_core`` is laid out whole, with its units
+flattened, and needs no split. The run times were taken on a shared machine
+under a load of other jobs.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             23,262       263,264
-Registers                      6,222        53,451
-Standard cells after layout    29,006       323,619
+Cells at synthesis             33,321       283,005
+Registers                      8,275        57,937
+Standard cells after layout    41,417       356,291
 Macros                         3            0
-Utilization                    42.5%        44.7%
-Signal nets routed             27,979 of    338,344 of
-                               27,979       338,344
+Utilization                    42.8%        45.1%
+Signal nets routed             39,964 of    370,101 of
+                               39,964       370,101
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +523.9       +1,046.6
-Worst setup slack ``BC`` (ps)  +682.6       +1,514.6
-Worst hold slack ``WC`` (ps)   +57.7        +37.0
-Worst hold slack ``BC`` (ps)   +8.4         +15.4
+Worst setup slack ``WC`` (ps)  +425.3       +871.6
+Worst setup slack ``BC`` (ps)  +679.9       +1,483.7
+Worst hold slack ``WC`` (ps)   +66.2        +47.8
+Worst hold slack ``BC`` (ps)   +11.5        +11.6
 Slew, capacitance, fan-out     none         none
 violations
 Equivalence of the routed      proved       proved
 netlist
-Run time: synthesis, layout,   29 s,        82 s,
-equivalence                    204 s,       347 s,
-                               21 s         236 s
+Run time: synthesis, layout,   18 s,        94 s,
+equivalence                    241 s,       3,021 s,
+                               63 s         3,301 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -711,7 +1065,7 @@ finds a difference, gives no answer or cannot run fails ``make pnr``, and all
 proofs of one block share one time budget of one hour.
 
 The engine is proved whole, with the stages of its synthesis as hints, and
-its routed netlist of section 9 was proved equal in 21 s. The central
+its routed netlist of section 9 was proved equal in 63 s. The central
 controller is proved as a chain of the following proofs, and its result is a
 pass only if every one of them passes. ``layout`` compares the two netlists
 register by register from the first frame, with no reset, which is
@@ -743,44 +1097,47 @@ fails the block if the netlist holds a module that is not a kept unit.
 Proofs against the RTL set ``unset_registers: chosen_after_reset``, so a
 register that no reset sets (data registers such as the link storage) may
 hold any value that the RTL leaves open, picked once the reset is seen.
-``lhs_dma`` and ``lhs_sess`` prove only with it. The following table gives
-the results of the chain of ``lhs_core`` in the run of section 9. All 34
-proofs passed in 236 s of the budget of 3,600 s.
+In release 1.0, ``lhs_dma`` and ``lhs_sess`` proved only with it. The
+following table gives the results of the chain of ``lhs_core`` in the run of
+section 9. All 34 proofs passed in 3,301 s of the budget of 3,600 s. The
+machine was heavily loaded by other jobs in that run, and ``lhs_pwr`` alone,
+whose pricing now covers memory sessions, took 2,064 s, against 112 s in
+release 1.0.
 
-================================  ===========  =========  ==========
-Proof                             Exit status  Seconds    Result
-================================  ===========  =========  ==========
-``layout``                        0            10         proved
-``top``                           0            1          proved
-``lhs_tap``                       0            0          proved
-``lhs_log``                       0            3          proved
-``lhs_sched``                     0            5          proved
-``lhs_regs``                      0            19         proved
-``lhs_sess_link``, 24 variants    0 each       19 in all  proved
-``lhs_pwr``                       0            112        proved
-``lhs_dma``                       0            14         proved
-``lhs_sess``                      0            44         proved
-``lhs_sess_check``                0            8          proved
-================================  ===========  =========  ==========
+================================  ===========  ===========  ==========
+Proof                             Exit status  Seconds      Result
+================================  ===========  ===========  ==========
+``layout``                        0            316          proved
+``top``                           0            7            proved
+``lhs_tap``                       0            6            proved
+``lhs_log``                       0            45           proved
+``lhs_sched``                     0            65           proved
+``lhs_regs``                      0            248          proved
+``lhs_sess_link``, 24 variants    0 each       159 in all   proved
+``lhs_pwr``                       0            2,064        proved
+``lhs_dma``                       0            170          proved
+``lhs_sess``                      0            141          proved
+``lhs_sess_check``                0            55           proved
+================================  ===========  ===========  ==========
 
-``lhs_sess_check`` had given no answer in five earlier attempts of up to
+In release 1.0, ``lhs_sess_check`` had given no answer in five attempts of up to
 2,258 s each, with every setting of ``unset_registers``, with hints and with
 ``mode: reset``. Its RTL then read past the end of four arrays (a 5-entry
 slot word array with a 3-bit index, and 24-entry per-partition inputs with
 5-bit indices), which the reference writes as x and which the netlist must
 match for every value. The RTL now reads these arrays through copies padded
-with zeros to the full range of each index, and the unit proves in seconds.
+with zeros to the full range of each index, and the unit proves in under a
+minute.
 Before the chain was built, the check of the whole flat block gave no answer
 within 2,290 s (resets not held) and within its budget of 3,600 s (resets
 held), with about 5,300 registers without a partner.
 
 To show that the chain can fail, one inverter of ``lhs_sched`` in a copy of
-the routed netlist (``u_sched/_15940_``) was replaced by a buffer. The
-``layout`` proof of that copy ended with exit 1 in 75 s and named the
-registers ``u_sched.aged_ahead_q[1:0]`` and ``u_sched.observe_q[1]`` as the
-points that differ. The product netlist was not changed.
-
-
+the release 1.0 routed netlist (``u_sched/_15940_``) was replaced by a
+buffer. The ``layout`` proof of that copy ended with exit 1 in 75 s and named
+the registers ``u_sched.aged_ahead_q[1:0]`` and ``u_sched.observe_q[1]`` as
+the points that differ. The product netlist was not changed, and this check
+was not repeated on the memory BIST netlists.
 
 11 Gate-level simulation
 ========================
@@ -805,19 +1162,21 @@ ends.
 The second is the top-level test ``plain_smoke`` (plain mode, one session
 end to end, checked against the reference model) on ``lhs_top`` with
 ``lhs_core`` as its netlist and the 24 engines as RTL. The whole
-``lhs_top`` netlist (802,193 cells) was not simulated. The testbench holds
-``test_en_i`` high for the first 9 ps with its resets (verification plan,
-section 7.3), which reaches the netlist as it does the RTL.
+``lhs_top`` netlist (1,076,684 cells in the third run of section 6) was
+not simulated. The testbench holds ``test_en_i`` high for the first 9 ps
+with its resets (verification plan, section 7.3), which reaches the netlist
+as it does the RTL.
 
-The following table gives the results.
+The following table gives the results of ``make gates`` on the memory BIST
+RTL, with the engine of section 7.2 and ``lhs_core`` before the commit change
+of section 6. Its netlists have 33,321 cells (``lhs_eng``) and
+273,864 cells (``lhs_core``).
 
 =====================  ========  =============================================
 Test                   Result    Notes
 =====================  ========  =============================================
-Reset from X           passed    0 errors. In the last checked cycle 7,096
+Reset from X           passed    0 errors. In the last checked cycle 7,192
                                  bits of data outputs were unknown, none of
-                                 them qualified.
-``plain_smoke``        passed    5,431 checks, 1 record, 0 errors.
+                                 them qualified. 6 s.
+``plain_smoke``        passed    6,041 checks, 1 record, 0 errors. 14 s.
 =====================  ========  =============================================
-
-These results are from the netlists of the release RTL.
