@@ -187,6 +187,7 @@ module tb_lhs_eng;
   int unsigned     loaded_count;
   int unsigned     stall_count;
   logic [7:0]      stall_epoch;
+  bit              stall_resumed;
   int unsigned     seed_cred_sum;
   int unsigned     exp_cred_sum;
   int unsigned     tag_seed_cred[16];
@@ -225,6 +226,18 @@ module tb_lhs_eng;
         end
         UP_LOADED:    loaded_count++;
         UP_STALL: begin
+          // The engine stays paused after UP_STALL until it is resumed with
+          // the new epoch, so a second UP_STALL before that resume is a
+          // second self-pause of one stall.
+          if (stall_count != 0 && !stall_resumed) begin
+            fail($sformatf("UP_STALL with epoch %0d before a resume of epoch %0d",
+                           up_data.payload[7:0], stall_epoch));
+          end
+          if (up_data.payload[7:0] != stall_epoch + 8'd1) begin
+            fail($sformatf("UP_STALL with epoch %0d after epoch %0d", up_data.payload[7:0],
+                           stall_epoch));
+          end
+          stall_resumed = 1'b0;
           stall_count++;
           stall_cycle = cycle;
           stall_epoch = up_data.payload[7:0];
@@ -277,6 +290,7 @@ module tb_lhs_eng;
     loaded_count  = 0;
     stall_count   = 0;
     stall_epoch   = '0;
+    stall_resumed = 1'b0;
     seed_cred_sum = 0;
     exp_cred_sum  = 0;
     done_count    = 0;
@@ -722,13 +736,18 @@ module tb_lhs_eng;
 
   function automatic void send(input dn_kind_e kind, input logic [3:0] t,
                                input logic [63:0] payload);
-    lhs_msg_t m;
+    lhs_msg_t  m;
+    rate_msg_t r;
     m.kind    = kind;
     m.tag     = t;
     m.payload = payload;
     down_q.push_back(m);
     if (kind == DN_SEED) begin
       tag_seed_sent[t]++;
+    end
+    r = rate_msg_t'(payload);
+    if (kind == DN_SET_RATE && !r.rate.pause && r.epoch == stall_epoch) begin
+      stall_resumed = 1'b1;
     end
   endfunction
 
@@ -1066,6 +1085,62 @@ module tb_lhs_eng;
     read_debug(dbg);
     check(dbg[16 +: PATTERN_W] == PATTERN_W'(s.patterns) && dbg[112 +: 64] == r.signature,
           "snapshot after the TAP reset");
+
+    // Second session: a seed missing at divider 16
+    test_basic_stall();
+  endtask
+
+  // The third pattern boundary waits for its seed until the engine pauses
+  // itself. The session stays at divider 16, so the stall time has already
+  // reached the divider of the pause when the pause is being taken, and only
+  // the pause request itself stops a second self-pause in that cycle.
+  task automatic test_basic_stall();
+    session_t    s;
+    int unsigned seq;
+    int unsigned n;
+    int unsigned held_periods;
+    s = '{len: 3, patterns: 5, flush: 0, reseed: 1, window_exp: 1,
+          ord: CAPTURE_FULL, db: 0, da: 1};
+    tag = 4'd6;
+    send_config(s.len, s.patterns, s.flush, s.reseed, s.window_exp, s.ord, s.db, s.da);
+    for (int unsigned i = 0; i < window_count(s.patterns, s.window_exp); i++) begin
+      send(DN_EXPECTED, tag, 64'(i));
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      send(DN_SEED, tag, seed_of(i));
+    end
+    start_session(s, TOGGLE_PLAIN);
+
+    n = 0;
+    while (stall_count == 0 && n < 20000) begin
+      @(posedge cclk);
+      n++;
+    end
+    check(stall_count == 1 && stall_epoch == 8'd1, "UP_STALL with epoch 1");
+    check(loads_checked == 2, $sformatf("stall after %0d loads, expected 2", loads_checked));
+    pause_hold = 1'b1;
+    eng_cycles(120);
+    check(stall_count == 1 && stall_epoch == 8'd1,
+          $sformatf("%0d UP_STALL messages for one stall, last epoch %0d", stall_count,
+                    stall_epoch));
+
+    held_periods = periods;
+    for (int unsigned i = 2; i < s.patterns; i++) begin
+      send(DN_SEED, tag, seed_of(i));
+    end
+    eng_cycles(60);
+    check(periods == held_periods, "seeds alone do not resume the engine");
+    epoch      = stall_epoch;
+    pause_hold = 1'b0;
+    seq = send_rate(DIV_MAX, 1'b0, 1'b0, epoch);
+    wait_rate_done(seq, 2000);
+    check(!rate_done_msg[int'(seq)].no_effect, "resume with epoch 1 applied");
+    wait_end(200000);
+    check_record(s, 0, 1'b1);
+    check(record().stalls == 16'd1, $sformatf("stalls %0d, expected 1", record().stalls));
+    check(stall_count == 1, $sformatf("%0d UP_STALL messages in the session", stall_count));
+    check_confirmations(0, seq_next - 1);
+    check_iso_sequence();
   endtask
 
   // Pauses, throttles and raises at random shift cycles
