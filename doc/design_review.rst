@@ -442,7 +442,7 @@ cycle by cycle. The table lists them in the same form.
        under the tag of the session whose word was read or is dropped
        (DP-9, DP-19). ``a_gate_stops_quiet`` checks that the gate closes
        only with no such pulse pending.
-     - ``eng_credit_gate``
+     - ``eng_credit_gate``, ``top_seed_credit``
    * - 35
      - A session with the chain-integrity flush is aborted (by software or a
        read error) within a flush period. The flush select drops at the
@@ -456,7 +456,7 @@ cycle by cycle. The table lists them in the same form.
        within a period.
      - ``top_flush_abort``, ``eng_flush_abort``, ``top_soak``
 
-6 Findings of the memory BIST review
+7 Findings of the memory BIST review
 ====================================
 
 The memory BIST with repair was reviewed before its design by a reviewer who
@@ -537,3 +537,41 @@ specification) carries every fix.
        at most 12 cycles (MBS-15).
      - ``top_mem_step_cuts``, ``top_mem_step_cuts_d4``,
        ``targets_cut_latency_mem``
+
+8 Findings of the unbounded proofs and the reset tests
+======================================================
+
+The unbounded proofs of the token manager units and the top-level reset tests
+found the following faults, one in the design and one in the specification.
+The table lists them in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - A command with a start cost of 0 (a BASE_COST, MODE_FACTOR or
+       MEM_BASE_COST entry of 0) is admitted holding nothing. A commit that
+       gives it a price leaves its holding at 0, because only sessions that
+       hold tokens are repriced, so it shifts outside the held total.
+     - high
+     - A commit reprices every session that is neither idle nor paused,
+       whatever it holds, and the fit test and the wait for shadow prices
+       count the same sessions (TOK-28, TOK-30).
+     - proof ``lhs_pwr_unb_sess_zero`` (``a_booked_strict``),
+       ``pwr_zero_cost``
+   * - 43
+     - A partition power-on reset during the release sequence at the end of
+       a session. PAR-9 aborts a live session with INVALID_STATE and holds
+       the partition, while PAR-27 ends a session whose windows are all
+       compared with its record and DONE. The design did the latter.
+     - low
+     - PAR-9 states that a session whose release sequence has started is
+       not aborted. The sequencer stays in IDLE and the session ends with
+       its record and DONE, as for an ABORT in that phase (PAR-28).
+     - ``top_por_release``, ``top_por_ack_wait``
