@@ -1006,3 +1006,58 @@ as well, since the session checker now takes its descriptor rules from
 ``lhs_sess_rules``. It proved m13 again in 56 seconds, and with m32 in its
 place it leaves 8 cells unproven and fails. The link proofs of section 11 were
 not run again, because the link RTL has not changed since.
+
+16 Draw on the commit and engine timing changes
+===============================================
+
+The change of the token manager's commit (review row 42) rewrote the line of
+m44 in ``lhs_pwr_commit.sv``, which now waits for the shadow price of every
+session that is live and not paused. The row's text is found nowhere, so m44
+moved to ``left.csv``. The timing changes of the engine moved the lines of
+m04, m22, m82, m84, m88 and m91, and the parameters of the ramp moved those
+of m21, m62 and m66. Their line numbers were updated, and each still names
+its own text.
+
+Rows m111 to m113 were drawn on the lines changed by these two changes. The
+first and third commands below are the same, and the third drew the line
+that the first had left.
+
+::
+
+   draw.py --add 1 control --add 1 datapath --seed 4 --per-file 1
+     --changed-since 7ebeb5a --test pwr_zero_cost
+     --files 'lhs_pwr lhs_pwr_commit lhs_pwr_sess'
+   draw.py --add 1 control --add 1 datapath --seed 4 --per-file 1
+     --changed-since 7ebeb5a --files 'lhs_eng_ctrl lhs_mbist_march'
+   draw.py --add 1 control --add 1 datapath --seed 4 --per-file 1
+     --changed-since 7ebeb5a --test pwr_zero_cost
+     --files 'lhs_pwr lhs_pwr_commit lhs_pwr_sess'
+
+The following table gives the results of ``dv/mutants/run.py`` on these rows.
+
+====  =====  ========  ============================  ===========  ==================  ==========
+Id    Unit   Class     File and line                 Operator     Test                Result
+====  =====  ========  ============================  ===========  ==================  ==========
+m111  pwr    datapath  ``lhs_pwr.sv`` 474            logic_swap   pwr_zero_cost.s1    equivalent
+m112  eng    control   ``lhs_eng_ctrl.sv`` 227       logic_swap   eng_basic.s1        killed
+m113  pwr    datapath  ``lhs_pwr.sv`` 599            logic_swap   pwr_zero_cost.s1    killed
+====  =====  ========  ============================  ===========  ==================  ==========
+
+m112 survived its first run and every stall test. It makes the engine take
+a pause requested but not yet in force as no pause, so a stall at divider 15
+or 16 pauses a second time and sends a second UP_STALL with the next epoch
+and no resume between them (PAR-22, TOK-24). The engine testbench now checks
+that every UP_STALL carries the previous epoch plus one and follows a resume
+of that epoch, and ``eng_basic`` runs a second session that stalls at
+divider 16. m112 is then killed.
+
+m111 lets a paused or idle session's divider-16 shadow price into the commit
+solve. The solve takes that price only through ``min(low, now)`` and
+``now - low`` for ``low < now``, and the unmutated price now of such a row is
+0, so both are 0 whatever the low price. A miter of two ``lhs_pwr_solve``
+copies, the second with a free low price on every row whose price now is 0,
+is proved equal at every output by ABC at four sessions
+(``dv/mutants/proofs/eq_pwr_solve_m111.ys``), and with the free rows moved to
+those whose price now is 1 it fails at frame 4. The table keeps two waivers
+(m22 and m25).
+
