@@ -60,6 +60,10 @@ class lhs_test_corner extends lhs_test_base;
     while (env.parts[p].vif.scan_en !== 1'b1 && !s.ended) begin
       @(posedge env.parts[p].vif.clk_i);
     end
+
+    // The partition model must have taken this edge, which under Verilator
+    // it does from the testbench module and not from a thread of its own
+    #1;
   endtask
 
   task wait_shifts(int unsigned p, int unsigned n);

@@ -245,7 +245,7 @@ class lhs_mem_collar;
     negedge_seen   = 1'b1;
   endfunction
 
-  // 1 ns after the rising edge
+  // 1 ps after the rising edge
   function void clock_settled();
     en_at_start = vif.mem_en_o === 1'b1;
   endfunction
