@@ -305,6 +305,12 @@ class lhs_ramp_part;
   // first capture (TOK-2). Tables are read when priced, so a commit
   // reprices every period at once.
   function int unsigned cost_at(time t, bit highest = 1'b0);
+    // A burst of several steps runs at divider 4 and is recorded only when it
+    // closes, which can be later than the lag of the check, so it counts from
+    // its first operation while it is still open
+    if (msteps.burst_ops > MARCH_OPS_MAX && msteps.burst_t <= t) begin
+      return lhs_ref_model::mem_cost(env.mbase[part], DIV_MIN);
+    end
     for (int i = t_start.size() - 1; i >= 0; i--) begin
       if (t_start[i] <= t) begin
         int unsigned f;
