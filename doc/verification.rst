@@ -306,6 +306,23 @@ top_por_quiesce         Partition 5's power-on reset pulsed alone in QUIESCE wit
                         SESSION_FAIL, FAULT_STATUS with INVALID_STATE alone, ``irq_o`` and
                         ``fault_o``, PART_STATUS and HELD, the release order, partition
                         9's record, then a new session on partition 5
+top_por_release         Partition 5's power-on reset pulsed in each step of the release      RST-4, PAR-5, PAR-9,
+                        sequence (reset high, after the reset falls, after the clamp         PAR-27, SES-11, SES-17
+                        falls) and in ACK_WAIT at the end of the session with the
+                        acknowledge held, with partition 9 shifting meanwhile. Every output
+                        low during the pulse, the sequencer left idle, the record and DONE
+                        as the model gives (PASS), no fault, PART_STATUS and HELD clear,
+                        then a new session on partition 5
+top_por_ack_wait        Partition 5 released with its acknowledge held, so a new session     PAR-2, PAR-6, PAR-9,
+                        waits in ACK_WAIT with its request low (PART_STATUS ISO 8, row       RST-4, SES-11, SES-17
+                        STARTING). A power-on reset 2,000 cycles later gives the checks of
+                        ``top_por_quiesce``
+top_seed_credit         Eight rounds on partition 7, each a reseeded session of 520          MEM-5, DP-9 to DP-11,
+                        patterns aborted by software within 47 cycles of its first seed      SES-13, PAR-29, review
+                        read or while shifting, then a RELEASE and a second session of 520   row 34
+                        patterns whose acknowledge comes 3,500 to 4,000 cycles late.
+                        Exactly 513 seed words read when its clamp rises, every load equal
+                        to the model, every word read once, record PASS
 top_budget_level        Three sessions at divider 4 whose divider-16 prices exceed level     TOK-5 to TOK-7, REG-1,
                         1. A level on ``pwr_level_i`` with no request, then cuts to levels   section 4.3.16
                         1 and 0, a rise to 3, a cut to 1 and a rise to 7, each raised as
@@ -414,6 +431,14 @@ Ring seen full by software   24              1               22              0
 Result                       pass            pass            pass            pass
 ===========================  ==============  ==============  ==============  =============
 
+On the memory BIST RTL the four seeds pass in the simulator in ``make test``
+(194 s to 287 s each). Under Verilator seeds 2 and 4 first stopped on TOK-20
+at the ports: a memory burst of several steps at divider 4 (300 and 320
+operations) was recorded by the ramp monitor only when it closed, later than
+the lag of the check, so a window that began after a change of RAMP_STEP saw
+the cost rise from 0 in one cycle. The monitor now counts such a burst from
+its first operation while it is open.
+
 Verilator draws other random values from the same seed. There, seed 1 of the
 soak (from a zero start state) stopped at 122 us on the fault given below, on a
 session with the flush on partition 5, and top_flush_abort seed 1 on its first
@@ -474,7 +499,7 @@ and top_flush_abort is no longer marked known.
 4 Cover points
 ==============
 
-The scoreboard samples one covergroup (``cg_record``) for every record it
+The scoreboard samples one covergroup (``cg_record``) for every logic record it
 checks. The following table lists its points. The simulator collects them, and
 Verilator writes them with ``--coverage-user``.
 
@@ -495,6 +520,48 @@ cp_throttles        Records with and without throttles                          
 x_order_mode        Capture order crossed with toggle mode                       PAR-14, DP-7
 x_mask_reseed       Mask mode crossed with reseeding                             DP-12
 ==================  ===========================================================  ==========================
+
+Memory sessions have points of their own. The scoreboard samples
+``cg_mem_record`` and ``cg_mem_fault`` for every memory record it checks,
+``cg_mem_session`` for every session record of a memory session, and
+``cg_mem_algorithm`` once for each background selected by a memory session
+that wrote at least one memory record. A main-array fault class is counted
+when the first fail of the record lies on a fault of that class whose cell
+PRIOR does not replace. A spare fault is counted as a prior spare when PRIOR
+assigned the spare and the first fail lies in it, and as a new spare when the
+record marks the spare bad. ``cg_cover_mem_rate`` is sampled when a pause or
+a throttle reaches the memory BIST of an engine, with the place in the address
+step where it arrives. The following table lists the memory points.
+
+======================  ===========================================================  ==========================
+Point                   Bins                                                         Rules
+======================  ===========================================================  ==========================
+cp_mem_outcome          PASS, REPAIRED, UNREPAIRABLE, FAIL                           Section 11.6
+cp_mem_reruns           No rerun, 1 to 4 reruns                                      Section 11.6
+cp_mem_bad_spares       Records with and without bad spares                          Section 11.6
+cp_mem_fail_count       0, 1 to 65,534, 65,535                                       MBS-10
+cp_mem_fail_background  Every background of the first fail                           MBS-10
+cp_mem_fault_class      Stuck-at, transition, inversion coupling, idempotent         Sections 11.6, 11.7
+                        coupling, address decoder, whole row, whole IO, fault in a
+                        new spare, fault in a prior spare
+cp_mem_status           PASS, FAIL, BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT,      MBS-21, MBS-23
+                        SOFTWARE_ABORT, ENGINE_RESET
+cp_mem_tested           0, 1, 2 to 15, 16 memory records                             MBS-21
+cp_mem_unverified       Records with and without an unverified repair word           MBS-19
+cp_mem_throttles        Records with and without throttles                           MBS-22
+cp_mem_background       Solid, checkerboard, row, column                             Section 11.3
+cp_mem_order            Column fast, row fast                                        Section 11.2
+cp_mem_pause_phase      Operations of the step left to issue, reads in flight,       MBS-15, MBS-16
+                        compares pending, owed idle cycles, last operation of a
+                        step, of an element and of a background, between passes
+cp_mem_throttle_phase   The same places as ``cp_mem_pause_phase``                    MBS-13, MBS-15
+======================  ===========================================================  ==========================
+
+The cross of outcome and reruns (``x_mem_outcome_reruns``) is sampled but not
+judged, because a memory that passes or fails never reruns. A rate change
+that arrives between the start grant and the first operation is sampled
+without a bin, because a cut from the budget port cannot be timed into those
+few cycles.
 
 5 Status
 ========
@@ -554,22 +621,43 @@ proved with SymbiYosys. Each proof is a harness in ``dv/formal`` that drives the
 unit from free inputs, constrained only as the interface specification
 constrains the unit's environment, and a ``.sby`` file that names the engine,
 the mode and the depth. ``make formal`` runs every proof of ``FORMAL_PROOFS``,
-prints one line per proof and ends with a line ``N passed, N failed``. A proof
-passes only when SymbiYosys ends with PASS, so a counterexample, an undecided or
-timed-out proof, a tool error or a missing ``.sby`` file fails. Each proof has a
-time limit of 5 minutes (``lhs_iso``, ``lhs_occ``) or 10 minutes (token manager).
+prints one line per proof and ends with a line ``N passed, N failed``. The
+proofs run ``JOBS`` at a time. A proof passes only when SymbiYosys ends with
+PASS, so a counterexample, an undecided or timed-out proof, a cover statement
+left unreached, a tool error or a missing ``.sby`` file fails. Each proof has a
+time limit of 5 minutes (``lhs_iso``, ``lhs_occ``, the unbounded token manager
+proofs) or 10 minutes (the bounded token manager proofs).
 
-The following table lists the proofs.
+The following table lists the proofs of the partition sequencer, the
+clock-enable sequencer and the token manager. The proofs of ``lhs_bira`` are
+described in section 8.3.
 
-==================  ==============================  ==============  ==========================
-Proof               Design and size                 Engine          Mode
-==================  ==============================  ==============  ==========================
-``lhs_iso``         ``lhs_iso`` with its input      ``abc pdr``     Unbounded
-                    synchronizer, full size
-``lhs_occ``         ``lhs_occ``, full size          ``abc pdr``     Unbounded
-``lhs_pwr_budget``  ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 9
-``lhs_pwr_grant``   ``lhs_pwr`` at three sessions   ``abc bmc3``    Bounded, depth 13
-==================  ==============================  ==============  ==========================
+===========================  ==================================  ====================  ==========================
+Proof                        Design and size                     Engine                Mode
+===========================  ==================================  ====================  ==========================
+``lhs_iso``                  ``lhs_iso`` with its input          ``abc pdr``           Unbounded
+                             synchronizer, full size
+``lhs_occ``                  ``lhs_occ``, full size              ``abc pdr``           Unbounded
+``lhs_pwr_unb_acct``         ``lhs_pwr_budget`` with its         ``smtbmc yices``      Unbounded, k-induction
+                             handshake, full size                                      of depth 10
+``lhs_pwr_unb_sess``         ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
+``lhs_pwr_unb_sess_zero``    ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
+``lhs_pwr_unb_grant``        ``lhs_pwr_grant``, 24 sessions      ``smtbmc yices``      Unbounded, depth 2
+``lhs_pwr_unb_order``        ``lhs_pwr_grant``, 12 sessions      ``smtbmc yices``      Unbounded, depth 2
+``lhs_pwr_unb_ramp``         ``lhs_pwr_ramp`` fed by             ``smtbmc bitwuzla``   Unbounded, depth 3
+                             ``lhs_pwr_grant``, 2 sessions,
+                             window of 16 + 16 cycles
+``lhs_pwr_budget``           ``lhs_pwr`` at three sessions       ``abc bmc3``          Bounded, depth 9
+``lhs_pwr_grant``            ``lhs_pwr`` at three sessions       ``abc bmc3``          Bounded, depth 13
+``lhs_pwr_deep_budget``      ``lhs_pwr`` at two sessions, ramp   ``smtbmc bitwuzla``   Bounded, depth 18
+                             window, margin and slot of 2
+``lhs_pwr_deep_grant``       As ``lhs_pwr_deep_budget``          ``smtbmc bitwuzla``   Bounded, depth 18
+===========================  ==================================  ====================  ==========================
+
+The cover runs ``lhs_pwr_unb_acct_cover``, ``lhs_pwr_unb_sess_cover``,
+``lhs_pwr_unb_grant_cover`` and ``lhs_pwr_deep_cover`` show that the
+antecedents of the unbounded properties and the cases of section 6.4 are
+reached. Each fails when one of its cover statements is left unreached.
 
 Yosys reads the design through ``read_slang``, which takes an immediate
 assertion or a clocked assertion of one expression, with no implication or
@@ -658,6 +746,50 @@ The following table lists the properties proved.
        cycles total at most RAMP_STEP, checked while RAMP_STEP is unchanged
        through the window (TOK-20)
 
+The unbounded proofs add the following properties, each proved on its unit
+alone. The properties that do not hold by induction alone are strengthened by
+invariants written as assertions in each harness (``i_*``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Property
+     - Proof
+     - Statement
+   * - ``a_total_within_acked``, ``a_total_within_force``, ``a_ack_fits``
+     - ``lhs_pwr_unb_acct``
+     - The held total stays within the acknowledged budget seen at the pins
+       and, outside a cut, within the budget in force (TOK-5).
+       ``pwr_ack_o`` rises only while the total fits the requested budget
+       (TOK-7)
+   * - ``a_booked_slow``, ``a_running_now``, ``a_raise_confirmed``
+     - ``lhs_pwr_unb_sess``
+     - An idle or paused session holds nothing. Any other session holds
+       nothing or at least its price at divider 16 and, once started, at the
+       covered divider. A raise is sent only after a counted confirmation and
+       while no rate change is unconfirmed (TOK-22, TOK-23)
+   * - ``a_booked_strict``
+     - ``lhs_pwr_unb_sess_zero``
+     - Every session that is neither idle nor paused holds at least its price
+       at divider 16, including one admitted at a start cost of 0 and priced
+       by a later commit (section 8.9, TOK-28)
+   * - ``a_one_grant``, ``a_none_stopped``, ``a_start_requested``,
+       ``a_raise_requested``, ``a_raise_not_reserved``, ``a_admit_served``,
+       ``a_admit_reserved``, ``a_admit_other``, ``a_start_oldest``,
+       ``a_raise_oldest``
+     - ``lhs_pwr_unb_grant``, ``lhs_pwr_unb_order``
+     - One grant per cycle, on a request and never while stopped, no raise
+       during a reservation, the admission order of TOK-17, and no older
+       request of the class served passed over
+   * - ``a_start_first``, ``a_raise_third``
+     - ``lhs_pwr_unb_order``
+     - The oldest request of the class served is the one granted
+   * - ``a_ramp_window``
+     - ``lhs_pwr_unb_ramp``
+     - TOK-20 at every grant against RAMP_STEP in force in that cycle, for
+       any change of the step
+
 The checker reads the ramp amount of a grant at the ports: a start grant
 (SET_RATE with ``start`` set) draws the holding, and a resume or raise draws
 the rise of the holding in the next cycle. In the proof the solver picks the
@@ -689,6 +821,32 @@ every cycle.
   session ends, ISO_STATUS, ``rate_ready_i``, the reservation inputs, the
   configuration and the shadow tables are free.
 
+The unbounded harnesses constrain the inputs of one unit as the rest of
+``lhs_pwr`` drives them. The accounting harness keeps the held total as a free
+value that rises only by a grant outside a cut, a decision or the settling,
+and only up to the budget in force. A commit is applied outside a cut with a
+total that fits the shadow budget of the acknowledged level, the tables change
+only at a commit, and the controller follows section 8.2. The session harness
+takes prices from a model of section 8.1 (prices ordered by divider, changed
+only with the key or at a commit, an admission booking its start cost at
+divider 16), with one grant or admission per cycle and none in a commit
+cycle, and UP_LOADED and UP_STALL only after the start grant. The grant
+harness gives sessions distinct admission ranks, and a request carries a
+ramp amount that fits the allowance. TOK-19 (a grant fits the headroom) is an
+assumption of the accounting harness and is proved only by the bounded
+proofs.
+
+``fv_lhs_pwr_deep`` runs the whole ``lhs_pwr`` at two sessions with the ramp
+window, margin and slot set to 2 cycles each by parameter (``RAMP_CYCLES``,
+``RAMP_MARGIN``, ``RAMP_SLOT``, product values 256, 16 and 8), so a grant is
+returned 6 or 7 cycles after it is made. Cost-table entries are 0 to 7 for the
+two partitions and 0 for the others, level budgets, the cap and RAMP_STEP 0
+to 127, only levels 0 and 1 are requested, and WAIT_BOUND is 0 to 3. These
+limits are built into the harness netlist. The environment is that of
+``fv_lhs_pwr``, except that the shadow tables are written in the first cycle
+and then held, so commits still happen but writes in traffic are left to
+``lhs_pwr_grant`` and simulation.
+
 The token manager is proved at a reduced size: three sessions
 (``NUM_SESS = 3``), commands for partitions 0 to 2 only, and cost-table entries
 of 0 to 7. The entries are limited because, with full 10-bit entries, the
@@ -698,6 +856,23 @@ simulation (``pwr_price``, ``pwr_dr7``).
 
 6.4 Depth of the bounded proofs
 -------------------------------
+
+``lhs_pwr_deep_budget`` and ``lhs_pwr_deep_grant`` reach 16 cycles of
+traffic. ``lhs_pwr_deep_cover`` shows in that depth a throttle confirmation
+(step 11), a pause confirmation (13), a ramp grant that fits only because an
+earlier grant was returned (13), and a cut acknowledged once a throttle
+confirmation (15) or a pause confirmation (17) has brought the held total
+under its budget. The properties therefore hold through a cut that waits for
+a confirmation and into a second ramp window, at the reduced size above. The
+ramp window of the product (272 cycles with its margin) is covered by
+``lhs_pwr_unb_ramp`` only at a window of 32 cycles, because the induction
+over the 34 slots of the full window did not finish in five minutes. The
+slots are identical stages of one shift register, so a grant returns at the
+same point after the window at any length. ``lhs_pwr_unb_order`` runs at 12
+sessions because at 24 the solver did not show within five minutes that a
+set of requests has an oldest member.
+
+The two proofs of release 1.0 keep the three sessions and full tables:
 
 The token manager proofs are bounded, because ``abc pdr`` had not converged
 after five minutes at three sessions. The depth of each proof is what the solver
@@ -716,10 +891,24 @@ covered by the same properties in simulation, in every ``pwr_*`` test.
 6.5 Status
 ----------
 
-``make formal`` was run on the design described here, and all four proofs
-pass. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30 seconds,
-both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a minute.
-``lhs_pwr_grant`` passes to depth 13.
+``make formal`` was run on the design described here, and every proof
+passes. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30
+seconds, both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a
+minute and ``lhs_pwr_grant`` to depth 13. The unbounded token manager proofs
+take 2 to 63 seconds each, and the two deep proofs 3 to 8 minutes each on a
+loaded machine. Each proof was shown able to fail by planted faults in copies
+of the RTL (a cut answered early or at once, a cut taken as a rise, a raise
+allowed while a rate change is unconfirmed, a holding lowered when a throttle
+is sent, a ramp slot returned early), each of which gave a counterexample or
+an unclosed induction, and a cover run cut short fails with its unreached
+statements listed.
+
+``lhs_pwr_unb_sess_zero`` found a fault in the commit of release 1.0. A
+session admitted at a start cost of 0 held nothing, and a commit that priced
+it left its holding at 0, because only sessions holding tokens were repriced,
+so it ran outside the held total. A commit now reprices every session that is
+neither idle nor paused (TOK-28, TOK-30). The unit test ``pwr_zero_cost``
+covers the same case in simulation.
 
 Earlier runs of ``lhs_pwr_grant`` found a raise that followed a confirmation
 with ``no_effect`` set, which TOK-23 does not count. That confirmation now
@@ -835,31 +1024,43 @@ the four-state simulator, so a seed reaches different cases in each.
 --------------------
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean clone of the release, from a random start state, on the seeds of
-the lists, with eight runs in parallel. Line and branch points are summed over
-283 passing runs, and no run failed. ``eng_reset_zero`` is marked
-``known:verilator`` and not counted. ``targets_cut_latency`` and ``top_soak``
-ran to their end and passed (``top_soak`` in about 770 s to 1,150 s per
-seed).
+on a clean clone, from a random start state, on the seeds of the lists, with
+eight runs in parallel, on the memory BIST RTL. Line and branch points are
+summed over 460 passing runs. Four runs failed and are not counted:
+``top_pause_launch`` seeds 1 and 2, whose steering read the partition model
+before it had taken the edge that starts a load (fixed in the test and passed
+again under Verilator), and ``top_soak`` seeds 2 and 4 (section 3.2).
+``top_mem_cover_points`` seed 2, marked ``known:verilator``, passed in that
+run. ``top_soak`` took 194 s to 287 s per seed in the default simulator and
+under 600 s under Verilator, against 1,270 s to 1,460 s before the partition
+models were called from the testbench's clock edges.
 
-The total is 99.8 % of 1,740 lines and 99.0 % of 1,106 branches. Every
-module of ``rtl/lhs_top.f`` reaches 90 % of both. The following table lists
-the modules below 100 %. The uncovered lines of each are written to
-``holes.txt``.
+The total is 99.9 % of 2,301 lines and 99.3 % of 1,456 branches. Every
+module of ``rtl/lhs_top.f`` reaches 90 % of both, and every line and branch
+of the memory BIST modules (``lhs_mbist``, ``lhs_mbist_cmp``,
+``lhs_mbist_march``, ``lhs_mbist_res``, ``lhs_bira``, ``lhs_bira_analyzer``,
+``lhs_mem_port``, ``lhs_eng_conf``, ``lhs_eng_record``, ``lhs_sess_cred``,
+``lhs_sess_rules``) is covered after the exclusions of
+``dv/coverage/exclusions.txt``. Those exclusions are the constant functions
+of the analyzer and March tables and five cases that the engine never
+presents, each with its reason. The following table lists the modules below
+100 %. The uncovered lines of each are written to ``holes.txt``.
 
 ====================  ========  ==========
 Module                Lines     Branches
 ====================  ========  ==========
-``lhs_cmd_queue``     98.3 %    95.2 %
-``lhs_eng_ctrl``      100 %     97.7 %
-``lhs_eng_link``      100 %     98.0 %
-``lhs_pwr_sess``      99.1 %    96.3 %
-``lhs_sess_check``    100 %     98.1 %
-``lhs_sess_row``      100 %     98.7 %
+``lhs_cmd_queue``     98.4 %    95.2 %
+``lhs_eng_link``      100 %     97.6 %
+``lhs_pwr_pricer``    100 %     96.9 %
+``lhs_pwr_sess``      99.1 %    96.2 %
+``lhs_sess_check``    100 %     98.6 %
+``lhs_sess_rec``      100 %     97.1 %
 ``lhs_tap_ctrl``      95.0 %    94.1 %
 ====================  ========  ==========
 
-Every bin of every cover point of section 7.2 and of ``cg_record`` was hit.
+Every bin of every cover point of section 4 (the memory points included,
+judged by ``dv/coverage/report.py`` on the coverage files of that run) and
+of section 7.2 was hit.
 
 8 Memory BIST
 =============
@@ -922,6 +1123,10 @@ Tests                           What they cover
                                 65,536 words), repair off, no spares, prior words, quiesce
                                 timeout and late acknowledge, every reset, periodic templates,
                                 random traffic with logic sessions, cuts and commits
+``top_mem_cover_points``        One fault class per memory, every outcome with a rerun, a first
+                                fail in each background, a saturated fail count on 65,536 words,
+                                and cuts until a pause and a throttle have reached every phase of
+                                an address step (section 4)
 ``targets_mem_rate``,           Operation rate at divider 4 and at every divider, cut latency
 ``targets_cut_latency_mem``     with memory sessions in the traffic
 ==============================  ==================================================================
