@@ -20,76 +20,77 @@ under Verilator (``make coverage``), where it is not counted.
 
    * - Run
      - Reason
-   * - ``eng_reset_zero`` under Verilator
-     - The test holds the engine's resets low from time zero with test enable
-       low. Verilator gives every clock a rising edge at time zero, and at
-       that edge the engine's synchronized power-on reset is still random, so
-       ``a_scan_not_in_reset`` of ``lhs_eng`` (and now also
-       ``a_repair_zero_between`` of ``lhs_mem_port``, whose repair registers
-       are on the same reset) samples that state before any reset has acted.
-       The test passes in the default simulator and from a zero start.
+   * - ``top_mem_cover_points`` seed 2 under Verilator
+     - The test cuts the budget at random until a pause and a throttle have
+       reached every phase of an address step. In Verilator, seed 2 saw no
+       throttle at the last operation of a background within its 16
+       sessions and 630 cuts, and the test's own check of that bin fails.
+       Seed 1 reaches every bin in both simulators. The cut timing is not
+       aimed at the phases, so a seed can miss one.
+
+``eng_reset_zero`` passes under Verilator from a random start state. The
+assertion macros no longer sample at time zero, where Verilator gives every
+clock an edge before a reset held low from time zero has acted.
 
 2 Targets not met
 =================
 
-Every target of the requirements was met on the release 1.0 RTL. Section 3
-lists what has not been measured again on the memory BIST RTL. The README
-gives each figure with the make target that measured it. The setup slack of
-``lhs_top`` at synthesis was missed in two earlier attempts and is met now
-(+127.2 ps on ``clk_i``, +71.2 ps on the worst partition clock, ``make
-synth``). The routed ``lhs_core`` had given no answer in the equivalence
-check in two earlier attempts and is proved now, unit by unit (``make
-pnr``).
+``lhs_top`` misses its partition clocks at synthesis on the memory BIST RTL
+(``make synth``). In three attempts its worst slack was -75.3 ps, -99.2 ps
+and -44.8 ps. The third and best run fails on 3 of 24 partition clocks and 55
+endpoints, in groups of ``lhs_bira``, ``lhs_mbist`` and ``lhs_mbist_march``
+that met in the earlier runs, while ``clk_i`` meets by 201.0 ps (physical
+design document, sections 6 and 7.2). ``lhs_eng`` alone meets 600 MHz at
+synthesis (+32.0 ps) and after layout (+425.3 ps at the slow corner, ``make
+pnr``), and ``lhs_core`` meets 300 MHz (+186.1 ps at synthesis on the final
+RTL). Engine paths move by up to about 100 ps between synthesis runs of the
+top, so the miss is within that spread of the engine's own margin. Every
+other target of the requirements is met, each with the make target named in
+the README.
 
 3 Memory BIST
 =============
 
 The memory BIST with repair (interface specification, chapter 11) is built
-and runs at the top level with its unit tests, top-level tests, targets,
-mutants, model and proofs. Its closure is not complete. The following items
-are open.
+and runs at the top level with its unit tests, top-level tests, targets, cover
+points, mutants, model and proofs. The following items are open.
 
-- The top-level scoreboard samples memory cover points (``cg_mem_record``:
-  outcome, reruns, bad spares, fail count, background of the first fail;
-  ``cg_mem_session``: status, memories tested, unverified word, throttles).
-  There are no points yet for the fault class, the address order and a pause
-  in each phase of a step, and the verification plan does not list the
-  memory points.
-- ``top_soak`` under Verilator took 1,760 s to 2,160 s per seed on a heavily
-  loaded machine, near or over the 1,800 s limit of a coverage run. Memory
-  sessions in the soak were then cut to at most 3 memories of 16 words, and
-  the run time has not been measured again.
-- ``make coverage`` has not been run to its end on the memory BIST RTL, so
-  the line and branch figures of ``lhs_mbist``, ``lhs_bira`` and the changed
-  modules are not measured yet.
-- ``make pnr`` and ``make gates`` have not been run to their end on the memory
-  BIST RTL. The layout and equivalence figures of the README are those of
-  release 1.0.
-- ``make synth`` on the memory BIST RTL (before the one-line repair-port
-  change of the abort fix) met ``lhs_eng`` (+102.8 ps) and ``lhs_core``
-  (+146.0 ps), and ``lhs_top`` met ``clk_i`` (+96.9 ps) but missed on some
-  partition clocks (worst -99.2 ps on ``part_clk_17``, -47.9 ps on
-  ``part_clk_5``), while ``lhs_eng`` alone meets. Engine paths move by up to
-  about 100 ps between synthesis runs of the top, as noted below. This is
-  the first attempt at the top with the memory BIST.
+- The layout, equivalence proof and gate-level runs of ``lhs_core`` (``make
+  pnr``, ``make gates``) were made on the RTL before the change of the
+  commit in the token manager (review row 42), three lines of ``lhs_pwr``,
+  ``lhs_pwr_commit`` and ``lhs_pwr_sess``. They were not repeated after it.
+  ``make synth-lhs_core`` on the final RTL meets by 186.1 ps.
 - The lhs_bira proofs are bounded at depth 12, with six fails per memory,
   rows from four values and failing bits from six positions.
 - A repair word of PRIOR with two entries on one row or one bit is not
   refused by the descriptor check, and which spare then serves is not
   specified. The testbench models take entry 0 and their generators never
   produce such a word.
+- ``lhs_sess_check`` line 717 (two slots on one partition) and
+  ``lhs_sess_rec`` line 166 (more result words than the row expects) guard
+  cases that the design never presents and are not covered. Both modules
+  stay above 90 % of their branches.
 
 4 Limits of the checks
 ======================
 
 The following checks run with limits that the reader should know.
 
-- The token manager proofs (``make formal``) are bounded, at three sessions,
-  with cost-table entries of 0 to 7, to depth 9 (``lhs_pwr_budget``) and 13
-  (``lhs_pwr_grant``). Neither depth reaches a throttle or pause
-  confirmation, a cut that must wait for one, or a second ramp window. Those
-  paths are checked by the same properties in simulation only. The
-  verification plan, section 6.4, gives the coverage of each depth.
+- The token manager is proved unbounded unit by unit, and whole only
+  bounded (verification plan, sections 6.1 to 6.4). TOK-19 (a grant fits
+  the headroom) is an assumption of the unbounded accounting proof and is
+  proved only by the bounded proofs. The unbounded ramp proof runs a window
+  of 32 cycles, not 272. The deep bounded proofs run two sessions with a ramp
+  window of 2 cycles and shadow tables written once, to depth 18, and reach
+  a throttle and a pause confirmation, a cut that waits for each, and a
+  second ramp window. Resets in mid-traffic are left to simulation
+  (``pwr_reset``). None of the properties would catch a session that drops
+  its holding to zero before its pause is confirmed.
+- The commit solver starts when COMMIT_PENDING rises, whether or not the
+  shadow prices are valid, so shadow tables written just before it can give
+  throttles and pauses decided on the prices before them. The commit itself
+  waits for valid prices, so the budget is never exceeded. TOK-29 does not
+  describe these early decisions.
 - ``lhs_pwr_grant`` no longer reaches the commit case that it once found (a
   commit applied one cycle after the shadow tables changed). The fix is
   covered in simulation by ``pwr_commit_write``.
@@ -99,26 +100,33 @@ The following checks run with limits that the reader should know.
 - The pricing wait of one session with a stale price in the pricing unit (up
   to 8 cycles, TOK-22a) is derived from the pipeline and not measured by a
   test.
-- ``top_por_quiesce`` pulses a partition power-on reset in QUIESCE, CLAMP,
-  READY and while shifting. A power-on reset in ACK_WAIT and during the
-  release sequence is covered by the engine's unit tests only.
-- The seed credit fault of review row 34 is reproduced by the engine unit
-  test ``eng_credit_gate``. No top-level test builds the hang it could cause
-  (a reseeded session of 514 or more seed words with a slow quiesce
-  acknowledge).
+- ``top_seed_credit`` cannot tell from the pins whether an abort lands in the
+  few cycles of review row 34, so it spreads its aborts over the first 47
+  cycles after the first seed read. It was not run against the RTL before
+  that fix.
 - The proofs that mutant m42 is equivalent model each clock as a free tick
   (``dv/mutants/proofs/fv_tick_map.v``) rather than with the multiclock mode
   of the prover, and the miter assumes that registers without a reset power
   up equal in both copies.
 - The same seed draws different random values in Verilator and in the
-  default simulator, so a seed reaches different cases in each.
-- ``.ci/run`` took 45 minutes on a clean clone with eight cores, not the half
-  hour it aims at. The coverage step (2,158 s) is set by the Verilator builds
-  and by the four ``top_soak`` runs under Verilator, of 770 s to 1,150 s
-  each.
+  default simulator, so a seed reaches different cases in each. Under
+  Verilator the partition models and collars are called from the
+  testbench's clock edges and share one random stream, which saves about
+  three quarters of the run time of a top-level test.
+- Three soak failures under Verilator were faults of the testbench and are
+  fixed there, with no directed test added: a repair write of an earlier
+  session counted against a memory session ended by an engine reset before
+  its quiesce request (seed 2 of an earlier run), and a memory burst of
+  several steps at divider 4 that the ramp monitor counted only when it
+  closed, later than the lag of its check, so that a window begun after a
+  change of RAMP_STEP saw its cost rise from 0 (seeds 2 and 4).
+- ``.ci/run`` took 80 minutes on a clean clone with eight cores on a machine
+  loaded by other jobs, not the half hour it aims at (lint 402 s, test 983 s,
+  coverage 2,812 s, formal 350 s, mutants 259 s). The coverage step is set by
+  the Verilator builds of the top-level and targets testbenches (about 22
+  minutes each under that load) and by the top-level runs.
 - Engine paths move by up to about 100 ps between synthesis runs of the same
-  RTL, and the smallest margin of ``lhs_top`` on the release RTL is 71.2 ps
-  (``part_clk_1``, physical design document, section 6).
+  RTL (physical design document, section 6).
 
 5 Deliberate deviations
 =======================
@@ -157,7 +165,10 @@ The following checks run with limits that the reader should know.
 - The duplicates tool lists the port lists repeated across ``lhs_core``,
   ``lhs_top`` and ``lhs_dma``, and the repeated setup in the token manager's
   unit testbench and its formal harness. These are hierarchy and harness
-  repetition and were not merged.
+  repetition and were not merged. The same holds for the deep and unbounded
+  token manager harnesses of ``dv/formal``, which repeat the environment of
+  ``fv_lhs_pwr`` and the port lists of the units they drive, and for the two
+  sessions of the engine testbench's basic test.
 - ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
   prefix sums of the parallel cut solver (physical design document,
   section 8).
