@@ -96,40 +96,44 @@ given in `tools/README.rst`.
 
 Release 1.0 is tagged `v1.0`. Main now also carries the memory BIST with
 repair, and the VERSION register and the C header in `sw/` read 1.1. The
-memory BIST runs at the top level with its tests, but its closure is not
-complete: coverage, layout and gate-level runs have not been repeated on it,
-it has no cover points yet, and `lhs_top` misses timing on some partition
-clocks at synthesis. `doc/known_issues.rst` lists these items, the limits of
-the checks, the deliberate deviations and the one run that fails under
+memory BIST runs at the top level with its unit tests, top-level tests,
+targets, cover points, coverage, mutants, protocol model and proofs, and the
+engine and central controller are laid out and proved equal to their RTL.
+`lhs_top` misses timing on 3 of its 24 partition clocks at synthesis, by
+44.8 ps at worst, while `lhs_eng` meets alone and after layout.
+`doc/known_issues.rst` lists this miss, the open items, the limits of the
+checks, the deliberate deviations and the one run that fails under
 Verilator.
 
 ## Measured results
 
 The following figures were measured by the make targets named. Rows marked
 (1.0) were measured on the release 1.0 RTL and have not been measured again
-on the memory BIST RTL.
+on the memory BIST RTL. Rows marked (*) were measured on the memory BIST RTL
+before the last change of the token manager's commit (three lines of
+`lhs_core`) and were not repeated after it.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
-| Active cost at or below a new budget after a cut | 64 partition cycles | worst 37.8 (1.0) | `make test` (`targets_cut_latency`) |
+| Active cost at or below a new budget after a cut | 64 partition cycles | worst 37.4 | `make test` (`targets_cut_latency`) |
 | The same with memory sessions in the traffic | 64 partition cycles | worst 53.3 | `make test` (`targets_cut_latency_mem`) |
 | Memory operations per partition cycle, March C- of 1,024 words at divider 4 | 0.95 | 1.00 | `make test` (`targets_mem_rate`) |
 | Memory operation rate at dividers 4 to 16 | 4/d or less | within 4/d at every divider | `make test` (`targets_mem_rate`) |
 | Granted tokens with six or more sessions waiting, 200,000 central cycles | 85 % of the budget | 95.65 % (1.0) | `make utilization` |
-| The same over 10,000 cycles | 85 % of the budget | 95.74 % (1.0) | `make test` (`targets_utilization`) |
-| Ramp amounts in any 256 central cycles, at the ports | RAMP_STEP (100) | 100 (1.0) | `make test` (`targets_ramp_release`) |
-| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.45 % to 12.55 % at `lhs_stim`, 10.65 % to 12.12 % at the partition ports (1.0) | `make test` (`stim`, `top_toggle_rate`) |
+| The same over 10,000 cycles | 85 % of the budget | 95.51 % | `make test` (`targets_utilization`) |
+| Ramp amounts in any 256 central cycles, at the ports | RAMP_STEP (100) | 100 | `make test` (`targets_ramp_release`) |
+| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.45 % to 12.55 % at `lhs_stim`, 10.77 % to 12.72 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.34 % (1.0) | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) (1.0) | `make grade` |
-| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.8 % of lines and 99.0 % of branches, every cover point hit (1.0) | `make coverage` |
-| Proofs of `lhs_iso`, `lhs_occ` and `lhs_pwr` | pass | 4 of 4 (`lhs_pwr` bounded) | `make formal` |
+| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.9 % of lines and 99.3 % of branches, every cover point hit, memory BIST modules 100 % after listed exclusions | `make coverage` |
+| Proofs of `lhs_iso`, `lhs_occ` and the token manager | pass | 16 of 16: `lhs_iso`, `lhs_occ` and the token manager's units unbounded (ramp window reduced), the whole token manager bounded at depths 9, 13 and 18 with 4 cover runs | `make formal` |
 | Proofs of `lhs_bira` | pass | 3 of 3, bounded at depth 12 | `make formal` |
-| Mutants | every one killed, at most two waived | 97 rows: 5 equivalent (proved), 2 waived, every other row killed | `make mutants` |
-| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +102.8 ps, `lhs_core` +146.0 ps, `lhs_top` +96.9 ps (`clk_i`) and -99.2 ps (worst partition clock, missed) | `make synth` |
-| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +523.9 ps, +8.4 ps, 0 (1.0) | `make pnr` |
-| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +1,046.6 ps, +15.4 ps, 0 (1.0) | `make pnr` |
-| Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 proofs) (1.0) | `make pnr` |
-| Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass (1.0) | `make gates` |
+| Mutants | every one killed, at most two waived | 99 rows: 6 equivalent (proved), 2 waived, the other 91 killed | `make mutants` |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +32.0 ps, `lhs_core` +186.1 ps, `lhs_top` +201.0 ps (`clk_i`) and -44.8 ps (worst partition clock, missed in three attempts) | `make synth` |
+| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +425.3 ps, +11.5 ps, 0 | `make pnr` |
+| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +871.6 ps, +11.6 ps, 0 (*) | `make pnr` |
+| Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 proofs (*)) | `make pnr` |
+| Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass (*) | `make gates` |
 | Protocol models | no error | all three pass | `make model` |
 
 Known issues and unmet targets are listed in `doc/known_issues.rst`.
