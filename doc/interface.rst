@@ -10,14 +10,16 @@ Lahnstein-LBIST interface specification
 1 Design
 ========
 
-Lahnstein-LBIST runs logic BIST sessions on up to 24 partitions of a DPU at once.
-A central controller (``lhs_core``, 300 MHz) takes session commands from software,
-decides which partitions test and how fast, fetches test programs over AXI and
-writes one result record per session to a ring in memory. Each partition has its
-own engine (``lhs_eng``, 600 MHz, on the partition clock) that isolates the
-partition, generates pseudo-random patterns, drives 256 scan chains and compacts
-the responses into a 64-bit signature. Every engine talks to the central
-controller through its own asynchronous link.
+Lahnstein-LBIST runs logic and memory BIST sessions on up to 24 partitions of a
+DPU at once. A central controller (``lhs_core``, 300 MHz) takes session commands
+from software, decides which partitions test and how fast, fetches test programs
+over AXI and writes one result record per session, and in a memory session one
+per memory tested, to a ring in memory. Each partition has its own engine
+(``lhs_eng``, 600 MHz, on the partition clock) that isolates the partition,
+generates pseudo-random patterns, drives 256 scan chains and compacts the
+responses into a 64-bit signature. In a memory session the engine instead runs
+March tests on the partition's memories and loads their repair. Every engine
+talks to the central controller through its own asynchronous link.
 
 Shift power is paid for in tokens. The chip power controller grants a budget of
 0 to 1,023 tokens and can cut it at any time. Every session holds tokens for the
@@ -44,7 +46,8 @@ The following figure shows the top level.
    | stim resp   |         |             |             |             |
    +------+------+         +------+------+             +------+------+
           | quiesce, clamp, reset, scan enable, 16 shift enables,
-          | 2 capture enables, 256 chain inputs, 256 chain outputs
+          | 2 capture enables, 256 chain inputs, 256 chain outputs,
+          | memory BIST port, repair port
        partition 0            partition 1                partition 23
 
 The product sizes are fixed in ``lhs_pkg``. The following table lists them.
@@ -76,6 +79,8 @@ domain unless a row says otherwise.
 
 2.1 Central clock, reset and test
 ---------------------------------
+
+The central clock, reset and test mode ports are listed below.
 
 =============  ===  =====  ========================================================
 Port           Dir  Width  Description
@@ -219,14 +224,19 @@ capture_half_o        out  24         Capture enable of the half-rate domain
 chain_in_o            out  24 x 256   Scan chain inputs. Chain ``c`` is in group
                                       ``c / 16``
 chain_out_i           in   24 x 256   Scan chain outputs
-mem_en_o              out  24         Memory BIST access to the partition's memories
+mem_en_o              out  24         Memory BIST access to the partition's
+                                      memories. High from the start grant of a
+                                      memory session until its testing ends
 mem_id_o              out  24 x 4     Memory selected
 mem_addr_o            out  24 x 16    Word address
 mem_we_o              out  24         Memory write in this cycle
 mem_re_o              out  24         Memory read in this cycle
-mem_wdata_o           out  24 x 64    Memory write data
-mem_rdata_i           in   24 x 64    Memory read data
-rep_we_o              out  24         Write of a soft repair register
+mem_wdata_o           out  24 x 64    Memory write data. Bits at and above the
+                                      memory's width are 0
+mem_rdata_i           in   24 x 64    Memory read data, LATENCY (MBS-2) cycles
+                                      after the read
+rep_we_o              out  24         Write of the soft repair register of memory
+                                      ``rep_id_o``
 rep_id_o              out  24 x 4     Memory whose repair register is written
 rep_data_o            out  24 x 48    Repair word (``lhs_repair_t``)
 ====================  ===  =========  ==============================================
@@ -268,7 +278,7 @@ RST-1
 RST-2
   A central reset clears every register, the command queue, the session table and
   the token accounts. Every link goes down. An engine with a live session (between
-  START and DONE) sees its link go down and aborts: its partition is left
+  START and DONE) sees its link go down and aborts, leaving its partition
   quiesced, clamped and in reset (held). An idle engine leaves its partition
   alone. When the links come back up, every engine reports its partition state,
   so the HELD register shows every held partition. Records of sessions that were
@@ -276,7 +286,8 @@ RST-2
 
 RST-3
   An engine reset (``part_rst_ni[p]`` low) drops ``scan_en_o[p]``, every
-  ``shift_en_o[p]`` bit and both capture enables at once. It does not change
+  ``shift_en_o[p]`` bit, both capture enables and every memory port output at
+  once, while the repair outputs end as MBS-3 gives. It does not change
   ``quiesce_req_o[p]``, ``clamp_o[p]`` or ``part_reset_o[p]``. A live session is
   aborted into the held state. The central controller sees the link go down, ends
   the session with status ENGINE_RESET, releases its tokens, writes its record and
@@ -287,7 +298,8 @@ RST-3
 RST-4
   A partition power-on reset (``part_por_ni[p]`` low) returns the partition
   sequencer to idle with ``quiesce_req_o[p]``, ``clamp_o[p]`` and
-  ``part_reset_o[p]`` low. Scan and capture enables are low while it is asserted.
+  ``part_reset_o[p]`` low. Scan and capture enables and the memory and repair
+  outputs are low while it is asserted.
   At power-up it is asserted together with the engine reset.
 
 RST-5
@@ -317,18 +329,18 @@ RST-5
 Where two requests can meet on one address or resource, the outcome is fixed
 by a rule of the section named below. The following table collects them.
 
-================================================  ==========================================================  ========
+================================================  ==========================================================  ==============
 Requests that meet                                Outcome                                                     Rule
-================================================  ==========================================================  ========
+================================================  ==========================================================  ==============
 APB push and periodic trigger in one cycle        Both enter if two entries are free, the push being the      REG-17
-                                                  older. With one entry free the push enters and the
-                                                  trigger is dropped. A trigger for the pushed partition
-                                                  merges into the push
-Periodic trigger for a queued partition           Merged into the queued command and counted                  REG-15
+                                                  older. With one entry free the push enters and the trigger
+                                                  is dropped. A trigger for the pushed partition merges into
+                                                  the push when both have the same kind
+Periodic trigger, same kind already queued        Merged into the queued command and counted                  REG-15, MBS-9
+Periodic trigger, other kind already queued       Enters as a new command                                     REG-15, MBS-9
 W1C clear and hardware set in one cycle           The bit stays set                                           REG-7
 Cancel of a command already offered               The admission wins and the cancel completes with PSLVERR    REG-4
-Write of 1 to COMMIT at the edge that applies     The first commit is applied and the second stays pending    REG-18
-a commit
+COMMIT written at the edge that applies a commit  The first commit is applied and the second stays pending    REG-18
 Commit while grants are pending                   Grants stop while the commit is pending and for 5 cycles    TOK-18
                                                   after it is applied
 Commit whose repriced total does not fit          Runs as a cut under the new tables while the old tables     TOK-29
@@ -339,7 +351,12 @@ Budget request during a grant                     No grant is made from the seco
 Abort and DONE of one session                     Exactly one record and one end, by the order in which the   SES-15
                                                   two reach the session table
 SET_RATE for a session that is ending             Dropped without a confirmation                              SES-7
+ABORT and a repair write in one cycle             The repair write is dropped whole                           MBS-17
+ABORT after a memory test has ended               No effect. Queued memory results are still sent             MBS-17, PAR-28
+MEM_CRED with no memory result left to send       Ignored                                                     MBS-18
+Link loss while a memory result is arriving       The partial result is dropped, and the memory records held  MBS-21
+                                                  are written before the session record
 TAP register access and APB transfer              The APB transfer executes first. The TAP access executes    REG-19
                                                   at the first edge with no APB transfer
 APB access while the TAP holds the lock           PSLVERR and no effect                                       REG-4
-================================================  ==========================================================  ========
+================================================  ==========================================================  ==============

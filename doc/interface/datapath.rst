@@ -241,19 +241,3 @@ DP-22
   An engine reset clears every datapath register: the PRPGs, chain inputs, MISR,
   seed memory pointers and signature buffer. While it is asserted and in the first
   cycle after, no SEED word is taken.
-
-10.8 Measured toggle rate
--------------------------
-
-The stimulus unit test measures the chain-input toggle rate over long loads,
-counting every chain whose input differs from the previous shift. The following
-table gives its figures for seed 1. The test fails when weight 1/4 is above 25%.
-
-=============  ======  =========  ============
-Toggle mode    Shifts  Toggles    Requirement
-=============  ======  =========  ============
-Plain          4,000   49.98%     none
-Weight 1/2     4,000   25.06%     none
-Weight 1/4     8,000   12.55%     25% at most
-Weight 1/8     4,000   6.52%      none
-=============  ======  =========  ============

@@ -22,24 +22,8 @@ In this section a cycle is one period of ``part_clk_i[p]`` unless it names
 --------------------
 
 Each partition has one memory port and one repair port, in the domain of
-``part_clk_i[p]``. Every output is driven from a flip-flop. The following table
-lists them.
-
-===============  ===  =========  ============================================================
-Port             Dir  Width      Description
-===============  ===  =========  ============================================================
-mem_en_o         out  24         BIST access to the partition's memories. High from the start
-                                 grant of a memory session until its testing ends
-mem_id_o         out  24 x 4     Memory selected
-mem_addr_o       out  24 x 16    Word address
-mem_we_o         out  24         Write in this cycle
-mem_re_o         out  24         Read in this cycle
-mem_wdata_o      out  24 x 64    Write data. Bits at and above the memory's width are 0
-mem_rdata_i      in   24 x 64    Read data, LATENCY cycles after the read
-rep_we_o         out  24         Write the soft repair register of memory ``rep_id_o``
-rep_id_o         out  24 x 4     Memory whose repair register is written
-rep_data_o       out  24 x 48    Repair word (``lhs_repair_t``)
-===============  ===  =========  ============================================================
+``part_clk_i[p]``. Every output is driven from a flip-flop. The ports are
+listed in section 2.6.
 
 MBS-1
   ``mem_we_o`` and ``mem_re_o`` are never high together. Every memory port
@@ -177,9 +161,11 @@ MBS-6
   - Entry word 0: ADDR_BITS 0 or above 16, WIDTH 0 or above 64, COL_MUX_LOG2
     above ADDR_BITS, SPARE_ROWS or SPARE_IOS above 2, LATENCY 0 or above 4, or
     a reserved bit set.
-  - Entry word 1: a valid row entry ``n`` with ``n >= SPARE_ROWS`` or a row at
-    or above ``R``; a valid IO entry ``n`` with ``n >= SPARE_IOS`` or a bit at or
-    above WIDTH; an entry that is not valid but not 0; bits 63:48 not 0.
+  - Entry word 1: a valid row entry ``n`` with ``n >= SPARE_ROWS``, or with a
+    row at or above ``R``.
+  - Entry word 1: a valid IO entry ``n`` with ``n >= SPARE_IOS``, or with a bit
+    at or above WIDTH.
+  - Entry word 1: an entry that is not valid but not 0, or bits 63:48 not 0.
 
 MBS-7
   The words are checked as they arrive and are written to the engine as
@@ -201,11 +187,18 @@ bit 7, besides MODE in bits 1:0 and the target divider in bits 6:2.
 
 MBS-8
   A memory session of partition ``p`` at divider ``d`` costs
-  ``ceil(mbase[p] x rate(d) / 16)``, where ``mbase[p]`` is MEM_BASE_COST ``p``.
-  TOK-2 does not apply to it. Its start cost is therefore ``mbase[p]``. Every
-  other rule of section 8 applies unchanged: it starts at divider 16, raises
-  through the grant path, and is throttled and paused by cuts as a logic session
-  is.
+
+  .. code-block:: text
+
+     price(p, MEM, d) = ceil(mbase[p] x rate(d) / 16)
+
+  where ``mbase[p]`` is MEM_BASE_COST ``p`` (0 to 1,023), under the same
+  shadow and commit as BASE_COST. This is the price of section 8.1 with
+  ``mbase[p]`` in place of ``base[p]`` and a factor of 8. TOK-2 does not
+  apply, so the start cost of a memory command is ``mbase[p]``. The largest memory price is
+  ``ceil(1023 x 64 / 16) = 4092`` tokens. Every other rule of section 8
+  applies unchanged. A memory session starts at divider 16, raises through the
+  grant path, and is throttled and paused by cuts as a logic session is.
 
 MBS-9
   A periodic trigger merges only with a queued command of the same partition
@@ -468,6 +461,7 @@ Bits       Field
 =========  ==================================================================
 179:176    Memory index under test
 182:180    Element
+183        0
 199:184    Address of the current step
 215:200    Fail count of the memory so far
 218:216    Phase: 0 idle, 1 repair load, 2 first pass, 3 analysis, 4 verify,

@@ -76,7 +76,7 @@ WO (write only, the write is an action).
 
 The following table lists every register. An entry with a count above one is an
 array whose element ``n`` sits at the given offset plus ``4n``. Shadow registers
-are marked; their values in force can be read at the same offset plus 0x600.
+are marked, and their values in force are read at the same offset plus 0x600.
 
 ======  ================  =====  =====  ==========  ==============================================
 Offset  Name              Count  Type   Reset       Description

@@ -52,19 +52,9 @@ TOK-3
   that is ``ceil(base[p] x max(factor(m), factor(PLAIN)) / 8)``.
 
 TOK-3a
-  A memory session (section 11) is priced as MBS-8 gives, from MEM_BASE_COST
-  ``p`` (``mbase[p]``, 0 to 1,023) under the same tables as BASE_COST:
-
-  .. code-block:: text
-
-     price(p, MEM, d) = ceil(mbase[p] x rate(d) / 16)
-
-  This is the formula above with ``mbase[p]`` in place of ``base[p]`` and a
-  factor of 8. TOK-2 does not apply and the MODE of a memory command is not
-  used, so the start cost of a memory command is ``mbase[p]``. A session has
-  the kind of the command that was admitted, and wherever this section uses
+  A memory session (section 11) is priced as MBS-8 gives. A session has the
+  kind of the command that was admitted, and wherever this section uses
   ``price(p, m, d)`` or a start cost, a memory session takes its memory price.
-  The largest memory price is ``ceil(1023 x 64 / 16) = 4092`` tokens.
 
 TOK-4
   The covered divider of a session is the fastest divider at which its engine may
