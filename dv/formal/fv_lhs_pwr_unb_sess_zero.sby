@@ -4,10 +4,9 @@
 # =============================================================================
 
 # a_booked_strict drops the exception of fv_lhs_pwr_unb_sess.sby for a live
-# session that holds nothing. It fails: a command with a start cost of 0 is
-# admitted holding nothing, and a commit that gives it a nonzero price leaves
-# its holding at 0, because TOK-28 reprices only sessions that hold tokens.
-# Two sessions are enough for the trace.
+# session that holds nothing. A command with a start cost of 0 is admitted
+# holding nothing, and the commit that later prices it must book that price
+# (TOK-28). Two sessions are enough to reach the case.
 
 [options]
 mode bmc
