@@ -15,7 +15,7 @@ requirements and the plan. Each finding below was shown with a failing case.
 The table gives the case, its severity, the fix now in the specification and
 the test or run that covers it. A test name refers to a line of a
 ``tests.list`` file under ``dv/``, and a model to a file under ``dv/murphi/``.
-A test named here as failing is listed in ``doc/known_issues.rst``.
+A test named here as failing is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -116,9 +116,7 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
      - The oldest eligible command that fits is admitted. An aged reservation
        throttles running sessions, newest first, until its cost fits, and
        never pauses them.
-     - ``sched_order``, ``targets_utilization`` (97.02 % of the budget over
-       10,000 cycles), ``make utilization`` (95.85 % over 200,000 cycles,
-       against 85 %)
+     - ``sched_order``, ``targets_utilization``, ``make utilization``
    * - 11
      - A cut decoded at the start of a long capture window takes effect after
        72 partition cycles. The latency budget also left out the wait for a
@@ -128,8 +126,7 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
        inside a capture pair. The solve takes at most 6 central cycles, and
        the budget includes the FIFO wait.
      - ``eng_pause_capture`` (pause never inside a pair), ``top_pause_launch``,
-       proof ``lhs_occ``, ``targets_cut_latency`` (worst 38.7 partition cycles
-       against 64)
+       proof ``lhs_occ``, ``targets_cut_latency``
    * - 12
      - A 16-beat read burst into a 4-entry link FIFO stalls the R channel.
        Engines that stall for seeds return to full rate in one cycle, a
@@ -148,8 +145,7 @@ A test named here as failing is listed in ``doc/known_issues.rst``.
        checks and its per-entry eligibility before selection, so a candidate
        is an AND of a few flops, and carries test points that act only in
        test mode.
-     - ``make grade`` (96.34 % in plain mode after 8,192 patterns against
-       90 %, every low-toggle weight higher)
+     - ``make grade``
 
 2 Findings of the second review
 ===============================
@@ -279,6 +275,15 @@ the specification.
      - A side serves no request for two ticks after its reset, until its
        synchronizers hold fresh values.
      - model ``lhs_link_reset.m``
+   * - 23
+     - A rate change arrives while an earlier one waits for its shift
+       boundary, or with an abort or a long stall. Without a rule, one of the
+       two is never confirmed or the holding falls before the engine slows.
+     - medium
+     - The earlier change is confirmed at once with no effect. The holding
+       falls only on the confirmation of the newest change sent, in the
+       current epoch.
+     - model ``lhs_rate.m``
    * - 28
      - A link half's clear arrives from the other domain as a runt pulse when
        one domain leaves reset as the other enters it, and leaves the cleared
@@ -289,15 +294,6 @@ the specification.
        pending and held flags and clears its own counters, echoes and pointer
        on its own clock while it sees the peer held.
      - model ``lhs_link_reset.m`` (cleared flops start undefined), ``link_fifo``
-   * - 23
-     - A rate change arrives while an earlier one waits for its shift
-       boundary, or with an abort or a long stall. Without a rule, one of the
-       two is never confirmed or the holding falls before the engine slows.
-     - medium
-     - The earlier change is confirmed at once with no effect. The holding
-       falls only on the confirmation of the newest change sent, in the
-       current epoch.
-     - model ``lhs_rate.m``
 
 4 Findings of the token manager review
 ======================================

@@ -107,6 +107,9 @@ Weight 1/8    89.82%  93.95%  96.04%  97.31%  98.06%  as weight 1/2 (met)
 Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.51,
 2.17 and 1.72 points for weights 1/2, 1/4 and 1/8.
 
+These figures were measured on the release 1.0 RTL. ``lhs_sched`` has since
+gained the session kind, and the grading was not run again.
+
 3 Testability of the scheduler
 ==============================
 

@@ -46,19 +46,22 @@ pnr``), and ``lhs_core`` meets 300 MHz (+186.1 ps at synthesis on the final
 RTL). Engine paths move by up to about 100 ps between synthesis runs of the
 top, so the miss is within that spread of the engine's own margin. Every
 other target of the requirements is met, each with the make target named in
-the README.
+the README. The stuck-at grading and the utilization over 200,000 cycles were
+measured on the release 1.0 RTL and not again since.
 
 3 Memory BIST
 =============
 
-The memory BIST with repair (interface specification, chapter 11) is built
+The memory BIST with repair (interface specification, section 11) is built
 and runs at the top level with its unit tests, top-level tests, targets, cover
 points, mutants, model and proofs. The following items are open.
 
 - The layout, equivalence proof and gate-level runs of ``lhs_core`` (``make
   pnr``, ``make gates``) were made on the RTL before the change of the
-  commit in the token manager (review row 42), three lines of ``lhs_pwr``,
-  ``lhs_pwr_commit`` and ``lhs_pwr_sess``. They were not repeated after it.
+  commit in the token manager (review row 42), which changed the repricing
+  condition in ``lhs_pwr``, ``lhs_pwr_commit`` and ``lhs_pwr_sess`` and added
+  ramp parameters with unchanged defaults to ``lhs_pwr`` and
+  ``lhs_pwr_ramp``. They were not repeated after it.
   ``make synth-lhs_core`` on the final RTL meets by 186.1 ps.
 - The lhs_bira proofs are bounded at depth 12, with six fails per memory,
   rows from four values and failing bits from six positions.
@@ -80,10 +83,12 @@ The following checks run with limits that the reader should know.
   bounded (verification plan, sections 6.1 to 6.4). TOK-19 (a grant fits
   the headroom) is an assumption of the unbounded accounting proof and is
   proved only by the bounded proofs. The unbounded ramp proof runs a window
-  of 32 cycles, not 272. The deep bounded proofs run two sessions with a ramp
-  window of 2 cycles and shadow tables written once, to depth 18, and reach
-  a throttle and a pause confirmation, a cut that waits for each, and a
-  second ramp window. Resets in mid-traffic are left to simulation
+  of 32 cycles, not 272. ``a_booked_strict`` (a session admitted at a start
+  cost of 0 holds its price after a commit) is proved only to depth 8, at two
+  sessions. The deep bounded proofs run two sessions with a ramp window of 2
+  cycles and shadow tables written once, to depth 18, and reach a throttle
+  and a pause confirmation, a cut that waits for each, and a second ramp
+  window. Resets in mid-traffic are left to simulation
   (``pwr_reset``). None of the properties would catch a session that drops
   its holding to zero before its pause is confirmed.
 - The commit solver starts when COMMIT_PENDING rises, whether or not the
@@ -171,4 +176,4 @@ The following checks run with limits that the reader should know.
   sessions of the engine testbench's basic test.
 - ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
   prefix sums of the parallel cut solver (physical design document,
-  section 8).
+  section 8). This share was counted on release 1.0.

@@ -878,8 +878,8 @@ section 4, in 7 minutes 49 seconds of wall time on a machine at a load of about
 40. It ended with ``87 passed, 3 failed``. Five rows are listed apart as
 equivalent (m13, m42, m85, m90 and m108) and two as waived (m22 and m25), and
 no row survived. The three failures were m23, m43 and m61, which were not run
-because ``stim`` seed 1 failed on the product: the stimulus testbench left the
-new seed memory port of the memory BIST unit (``bist_sel_i`` and the signals
+because ``stim`` seed 1 failed on the product. The stimulus testbench had left
+the new seed memory port of the memory BIST unit (``bist_sel_i`` and the signals
 with it) unconnected. The testbench now ties that port off, and
 ``dv/mutants/run.py --ids m23,m43,m61,m109`` then killed all four (m109 after
 its line moved to 63 of ``lhs_mem_port.sv``). The whole table was not run
@@ -970,8 +970,8 @@ fv_mbist_m85        smtbmc bitwuzla,   The memory BIST unit with m85 equals the 
                     k = 2              original at every port, seed memory data
                                        while written
 fv_eng_m108         smtbmc bitwuzla,   The link end with the memory BIST unit behind  proved    68 s
-                    k = 2              the datapath clock gate, with m108, equals the
-                                       original at every port and gate enable
+                    k = 2              the datapath clock gate, with m108, equals
+                                       the original at every port and gate enable
 fv_eng_m108 cover   smtbmc bitwuzla,   The mutant takes a credit that the original    reached   8 min
                     20 steps           does not, and a later load joins them
 ==================  =================  =============================================  ========  ======

@@ -12,7 +12,8 @@ controller ``lhs_core`` whole and one partition engine ``lhs_eng`` alone. The
 full subsystem ``lhs_top`` is 24 engines and the central controller joined by
 the links, and it has its own constraints for a timing run of the whole. All
 times in the constraints are in picoseconds, the unit of the ASAP7 libraries.
-The commands that run each step are described in ``tools/README.rst``.
+The commands that run each step are described in the tools README
+(``tools/``).
 
 1 Clocks
 ========
@@ -900,9 +901,11 @@ the last change did not touch.
 
 ``make synth-units`` synthesizes ``lhs_core`` with its units kept apart and
 counts the cells and registers of each. The netlist of this run is for the
-count alone, and the totals are a little above those of the flat run. The
-following table gives the counts on the RTL before and after the changes of
-section 7. A unit with 24 places has one instance per partition, and its
+count alone, and the totals are a little above those of the flat run of
+release 1.0. The following table gives the counts of release 1.0, before and
+after the changes of section 7.1. They were not measured again on the memory
+BIST RTL, whose ``lhs_core`` also counts ``lhs_sess_rec``, ``lhs_sess_cred``
+and ``lhs_sess_rules`` as units. A unit with 24 places has one instance per partition, and its
 figures are the sum of all 24.
 
 ===================  ======  ========  =========  ========  =========
@@ -928,15 +931,15 @@ Unit                 Places  Cells     Registers  Cells     Registers
 Total                        257,041   50,374     256,076   50,418
 ===================  ======  ========  =========  ========  =========
 
-The changes of section 7 add 24 registers to ``lhs_dma_buf`` for the one-hot
+The changes of section 7.1 add 24 registers to ``lhs_dma_buf`` for the one-hot
 read error, 18 to ``lhs_dma_rd`` for the grant mask and 2 to ``lhs_regs``
 for the execution flags. ``lhs_regs`` lost 634 cells, because the read mux
 and the write checks now decode one address. The other units changed only
 by the spread of synthesis.
 
-The token manager holds 33% of the cells and 25% of the registers, most of
-them in its pricing pipelines (``lhs_pwr_price``) and in the pipeline of its
-cut solver (``lhs_pwr_solve``). The per-partition state that the
+In release 1.0 the token manager holds 33% of the cells and 25% of the
+registers, most of them in its pricing pipelines (``lhs_pwr_price``) and in
+the pipeline of its cut solver (``lhs_pwr_solve``). The per-partition state that the
 architecture places in the central controller makes up most of the rest:
 the session rows with their 256-bit result words, the write halves of the 24
 down links with their 4-entry FIFO storage (6,816 flops) and the 24 DMA
@@ -1010,8 +1013,9 @@ did not pass.
 the check. The following table gives the results on the final RTL with the
 memory BIST. The ``lhs_core`` column is from a run of ``make pnr`` whose
 layout check passed for both blocks, on the RTL before the change of the
-token manager's commit named in section 6 (three lines of ``lhs_pwr``,
-``lhs_pwr_commit`` and ``lhs_pwr_sess``). The layout, its equivalence proof
+token manager's commit named in section 6 (the repricing condition in
+``lhs_pwr``, ``lhs_pwr_commit`` and ``lhs_pwr_sess``, and new ramp parameters
+with unchanged defaults). The layout, its equivalence proof
 and ``make gates`` were not run again on ``lhs_core`` after that change. The
 ``lhs_eng`` column is from the steps of ``make pnr`` for
 that block alone (``make pnr-synth-lhs_eng pnr-lhs_eng eq-lhs_eng``) on the

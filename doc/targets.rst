@@ -10,9 +10,9 @@ Lahnstein-LBIST power targets and token cases
 1 Testbench
 ===========
 
-The power targets of the requirements and the token cases of the second design
-review (findings 14 and 16 to 19) are measured on ``lhs_top`` with all 24
-engines, from the ports only. The tests (``dv/targets``) run in the top-level
+The power targets of the requirements, the memory BIST targets and the token
+cases of the second design review (findings 14 and 16 to 19) are measured on
+``lhs_top`` with all 24 engines, from the ports only. The tests (``dv/targets``) run in the top-level
 testbench ``tb`` itself, built with ``LHS_TARGETS`` defined so that it takes
 its tests from ``lhs_tgt_pkg``, and reuse its environment (``dv/top``): the
 APB, AXI, power controller and partition models, the reference model and the
@@ -93,7 +93,7 @@ is requested at a level below the active cost of the moment, after waiting for
 a capture window to start on a running partition and then 0 to 8 of its
 cycles. Because the power controller model runs on its own clock, the request
 rises a few cycles later. The test prints how many cuts fell at each offset,
-which was 3 to 13 cycles into the window over both seeds. A rise back to 1,023
+which was 2 to 13 cycles into the window over both seeds. A rise back to 1,023
 tokens follows any cut below 400 tokens.
 
 The active cost is evaluated every 1,660 ps. For each cut, the latency is the
@@ -135,6 +135,36 @@ one does.
 The suite runs a 10,000-cycle window (``targets_utilization``). ``make
 utilization`` runs the full 200,000-cycle window, prints the figure against
 0.85 and fails below it or on any other failed check.
+
+2.3 Memory operation rate
+-------------------------
+
+The target is that a whole March C- run of a 1,024-word memory at divider 4
+issues at least 0.95 operations per partition cycle (MBS-13), and that at every
+divider ``d`` the operation rate stays within ``4 / d`` (MBS-14).
+
+``mem_rate`` runs one memory session per divider 4 to 16 on partitions 0 to
+12, each with two March C- memories. The first memory covers the soft start at
+divider 16, so the second (1,024 words at divider 4, 256 words at the other
+dividers) runs wholly at the target divider. The operations of the second
+memory are counted at the memory port from the first to the last. At divider 4
+the count over that span must reach 0.95 per cycle. At the other dividers the
+span also takes in the idle cycles that the last step owes, the rate must not
+exceed ``4 / d``, and every step of ``n`` operations must be followed by
+``ceil(n x d / 4) - n`` idle cycles. The test also fails unless the port shows
+10 operations per word.
+
+2.4 Cut latency with memory sessions
+------------------------------------
+
+``cut_latency_mem`` is ``cut_latency`` with the even partitions of the twelve
+running memory sessions of 1 to 3 memories of up to 256 words, with random
+algorithms, faults and prior repair words, at target dividers 4 to 8. Cuts are
+timed from the start of a capture window or from the first operation of an
+address step, and the test fails unless at least a third of the cuts were
+timed from an address step. A memory session is priced at the slowest divider
+that its operation rate at the ports allows. The limit and the pass rule are
+those of section 2.1.
 
 3 Token cases
 =============
@@ -206,55 +236,64 @@ Test                Finding  Case and checks
 4 Results
 =========
 
-The following table gives the figures measured on the design as it stands.
-The rows of ``cut_latency``, ``utilization`` and ``ramp_release`` were taken
-on the release RTL, in the test step of ``.ci/run`` and by ``make
-utilization``. The other rows come from the same tests on the RTL before the
-last changes of the engine and the token manager. The
-tests are registered in ``dv/targets/tests.list`` under the names
-``targets_<test>`` and run with ``make test`` (``make test TESTS=targets_``
-runs them alone). The 200,000-cycle utilization figure was measured by ``make
-utilization``. Ramp cost rises are the largest within 256 central cycles
-(section 1.2).
+The following table gives the figures of the test step of one run of
+``.ci/run`` on the current RTL, in which every test passed. The tests are
+registered in ``dv/targets/tests.list`` under the names ``targets_<test>`` and
+run with ``make test`` (``make test TESTS=targets_`` runs them alone). The
+200,000-cycle utilization figure was measured by ``make utilization`` on the
+release 1.0 RTL and has not been measured again. Ramp cost rises are the
+largest within 256 central cycles (section 1.2).
 
-==================  =====  ====================================================  ======
-Test                Seed   Figure                                                Result
-==================  =====  ====================================================  ======
-``cut_latency``     1      Worst 33.8 partition cycles over 14 cuts, all 14      pass
-                           above the new budget at the request (limit 64)
-``cut_latency``     2      Worst 37.8 partition cycles over 14 cuts, all 14      pass
-                           above the new budget at the request (limit 64)
-``utilization``     1      0.9574 of the budget over a 10,000-cycle window,      pass
-                           9 to 12 commands waiting, 6 aged (longest wait
-                           3,909 cycles), all 8 base costs admitted
-``utilization``     1      0.9565 over 200,000 cycles (``make utilization``,     pass
-                           56,655 samples), 8 to 12 commands waiting, 174
-                           aged (longest wait 4,794 cycles), all 8 base costs
-                           admitted, 16,212 samples with the oldest command
-                           not fitting and a younger one fitting
-``ramp_release``    1      93 current steps, at most 100 in any 256-cycle        pass
-                           window, ramp cost rise 100 (RAMP_STEP 100). Every
-                           first period at divider 16, and no three starts
-                           within 128 cycles
-``ramp_window``     1      10 starts and 84 raises. Every alignment of fixed     pass
-                           windows holds, ramp cost rise 100 (RAMP_STEP 100)
-``ramp_window``     2      10 starts and 79 raises. Every alignment holds,       pass
-                           ramp cost rise 100
-``flush_price``     1      809 samples at 48 before the first capture, 1,562     pass
-                           at 18 after it
-``stall_raise``     1      18 returns after a stall, all at divider 16, one      pass
-                           change of two steps across a gap, ramp cost rise
-                           160 (RAMP_STEP 1,023)
-``stall_raise``     2      11 returns after a stall, 3 changes of two steps      pass
-                           across a gap, ramp cost rise 160
-``stall_ramp``      1      6 returns after a stall, ramp cost rise 50            pass
-                           (RAMP_STEP 50)
-``stall_ramp``      2      8 returns after a stall, ramp cost rise 50            pass
-``resume_bound``    1      Resumed 6,315 cycles after the cut (bound 9,287)      pass
-``resume_bound``    2      Resumed 6,613 cycles after the cut (bound 9,579)      pass
-``aged_cgroup``     1      Admitted 4,435 cycles after the push (WAIT_BOUND      pass
-                           3,000, bound 8,852)
-==================  =====  ====================================================  ======
+=====================  =====  ====================================================  ======
+Test                   Seed   Figure                                                Result
+=====================  =====  ====================================================  ======
+``cut_latency``        1      Worst 37.4 partition cycles over 14 cuts, all 14      pass
+                              above the new budget at the request (limit 64)
+``cut_latency``        2      Worst 36.0 partition cycles over 14 cuts, 13 above    pass
+                              the new budget at the request (limit 64)
+``cut_latency_mem``    1      Worst 53.3 partition cycles over 14 cuts, all 14      pass
+                              above the new budget, 6 timed from an address step
+                              (limit 64)
+``cut_latency_mem``    2      Worst 51.6 partition cycles over 14 cuts, all 14      pass
+                              above the new budget, 10 timed from an address step
+                              (limit 64)
+``mem_rate``           1      1.00 operations per cycle at divider 4 (10,240 in     pass
+                              10,240 cycles, at least 0.95). At dividers 5 to 16
+                              from 0.6250 (limit 0.8000) to 0.2500 (limit
+                              0.2500), each within ``4 / d``
+``utilization``        1      95.51 % of the budget over a 10,000-cycle window,     pass
+                              9 to 12 commands waiting, 10 aged (longest wait
+                              3,495 cycles), all 8 base costs admitted
+``utilization``        1      95.65 % over 200,000 cycles (``make utilization``,    pass
+                              release 1.0 RTL, 56,655 samples), 8 to 12 commands
+                              waiting, 174 aged (longest wait 4,794 cycles), all
+                              8 base costs admitted, 16,212 samples with the
+                              oldest command not fitting and a younger one
+                              fitting
+``ramp_release``       1      90 current steps, at most 100 in any 256-cycle        pass
+                              window, ramp cost rise 100 (RAMP_STEP 100). Every
+                              first period at divider 16, and no three starts
+                              within 128 cycles
+``ramp_window``        1      10 starts and 81 raises. Every alignment of fixed     pass
+                              windows holds, ramp cost rise 100 (RAMP_STEP 100)
+``ramp_window``        2      10 starts and 82 raises. Every alignment holds,       pass
+                              ramp cost rise 100
+``flush_price``        1      810 samples at 48 before the first capture, 1,567     pass
+                              at 18 after it
+``stall_raise``        1      18 returns after a stall, all at divider 16, no       pass
+                              change of more than one step across a gap, ramp
+                              cost rise 160 (RAMP_STEP 1,023)
+``stall_raise``        2      6 returns after a stall, 8 changes of two steps       pass
+                              across a gap, ramp cost rise 160
+``stall_ramp``         1      10 returns after a stall, ramp cost rise 50           pass
+                              (RAMP_STEP 50)
+``stall_ramp``         2      5 returns after a stall, 2 changes of two steps       pass
+                              across a gap, ramp cost rise 50
+``resume_bound``       1      Resumed 6,276 cycles after the cut (bound 9,248)      pass
+``resume_bound``       2      Resumed 6,295 cycles after the cut (bound 9,266)      pass
+``aged_cgroup``        1      Admitted 4,501 cycles after the push (WAIT_BOUND      pass
+                              3,000, bound 8,878)
+=====================  =====  ====================================================  ======
 
 The 200,000-cycle run takes about 3 minutes, so the suite runs a
 10,000-cycle window. The top-level tests ``top_ramp`` (RAMP_STEP 30) and

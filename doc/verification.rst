@@ -212,7 +212,7 @@ top_reset_por           Partition power-on reset with the engine reset in mid-sh
                         sequencer idle at once, record ENGINE_RESET, new session
 top_reset_tap           TAP reset in mid-traffic, IDCODE at once, sessions unaffected        RST-5, TAP-1
 top_budget_cuts         Eight sessions under random raises and cuts, level 0 below every     TOK-5 to TOK-8, TOK-25,
-                        session's price at divider 16; acknowledge timing                    cut-latency target
+                        session's price at divider 16, and the acknowledge timing            cut-latency target
 top_pwr_handshake       Sixteen random levels with no session: acknowledge timing of rises   TOK-5, TOK-6, TOK-8
                         and cuts, BUDGET readback
 top_utilization         At least six eligible commands kept waiting on fourteen partitions,  Utilization target
@@ -245,7 +245,7 @@ top_record_lost         SLVERR on the writes to one ring slot: the record in the
                         unaffected
 top_reset_phases        Engine resets at random points of a session: ENGINE_RESET with       RST-3, PAR-8, SES-16,
                         the partition held once its sequencer left IDLE, or the normal       SES-17
-                        record; then RELEASE and a new session. One reset is placed
+                        record, then RELEASE and a new session. One reset is placed
                         inside a capture window after its first pulse, and the next
                         session must see only its own windows
 top_ramp                Six sessions with RAMP_STEP 30, cost at the ports never rising by    TOK-20, TOK-21
@@ -433,19 +433,19 @@ Result                       pass            pass            pass            pas
 
 On the memory BIST RTL the four seeds pass in the simulator in ``make test``
 (194 s to 287 s each). Under Verilator seeds 2 and 4 first stopped on TOK-20
-at the ports: a memory burst of several steps at divider 4 (300 and 320
+at the ports. A memory burst of several steps at divider 4 (300 and 320
 operations) was recorded by the ramp monitor only when it closed, later than
 the lag of the check, so a window that began after a change of RAMP_STEP saw
 the cost rise from 0 in one cycle. The monitor now counts such a burst from
 its first operation while it is open.
 
 Verilator draws other random values from the same seed. There, seed 1 of the
-soak (from a zero start state) stopped at 122 us on the fault given below, on a
-session with the flush on partition 5, and top_flush_abort seed 1 on its first
-abort. The soak line is therefore marked ``known:verilator``. After the fix
-given below, seed 1 of the soak and of top_flush_abort were run again in
-Verilator from a random start state, and both pass (the soak ran to 359 us in
-778 s). The other seeds were not run in Verilator.
+soak (from a zero start state) stopped at 122 us on the fault given below, on
+a session with the flush on partition 5, and top_flush_abort seed 1 on its
+first abort. The soak line was therefore marked ``known:verilator`` until the
+fix given below. After that fix, seed 1 of the soak and of top_flush_abort
+were run again in Verilator from a random start state, and both pass (the soak
+ran to 359 us in 778 s). The other seeds were not run in Verilator.
 
 The counts of records by status include the records of periodic runs. A session
 outstanding at a central reset leaves no record, and an abort or engine reset
@@ -569,6 +569,20 @@ few cycles.
 Every test of section 3 was run in the simulator on the seeds of
 ``dv/top/tests.list`` and passes.
 
+The low-toggle target is measured in ``make test`` at two points. The
+stimulus unit test (``stim``) counts, over long loads, every chain whose input
+differs from the previous shift, and fails when weight 1/4 is above 25 %. The
+following table gives its figures.
+
+=============  ======  ========  ========  ========
+Toggle mode    Shifts  Seed 1    Seed 2    Seed 3
+=============  ======  ========  ========  ========
+Plain          4,000   49.98 %   50.01 %   50.01 %
+Weight 1/2     4,000   25.06 %   25.21 %   24.83 %
+Weight 1/4     8,000   12.55 %   12.45 %   12.46 %
+Weight 1/8     4,000   6.52 %    6.41 %    6.51 %
+=============  ======  ========  ========  ========
+
 The following table gives the chain-input toggle rates that top_toggle_rate
 measured at the partition ports over whole sessions of 64 cells and 8
 patterns. The port count equals the model's in every session. The rates lie
@@ -579,10 +593,10 @@ unload.
 Toggle mode    Seed 1, reseed     Seed 1, reseed on  Seed 2, reseed     Seed 2, reseed on
                off                                   off
 =============  =================  =================  =================  =================
-Plain          44.43 %            44.38 %            44.60 %            44.55 %
-Weight 1/2     23.14 %            23.01 %            21.94 %            22.25 %
-Weight 1/4     10.83 %            10.20 %            11.18 %            12.51 %
-Weight 1/8     6.24 %             4.75 %             5.15 %             5.20 %
+Plain          44.38 %            44.57 %            44.49 %            44.29 %
+Weight 1/2     24.18 %            23.73 %            21.31 %            22.16 %
+Weight 1/4     10.77 %            11.69 %            12.72 %            11.63 %
+Weight 1/8     5.70 %             6.68 %             5.43 %             4.98 %
 =============  =================  =================  =================  =================
 
 In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken
@@ -594,13 +608,13 @@ the first load, the final unload and the windows took at least three pauses.
 top_openocd ran with OpenOCD 0.12.0. The tests of this paragraph and the
 table above were run in the simulator only, not in Verilator.
 
-The utilization target was measured once over the full 200,000 central cycles
-(``+WINDOW=200000``, seed 1, with all 24 partitions): granted tokens averaged
-0.997 of the budget. The list runs a 20,000-cycle window, so that the test
-stays within the runner's default timeout with two runs in parallel on a loaded
-machine. There, top_utilization and top_pause_random take two to three
-minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch and
-top_cut_oldest up to a minute. The others take less.
+The list runs top_utilization over a 20,000-cycle window, so that the test
+stays within the runner's default timeout with two runs in parallel on a
+loaded machine. The utilization target itself is measured by
+``targets_utilization`` and ``make utilization`` (power targets document,
+section 2.2). In the list, top_utilization and top_pause_random take two to
+three minutes, and top_plain_long, top_commit, top_periodic, top_pause_launch
+and top_cut_oldest up to a minute. The others take less.
 
 The testbench also builds and runs in Verilator from ``dv/top/files.f``.
 Section 7 gives the Verilator runs and their results.
@@ -624,9 +638,10 @@ the mode and the depth. ``make formal`` runs every proof of ``FORMAL_PROOFS``,
 prints one line per proof and ends with a line ``N passed, N failed``. The
 proofs run ``JOBS`` at a time. A proof passes only when SymbiYosys ends with
 PASS, so a counterexample, an undecided or timed-out proof, a cover statement
-left unreached, a tool error or a missing ``.sby`` file fails. Each proof has a
-time limit of 5 minutes (``lhs_iso``, ``lhs_occ``, the unbounded token manager
-proofs) or 10 minutes (the bounded token manager proofs).
+left unreached, a tool error or a missing ``.sby`` file fails. The proofs and
+the cover run of the whole ``lhs_pwr`` have a time limit of 10 minutes each,
+and every other proof of this section, ``lhs_pwr_unb_sess_zero`` included,
+one of 5 minutes.
 
 The following table lists the proofs of the partition sequencer, the
 clock-enable sequencer and the token manager. The proofs of ``lhs_bira`` are
@@ -641,7 +656,7 @@ Proof                        Design and size                     Engine         
 ``lhs_pwr_unb_acct``         ``lhs_pwr_budget`` with its         ``smtbmc yices``      Unbounded, k-induction
                              handshake, full size                                      of depth 10
 ``lhs_pwr_unb_sess``         ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
-``lhs_pwr_unb_sess_zero``    ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
+``lhs_pwr_unb_sess_zero``    ``lhs_pwr_sess``, 2 sessions        ``smtbmc yices``      Bounded, depth 8
 ``lhs_pwr_unb_grant``        ``lhs_pwr_grant``, 24 sessions      ``smtbmc yices``      Unbounded, depth 2
 ``lhs_pwr_unb_order``        ``lhs_pwr_grant``, 12 sessions      ``smtbmc yices``      Unbounded, depth 2
 ``lhs_pwr_unb_ramp``         ``lhs_pwr_ramp`` fed by             ``smtbmc bitwuzla``   Unbounded, depth 3
@@ -749,6 +764,8 @@ The following table lists the properties proved.
 The unbounded proofs add the following properties, each proved on its unit
 alone. The properties that do not hold by induction alone are strengthened by
 invariants written as assertions in each harness (``i_*``).
+``a_booked_strict`` is the exception, proved bounded at two sessions to depth
+8 (``lhs_pwr_unb_sess_zero``).
 
 .. list-table::
    :header-rows: 1
@@ -872,21 +889,22 @@ same point after the window at any length. ``lhs_pwr_unb_order`` runs at 12
 sessions because at 24 the solver did not show within five minutes that a
 set of requests has an oldest member.
 
-The two proofs of release 1.0 keep the three sessions and full tables:
-
-The token manager proofs are bounded, because ``abc pdr`` had not converged
-after five minutes at three sessions. The depth of each proof is what the solver
-decides in about three minutes. Counting from the first cycle after reset, a
-depth of 9 reaches seven cycles of traffic. That covers admissions, start
-grants, a rise of the budget and its acknowledge, and a cut that fits at once.
-It does not reach a commit (applied at the earliest seven cycles after it is
-requested), a throttle or pause confirmation, or a cut that must wait for one.
-A depth of 13 reaches eleven cycles of traffic, which covers an admission, its
-start grant and confirmation, raises, stalls, resumes and a commit applied as
-early as TOK-30 allows. Neither depth reaches the end of a ramp window, so
-``a_ramp_window`` is checked over the first eleven cycles only, and grants that
-are 256 cycles apart are left to simulation. The paths beyond the depth are
-covered by the same properties in simulation, in every ``pwr_*`` test.
+The two proofs of release 1.0, ``lhs_pwr_budget`` and ``lhs_pwr_grant``, keep
+three sessions, the product ramp window and shadow tables that may change in
+any cycle. They are bounded because ``abc pdr`` had not converged after five
+minutes on the whole ``lhs_pwr`` at three sessions. The depth of each proof is
+what the solver decides in about three minutes. Counting from the first cycle
+after reset, a depth of 9 reaches seven cycles of traffic. That covers
+admissions, start grants, a rise of the budget and its acknowledge, and a cut
+that fits at once. It does not reach a commit (applied at the earliest seven
+cycles after it is requested), a throttle or pause confirmation, or a cut that
+must wait for one. A depth of 13 reaches eleven cycles of traffic, which
+covers an admission, its start grant and confirmation, raises, stalls, resumes
+and a commit applied as early as TOK-30 allows. Neither depth reaches the end
+of a ramp window, so ``a_ramp_window`` is checked over the first eleven cycles
+only, and grants that are 256 cycles apart are left to simulation. The paths
+beyond the depth are covered by the same properties in simulation, in every
+``pwr_*`` test.
 
 6.5 Status
 ----------
@@ -896,12 +914,12 @@ passes. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30
 seconds, both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a
 minute and ``lhs_pwr_grant`` to depth 13. The unbounded token manager proofs
 take 2 to 63 seconds each, and the two deep proofs 3 to 8 minutes each on a
-loaded machine. Each proof was shown able to fail by planted faults in copies
-of the RTL (a cut answered early or at once, a cut taken as a rise, a raise
-allowed while a rate change is unconfirmed, a holding lowered when a throttle
-is sent, a ramp slot returned early), each of which gave a counterexample or
-an unclosed induction, and a cover run cut short fails with its unreached
-statements listed.
+loaded machine. Each proof was shown able to fail by faults planted by hand in
+copies of the RTL that were not kept (a cut answered early or at once, a cut
+taken as a rise, a raise allowed while a rate change is unconfirmed, a holding
+lowered when a throttle is sent, a ramp slot returned early). Each gave a
+counterexample or an unclosed induction, and a cover run cut short fails with
+its unreached statements listed.
 
 ``lhs_pwr_unb_sess_zero`` found a fault in the commit of release 1.0. A
 session admitted at a start cost of 0 held nothing, and a commit that priced
@@ -1002,16 +1020,15 @@ at 930 ps, so a simulator that makes no edge at time zero resets the design
 as well. The port checks of the testbench interfaces skip the edge at time
 zero.
 
-Every listed run was made once from a random start state under Verilator, on
-the seeds of the lists. Of 168 unit runs 167 passed. ``eng_reset_zero``
-fails at time zero and is marked ``known:verilator``: it holds the resets low
-from time zero with test enable low, so the engine's synchronized power-on
-reset is still random at that edge, and ``a_scan_not_in_reset`` of
-``lhs_eng`` samples it. Every run of ``dv/top`` and ``dv/targets`` passed
-except ``targets_cut_latency``, which was run from a zero start at that time
-and passes from a random start in ``make coverage`` (section 7.4). No run
-failed after its resets had acted, so no flop was found that relies on its
-initial value.
+Every listed run is made once from a random start state under Verilator by
+``make coverage``, on the seeds of the lists, and section 7.4 gives the
+results. ``eng_reset_zero`` once failed under Verilator at time zero. It holds
+the resets low from time zero with test enable low, and the engine's
+synchronized power-on reset was still random at Verilator's edge at time zero,
+where ``a_scan_not_in_reset`` of ``lhs_eng`` sampled it. The assertion macros
+now sample nothing at time zero, and the run passes under Verilator. No
+failure under Verilator has been traced to a flop that relies on its initial
+value.
 
 Two Verilator limits shaped the testbench. A ``fork ... join_none`` process
 gets a copy of a task-local variable that it only reads, so a loop stopped by
@@ -1069,7 +1086,7 @@ of section 7.2 was hit.
 ---------------------
 
 The memory BIST is checked against its own transaction-level model in
-``dv/common/mbist``, written from the interface specification, chapter 11.
+``dv/common/mbist``, written from the interface specification, section 11.
 The package holds a fault model of one memory with its spare rows and IOs and
 its soft repair register, a collar that plays up to 16 such memories behind
 one partition's memory and repair ports, a descriptor class, and the
@@ -1135,15 +1152,15 @@ Tests                           What they cover
 --------------------
 
 The model ``dv/murphi/lhs_mem_result.m`` (``make model``) checks the memory
-result credits across one link: results before and after DONE, an abort at
-any point, and one link loss per run that can cut a result in half, with up to
-three memories, two words per result and a link FIFO of two entries. It
-checks that no result word reaches a full slot, that results are written in
-order and whole, that one slot token circulates per session, and that no
-state is a deadlock. It found no fault in the rules of section 11.9. Planted
-faults (a result sent without credit, no credit returned, no credit at START,
-a wrong count in DONE) are each caught. It leaves out the contents of the
-results and the timing of the log.
+result credits across one link: results before and after DONE, an abort at any
+point, and one link loss per run that can cut a result in half, with up to
+three memories, two words per result and a link FIFO of two entries. It checks
+that no result word reaches a full slot, that results are written in order and
+whole, that one slot token circulates per session, and that no state is a
+deadlock. It found no fault in the rules of section 11.9. Faults planted by
+hand in copies of the model that were not kept (a result sent without credit,
+no credit returned, no credit at START, a wrong count in DONE) were each
+caught. It leaves out the contents of the results and the timing of the log.
 
 ``make formal`` proves three properties of ``lhs_bira`` to depth 12 with up
 to six fails per memory, rows drawn from four values and failing bits from

@@ -55,6 +55,8 @@ in tokens from a 1,023-token budget.
 
 ## Layout
 
+The repository holds the following folders.
+
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, with the file lists `lhs_top.f`, `lhs_core.f` and `lhs_eng.f` |
@@ -94,7 +96,7 @@ given in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 is tagged `v1.0`. Main now also carries the memory BIST with
+Release 1.0 is commit f084af1. Main now also carries the memory BIST with
 repair, and the VERSION register and the C header in `sw/` read 1.1. The
 memory BIST runs at the top level with its unit tests, top-level tests,
 targets, cover points, coverage, mutants, protocol model and proofs, and the
@@ -110,8 +112,9 @@ Verilator.
 The following figures were measured by the make targets named. Rows marked
 (1.0) were measured on the release 1.0 RTL and have not been measured again
 on the memory BIST RTL. Rows marked (*) were measured on the memory BIST RTL
-before the last change of the token manager's commit (three lines of
-`lhs_core`) and were not repeated after it.
+before the last change of the token manager's commit (the repricing
+condition in `lhs_pwr`, `lhs_pwr_commit` and `lhs_pwr_sess`, and new ramp
+parameters with unchanged defaults) and were not repeated after it.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
@@ -126,7 +129,7 @@ before the last change of the token manager's commit (three lines of
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.34 % (1.0) | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) (1.0) | `make grade` |
 | Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.9 % of lines and 99.3 % of branches, every cover point hit, memory BIST modules 100 % after listed exclusions | `make coverage` |
-| Proofs of `lhs_iso`, `lhs_occ` and the token manager | pass | 16 of 16: `lhs_iso`, `lhs_occ` and the token manager's units unbounded (ramp window reduced), the whole token manager bounded at depths 9, 13 and 18 with 4 cover runs | `make formal` |
+| Proofs of `lhs_iso`, `lhs_occ` and the token manager | pass | 16 of 16: `lhs_iso`, `lhs_occ` and the token manager's units unbounded (ramp window reduced) and one of them bounded at depth 8, the whole token manager bounded at depths 9, 13 and 18, with 4 cover runs | `make formal` |
 | Proofs of `lhs_bira` | pass | 3 of 3, bounded at depth 12 | `make formal` |
 | Mutants | every one killed, at most two waived | 99 rows: 6 equivalent (proved), 2 waived, the other 91 killed | `make mutants` |
 | Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +32.0 ps, `lhs_core` +186.1 ps, `lhs_top` +201.0 ps (`clk_i`) and -44.8 ps (worst partition clock, missed in three attempts) | `make synth` |
