@@ -279,20 +279,34 @@ module fv_lhs_pwr_deep
   assign cut_over = status.cut_active && (held_total > TOTAL_W'(budget_in_force));
   assign ack_rise = pwr_ack && !ack_q;
 
-  // Cuts that saw such a confirmation, until the request falls
-  logic cut_throttled_q = 1'b0;
-  logic cut_paused_q    = 1'b0;
+  // Cuts answered once a confirmation alone has brought the held total within
+  // the cut budget. A stall or an end anywhere in the request voids the case,
+  // because either also returns tokens.
+  logic quiet_q         = 1'b1;
+  logic throttle_last_q = 1'b0;
+  logic pause_last_q    = 1'b0;
+  logic throttle_fit_q  = 1'b0;
+  logic pause_fit_q     = 1'b0;
+  logic cut_fits;
+
+  assign cut_fits = status.cut_active && (held_total <= TOTAL_W'(budget_in_force));
 
   always @(posedge clk) begin
+    throttle_last_q <= cut_over && (throttle_done != '0) && (pause_done == '0);
+    pause_last_q    <= cut_over && (pause_done != '0) && (throttle_done == '0);
     if (!pwr_req) begin
-      cut_throttled_q <= 1'b0;
-      cut_paused_q    <= 1'b0;
+      quiet_q        <= 1'b1;
+      throttle_fit_q <= 1'b0;
+      pause_fit_q    <= 1'b0;
     end else begin
-      if (cut_over && throttle_done != '0) begin
-        cut_throttled_q <= 1'b1;
+      if (stall != '0 || sess_end != '0) begin
+        quiet_q <= 1'b0;
       end
-      if (cut_over && pause_done != '0) begin
-        cut_paused_q <= 1'b1;
+      if (throttle_last_q && cut_fits) begin
+        throttle_fit_q <= 1'b1;
+      end
+      if (pause_last_q && cut_fits) begin
+        pause_fit_q <= 1'b1;
       end
     end
   end
@@ -327,8 +341,8 @@ module fv_lhs_pwr_deep
     if (rst_n) begin
       c_throttle_confirmed: cover (throttle_done != '0);
       c_pause_confirmed: cover (pause_done != '0);
-      c_cut_waits_throttle: cover (ack_rise && cut_throttled_q);
-      c_cut_waits_pause: cover (ack_rise && cut_paused_q);
+      c_cut_waits_throttle: cover (ack_rise && quiet_q && throttle_fit_q);
+      c_cut_waits_pause: cover (ack_rise && quiet_q && pause_fit_q);
       c_second_window: cover (drawn_q && draw != '0 && since_q == SINCE_W'(RAMP_HOLD) &&
                               tables.ramp_step == first_step_q &&
                               TOTAL_W'(first_draw_q) + TOTAL_W'(draw) > TOTAL_W'(first_step_q));

@@ -5,8 +5,8 @@
 
 [options]
 mode bmc
-depth 18
-timeout 600
+depth 21
+timeout 1200
 
 [engines]
 smtbmc --nopresat bitwuzla
@@ -16,10 +16,11 @@ read_slang -DFORMAL lhs_pkg.sv lhs_sync.sv lhs_hs_sync_dst.sv lhs_pwr_price.sv l
 prep -top fv_lhs_pwr_deep
 async2sync
 
-# The assertions inside lhs_pwr run in simulation, and the cover points in
-# fv_lhs_pwr_deep_cover.sby
+# Of the assertions inside lhs_pwr, the five that fv_lhs_pwr_unb_acct.sby
+# assumes of its environment are kept. The others run in simulation, and the
+# cover points in fv_lhs_pwr_deep_cover.sby.
 chformal -lower
-chformal -remove fv_lhs_pwr_deep/u_dut.*
+chformal -remove fv_lhs_pwr_deep/u_dut.* fv_lhs_pwr_deep/u_dut.a_bound_covers_held %d fv_lhs_pwr_deep/u_dut.a_no_grant_in_cut %d fv_lhs_pwr_deep/u_dut.a_commit_fits %d fv_lhs_pwr_deep/u_dut.u_grant.a_no_grant_when_stopped %d fv_lhs_pwr_deep/u_dut.u_commit.a_apply_outside_cut %d
 chformal -remove -cover
 chformal -remove fv_lhs_pwr_deep/*a_all_or_nothing fv_lhs_pwr_deep/*a_raise_confirmed fv_lhs_pwr_deep/*a_ramp_window
 

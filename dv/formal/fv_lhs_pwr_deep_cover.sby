@@ -5,7 +5,7 @@
 
 [options]
 mode cover
-depth 18
+depth 21
 timeout 600
 
 [engines]

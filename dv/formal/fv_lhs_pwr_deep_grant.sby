@@ -5,8 +5,8 @@
 
 [options]
 mode bmc
-depth 18
-timeout 600
+depth 21
+timeout 2400
 
 [engines]
 smtbmc --nopresat bitwuzla
