@@ -18,7 +18,7 @@ async2sync
 
 # The assertions inside the unit run in simulation
 chformal -lower
-chformal -remove fv_lhs_pwr_unb_sess/u_dut.* fv_lhs_pwr_unb_sess/*a_booked_strict
+chformal -remove fv_lhs_pwr_unb_sess/u_dut.*
 
 [files]
 ../../rtl/common/lhs_pkg.sv

@@ -287,7 +287,8 @@ module fv_lhs_pwr_unb_sess
                                held[s] >= true_prices[s].now);
 
         // Stricter form, without the exception for a session that holds
-        // nothing. It has a proof of its own, which fails.
+        // nothing, so a session admitted at a cost of 0 is repriced by a
+        // commit like any other
         a_booked_strict: assert (!live[s] || paused[s] || held[s] >= true_prices[s].slow);
 
         // TOK-22, TOK-23
