@@ -24,6 +24,13 @@ class lhs_test_reset_budget extends lhs_test_base;
   localparam int unsigned CREDIT_PART     = 7;
   localparam int unsigned CREDIT_PATTERNS = 520;
 
+  // Cycles of CLAMP, UNCLAMP and UNQUIESCE, and of RESET, in lhs_iso. The
+  // pulse lands one edge after the drawn wait, so the draw stops one edge
+  // short of the last cycle of the state.
+  localparam int unsigned STATE_EDGES     = 4;
+  localparam int unsigned RESET_EDGES     = 16;
+  localparam int unsigned SETTLE_PS       = 50;
+
   function new(lhs_env env, string name);
     super.new(env, name);
   endfunction
@@ -121,13 +128,12 @@ class lhs_test_reset_budget extends lhs_test_base;
                  "PAR-9: the victim left QUIESCE before its power-on reset, test set-up");
       end
       POR_IN_CLAMP: begin
-        // Clamp first sampled high one cycle into CLAMP, which lasts 4
-        wait_port(VICTIM, "clamp", 200000, reached);
-        repeat (tb_range(0, 2)) @(posedge pm.vif.clk_i);
+        wait_entry(VICTIM, POR_IN_CLAMP, 200000, reached);
+        repeat (tb_range(0, STATE_EDGES - 2)) @(posedge pm.vif.clk_i);
       end
       POR_IN_READY: begin
-        wait_port(VICTIM, "clamp", 200000, reached);
-        repeat (6) @(posedge pm.vif.clk_i);
+        wait_entry(VICTIM, POR_IN_CLAMP, 200000, reached);
+        repeat (STATE_EDGES + 2) @(posedge pm.vif.clk_i);
       end
       default: begin
         wait_shifts_of(VICTIM, 20, reached);
@@ -143,7 +149,7 @@ class lhs_test_reset_budget extends lhs_test_base;
 
     // Pulse, with the bystander still shifting
     bystander_shifts = env.parts[BYSTANDER].shifts[0];
-    pulse_por(VICTIM, tb_range(3, 30), where);
+    pulse_por(VICTIM, tb_range(3, 30), point);
     pm.qack_mode = QACK_NORMAL;
 
     // HELD once the reset has ended. The bystander must have shifted since
@@ -234,18 +240,18 @@ class lhs_test_reset_budget extends lhs_test_base;
     // Reach the point
     case (point)
       POR_IN_RESET: begin
-        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
-        repeat (tb_range(0, 12)) @(posedge vif.clk_i);
+        wait_entry(VICTIM, POR_IN_RESET, 200000, reached);
+        repeat (tb_range(0, RESET_EDGES - 2)) @(posedge vif.clk_i);
       end
       POR_IN_UNCLAMP: begin
-        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
-        wait_level(VICTIM, "part_reset", 1'b0, 100, reached);
-        repeat (tb_range(0, 2)) @(posedge vif.clk_i);
+        wait_entry(VICTIM, POR_IN_RESET, 200000, reached);
+        wait_entry(VICTIM, POR_IN_UNCLAMP, 100, reached);
+        repeat (tb_range(0, STATE_EDGES - 2)) @(posedge vif.clk_i);
       end
       POR_IN_UNQUIESCE: begin
-        wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
-        wait_level(VICTIM, "clamp", 1'b0, 100, reached);
-        repeat (tb_range(0, 2)) @(posedge vif.clk_i);
+        wait_entry(VICTIM, POR_IN_RESET, 200000, reached);
+        wait_entry(VICTIM, POR_IN_UNQUIESCE, 100, reached);
+        repeat (tb_range(0, STATE_EDGES - 2)) @(posedge vif.clk_i);
       end
       POR_IN_ACK_WAIT_END: begin
         wait_level(VICTIM, "part_reset", 1'b1, 200000, reached);
@@ -263,9 +269,6 @@ class lhs_test_reset_budget extends lhs_test_base;
                            v));
       end
     endcase
-    tb_check(pins_at(VICTIM, point),
-             $sformatf("partition %0d sequencing outputs req %b clamp %b reset %b ack %b do not show %s, test set-up",
-                       VICTIM, vif.quiesce_req, vif.clamp, vif.part_reset, vif.quiesce_ack, where));
     tb_check(vif.scan_en === 1'b0, $sformatf("PAR-5: scan enable high in %s", where));
     tb_check(victim.t_record == 0,
              $sformatf("the victim's session ended before the power-on reset in %s, test set-up", where));
@@ -275,7 +278,7 @@ class lhs_test_reset_budget extends lhs_test_base;
 
     // Pulse, then the acknowledge falls as it would after any request
     bystander_shifts = env.parts[BYSTANDER].shifts[0];
-    pulse_por(VICTIM, tb_range(3, 30), where);
+    pulse_por(VICTIM, tb_range(3, 30), point);
     pm.qdrop_countdown = 0;
 
     // PAR-9: in the release sequence every window has been compared, so
@@ -343,13 +346,19 @@ class lhs_test_reset_budget extends lhs_test_base;
     tb_check(v[s.part] === 1'b0, $sformatf("PAR-9: HELD %06h after the power-on reset in %s", v[23:0], where));
   endtask
 
-  // Sequencing outputs and acknowledge of each point, at the partition's pins
+  // Sequencing outputs and acknowledge of each point, at the partition's
+  // pins. CLAMP, READY and UNCLAMP show the same pins, so CLAMP is told from
+  // READY by the edges counted from its entry.
   function bit pins_at(int unsigned p, lhs_por_point_e point);
     virtual lhs_part_if vif = env.parts[p].vif;
     logic [3:0]         pins = {vif.quiesce_req, vif.clamp, vif.part_reset, vif.quiesce_ack};
     case (point)
-      POR_IN_RESET:        return pins === 4'b1111;
+      POR_IN_QUIESCE:      return pins === 4'b1000;
+      POR_IN_CLAMP,
+      POR_IN_READY,
+      POR_IN_SHIFT,
       POR_IN_UNCLAMP:      return pins === 4'b1101;
+      POR_IN_RESET:        return pins === 4'b1111;
       POR_IN_UNQUIESCE:    return pins === 4'b1001;
       POR_IN_ACK_WAIT_END,
       POR_IN_ACK_WAIT:     return pins === 4'b0001;
@@ -388,6 +397,22 @@ class lhs_test_reset_budget extends lhs_test_base;
     wait_level(p, which, 1'b1, max_cycles, reached);
   endtask
 
+  // Returns just after the edge that enters the point, with the outputs of
+  // that edge settled. A read straight after the edge would still show the
+  // state before it.
+  task wait_entry(int unsigned p, lhs_por_point_e point, int unsigned max_cycles, output bit reached);
+    virtual lhs_part_if vif = env.parts[p].vif;
+    int unsigned n = 0;
+    reached = 1'b0;
+    while (!reached && n < max_cycles) begin
+      @(posedge vif.clk_i);
+      #(SETTLE_PS);
+      n++;
+      reached = pins_at(p, point);
+    end
+    tb_check(reached, $sformatf("partition %0d never entered %s", p, point_name(point)));
+  endtask
+
   task wait_level(int unsigned p, string which, bit level, int unsigned max_cycles, output bit reached);
     virtual lhs_part_if vif = env.parts[p].vif;
     int unsigned n = 0;
@@ -408,11 +433,17 @@ class lhs_test_reset_budget extends lhs_test_base;
 
   // RST-4, PAR-9: every sequencing output and every enable low in every
   // cycle of the pulse. The engine reset stays high throughout.
-  task pulse_por(int unsigned p, int unsigned cycles, string where);
+  task pulse_por(int unsigned p, int unsigned cycles, lhs_por_point_e point);
     virtual lhs_part_if vif = env.parts[p].vif;
+    string       where = point_name(point);
     int unsigned bad = 0;
     @(posedge vif.clk_i);
-    #(50);
+    #(SETTLE_PS);
+
+    // The state the pulse lands in
+    tb_check(pins_at(p, point),
+             $sformatf("partition %0d sequencing outputs req %b clamp %b reset %b ack %b at the power-on reset do not show %s, test set-up",
+                       p, vif.quiesce_req, vif.clamp, vif.part_reset, vif.quiesce_ack, where));
     env.sys.part_por_n[p] = 1'b0;
     #(1);
     tb_check(vif.quiesce_req === 1'b0 && vif.clamp === 1'b0 && vif.part_reset === 1'b0,
