@@ -559,7 +559,7 @@ The table lists them in the same form.
      - A commit reprices every session that is neither idle nor paused,
        whatever it holds, and the fit test and the wait for shadow prices
        count the same sessions (TOK-28, TOK-30).
-     - proof ``lhs_pwr_unb_sess_zero`` (``a_booked_strict``),
+     - proof ``lhs_pwr_unb_sess`` (``a_booked_strict``),
        ``pwr_zero_cost``
    * - 43
      - A partition power-on reset during the release sequence at the end of

@@ -80,17 +80,17 @@ points, mutants, model and proofs. The following items are open.
 The following checks run with limits that the reader should know.
 
 - The token manager is proved unbounded unit by unit, and whole only
-  bounded (verification plan, sections 6.1 to 6.4). TOK-19 (a grant fits
-  the headroom) is an assumption of the unbounded accounting proof and is
-  proved only by the bounded proofs. The unbounded ramp proof runs a window
-  of 32 cycles, not 272. ``a_booked_strict`` (a session admitted at a start
-  cost of 0 holds its price after a commit) is proved only to depth 8, at two
-  sessions. The deep bounded proofs run two sessions with a ramp window of 2
-  cycles and shadow tables written once, to depth 18, and reach a throttle
-  and a pause confirmation, a cut that waits for each, and a second ramp
-  window. Resets in mid-traffic are left to simulation
-  (``pwr_reset``). None of the properties would catch a session that drops
-  its holding to zero before its pause is confirmed.
+  bounded (verification plan, sections 6.1 to 6.4). The unbounded accounting
+  proof assumes TOK-19 (a grant fits the headroom) and the behaviour of the
+  rest of ``lhs_pwr``, which the deep budget proof proves only to depth 21 at
+  two sessions. The unbounded ramp proof runs a window of 32 cycles, not 272.
+  The deep bounded proofs run two sessions with a ramp window of 2 cycles and
+  shadow tables written once, to depth 21, and reach a throttle and a pause
+  confirmation, a cut that waits for each, and a second ramp window. Resets
+  in mid-traffic are left to simulation (``pwr_reset``). ``a_booked_strict``
+  (every session that is neither idle nor paused holds at least its price at
+  divider 16) is proved unbounded at 24 sessions, so a session that drops
+  its holding to zero before its pause is confirmed fails it.
 - The commit solver starts when COMMIT_PENDING rises, whether or not the
   shadow prices are valid, so shadow tables written just before it can give
   throttles and pauses decided on the prices before them. The commit itself

@@ -640,8 +640,9 @@ proofs run ``JOBS`` at a time. A proof passes only when SymbiYosys ends with
 PASS, so a counterexample, an undecided or timed-out proof, a cover statement
 left unreached, a tool error or a missing ``.sby`` file fails. The proofs and
 the cover run of the whole ``lhs_pwr`` have a time limit of 10 minutes each,
-and every other proof of this section, ``lhs_pwr_unb_sess_zero`` included,
-one of 5 minutes.
+the deep proofs of the whole ``lhs_pwr`` have limits of 10 minutes (cover),
+20 minutes (budget) and 40 minutes (grant), and every other proof of this
+section one of 5 minutes.
 
 The following table lists the proofs of the partition sequencer, the
 clock-enable sequencer and the token manager. The proofs of ``lhs_bira`` are
@@ -656,7 +657,6 @@ Proof                        Design and size                     Engine         
 ``lhs_pwr_unb_acct``         ``lhs_pwr_budget`` with its         ``smtbmc yices``      Unbounded, k-induction
                              handshake, full size                                      of depth 10
 ``lhs_pwr_unb_sess``         ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
-``lhs_pwr_unb_sess_zero``    ``lhs_pwr_sess``, 2 sessions        ``smtbmc yices``      Bounded, depth 8
 ``lhs_pwr_unb_grant``        ``lhs_pwr_grant``, 24 sessions      ``smtbmc yices``      Unbounded, depth 2
 ``lhs_pwr_unb_order``        ``lhs_pwr_grant``, 12 sessions      ``smtbmc yices``      Unbounded, depth 2
 ``lhs_pwr_unb_ramp``         ``lhs_pwr_ramp`` fed by             ``smtbmc bitwuzla``   Unbounded, depth 3
@@ -664,9 +664,9 @@ Proof                        Design and size                     Engine         
                              window of 16 + 16 cycles
 ``lhs_pwr_budget``           ``lhs_pwr`` at three sessions       ``abc bmc3``          Bounded, depth 9
 ``lhs_pwr_grant``            ``lhs_pwr`` at three sessions       ``abc bmc3``          Bounded, depth 13
-``lhs_pwr_deep_budget``      ``lhs_pwr`` at two sessions, ramp   ``smtbmc bitwuzla``   Bounded, depth 18
+``lhs_pwr_deep_budget``      ``lhs_pwr`` at two sessions, ramp   ``smtbmc bitwuzla``   Bounded, depth 21
                              window, margin and slot of 2
-``lhs_pwr_deep_grant``       As ``lhs_pwr_deep_budget``          ``smtbmc bitwuzla``   Bounded, depth 18
+``lhs_pwr_deep_grant``       As ``lhs_pwr_deep_budget``          ``smtbmc bitwuzla``   Bounded, depth 21
 ===========================  ==================================  ====================  ==========================
 
 The cover runs ``lhs_pwr_unb_acct_cover``, ``lhs_pwr_unb_sess_cover``,
@@ -764,8 +764,6 @@ The following table lists the properties proved.
 The unbounded proofs add the following properties, each proved on its unit
 alone. The properties that do not hold by induction alone are strengthened by
 invariants written as assertions in each harness (``i_*``).
-``a_booked_strict`` is the exception, proved bounded at two sessions to depth
-8 (``lhs_pwr_unb_sess_zero``).
 
 .. list-table::
    :header-rows: 1
@@ -787,7 +785,7 @@ invariants written as assertions in each harness (``i_*``).
        covered divider. A raise is sent only after a counted confirmation and
        while no rate change is unconfirmed (TOK-22, TOK-23)
    * - ``a_booked_strict``
-     - ``lhs_pwr_unb_sess_zero``
+     - ``lhs_pwr_unb_sess``
      - Every session that is neither idle nor paused holds at least its price
        at divider 16, including one admitted at a start cost of 0 and priced
        by a later commit (section 8.9, TOK-28)
@@ -849,9 +847,14 @@ only with the key or at a commit, an admission booking its start cost at
 divider 16), with one grant or admission per cycle and none in a commit
 cycle, and UP_LOADED and UP_STALL only after the start grant. The grant
 harness gives sessions distinct admission ranks, and a request carries a
-ramp amount that fits the allowance. TOK-19 (a grant fits the headroom) is an
-assumption of the accounting harness and is proved only by the bounded
-proofs.
+ramp amount that fits the allowance. These assumptions of the accounting harness are assertions of the RTL
+(``a_bound_covers_held``, ``a_no_grant_in_cut``, ``a_commit_fits``,
+``lhs_pwr_commit.a_apply_outside_cut`` and
+``lhs_pwr_grant.a_no_grant_when_stopped``) or properties of the checker
+(``a_rise_within_force``, TOK-19). ``lhs_pwr_deep_budget`` proves all of them
+at two sessions to depth 21, and every simulation checks them. The unbounded
+accounting proof therefore holds wherever they hold, which is proved only to
+that depth.
 
 ``fv_lhs_pwr_deep`` runs the whole ``lhs_pwr`` at two sessions with the ramp
 window, margin and slot set to 2 cycles each by parameter (``RAMP_CYCLES``,
@@ -874,12 +877,16 @@ simulation (``pwr_price``, ``pwr_dr7``).
 6.4 Depth of the bounded proofs
 -------------------------------
 
-``lhs_pwr_deep_budget`` and ``lhs_pwr_deep_grant`` reach 16 cycles of
-traffic. ``lhs_pwr_deep_cover`` shows in that depth a throttle confirmation
-(step 11), a pause confirmation (13), a ramp grant that fits only because an
-earlier grant was returned (13), and a cut acknowledged once a throttle
-confirmation (15) or a pause confirmation (17) has brought the held total
-under its budget. The properties therefore hold through a cut that waits for
+``lhs_pwr_deep_budget`` and ``lhs_pwr_deep_grant`` run to depth 21 and
+reach 19 cycles of traffic. ``lhs_pwr_deep_cover`` shows in that depth a
+throttle confirmation (step 11), a pause confirmation (13), a ramp grant that
+fits only because an earlier grant was returned (13), and a cut that waits
+for a throttle confirmation (16) or a pause confirmation (17). Each of the
+two cut covers counts only a request with no stall and no session end while
+it is up, in which one confirmation of the kind named, made while the held
+total is over the cut budget, brings the total within it in the next cycle,
+before the acknowledge. The deepest cover is reached three steps before the
+depth of the proofs. The properties therefore hold through a cut that waits for
 a confirmation and into a second ramp window, at the reduced size above. The
 ramp window of the product (272 cycles with its margin) is covered by
 ``lhs_pwr_unb_ramp`` only at a window of 32 cycles, because the induction
@@ -913,15 +920,17 @@ beyond the depth are covered by the same properties in simulation, in every
 passes. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30
 seconds, both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a
 minute and ``lhs_pwr_grant`` to depth 13. The unbounded token manager proofs
-take 2 to 63 seconds each, and the two deep proofs 3 to 8 minutes each on a
-loaded machine. Each proof was shown able to fail by faults planted by hand in
+take 2 to 74 seconds each on a loaded machine. At depth 21 the deep cover
+run took 75 seconds, ``lhs_pwr_deep_budget`` 207 seconds and
+``lhs_pwr_deep_grant`` 625 seconds, each run alone while other jobs loaded
+the machine. Each proof was shown able to fail by faults planted by hand in
 copies of the RTL that were not kept (a cut answered early or at once, a cut
 taken as a rise, a raise allowed while a rate change is unconfirmed, a holding
 lowered when a throttle is sent, a ramp slot returned early). Each gave a
 counterexample or an unclosed induction, and a cover run cut short fails with
 its unreached statements listed.
 
-``lhs_pwr_unb_sess_zero`` found a fault in the commit of release 1.0. A
+``a_booked_strict`` found a fault in the commit of release 1.0. A
 session admitted at a start cost of 0 held nothing, and a commit that priced
 it left its holding at 0, because only sessions holding tokens were repriced,
 so it ran outside the held total. A commit now reprices every session that is
