@@ -342,6 +342,11 @@ top_flush_abort         Six software aborts, each in a random period of the flus
                         held, RELEASE
 ======================  ===================================================================  ==========================
 
+In ``top_por_quiesce`` and ``top_por_release`` the wait before each pulse is
+counted from the partition clock edge that enters the sequencer state, and
+the pins are checked just before the pulse starts. The pulse lands 1 to 3
+cycles into CLAMP, UNCLAMP and UNQUIESCE and 1 to 15 cycles into RESET.
+
 3.1 Soak test
 -------------
 
