@@ -294,7 +294,8 @@ PAR-27
 
 PAR-28
   An abort (ABORT, a quiesce timeout, a lost acknowledge, the sequencer leaving
-  READY on its own, a partition power-on reset while live (PAR-9), the link
+  READY on its own, a partition power-on reset while live and before the
+  release sequence (PAR-9), the link
   going down while live, or a START while live) stops every enable at the next
   edge, takes the sequencer to HELD and then sends ABORTED with the status in
   payload bits 3:0 (SOFTWARE_ABORT, QUIESCE_TIMEOUT, INVALID_STATE or
