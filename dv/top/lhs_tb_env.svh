@@ -172,7 +172,15 @@ class lhs_env;
       pwr_timing();
       reserve_monitor();
       admission_monitor();
+      cut_monitor();
+      engine_reset_monitor();
     join_none
+    for (int p = 0; p < NUM_PART; p++) begin
+      automatic int q = p;
+      fork
+        mem_port_monitor(q);
+      join_none
+    end
     if (clocked_from_tb) begin
       ramp_clocked = 1'b1;
     end else begin
@@ -576,6 +584,79 @@ class lhs_env;
   endtask
 
   // ===========================================================================
+  // Memory sessions at the ports
+  // ===========================================================================
+
+  // Budget falls and commits, the events on which lhs_pwr may throttle or
+  // pause a session (TOK-25, TOK-30)
+  task cut_monitor();
+    int unsigned seen = 0;
+    forever begin
+      @(posedge sys.clk_i);
+      while (seen < pwr.history.size()) begin
+        lhs_pwr_event ev = pwr.history[seen];
+        if (budget_of(ev.level) < budget_of(ev.prev_level)) begin
+          sb.cut_times.push_back(ev.t_req);
+        end
+        seen++;
+      end
+      if (apb.vif.psel === 1'b1 && apb.vif.penable === 1'b1 && apb.vif.pready === 1'b1
+          && apb.vif.pwrite === 1'b1 && apb.vif.paddr == APB_ADDR_W'(R_COMMIT) && apb.vif.pwdata[0] === 1'b1) begin
+        sb.cut_times.push_back($time);
+      end
+    end
+  endtask
+
+  // Collar cycle of every engine reset, power-on resets included
+  task engine_reset_monitor();
+    logic [NUM_PART-1:0] prev = sys.part_rst_n;
+    forever begin
+      @(sys.part_rst_n);
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (prev[p] === 1'b1 && sys.part_rst_n[p] !== 1'b1 && parts[p].collar != null) begin
+          sb.reset_cycles[p].push_back(parts[p].collar.cycle);
+        end
+      end
+      prev = sys.part_rst_n;
+    end
+  endtask
+
+  // The memory port of each memory session from the rise of mem_en_o to its
+  // fall. A periodic run, which the scoreboard meets only at its record,
+  // gets its scope at the rise, back-dated by 200 central cycles to cover
+  // a cut whose rate crosses with the start grant.
+  task mem_port_monitor(int unsigned p);
+    lhs_part_model pm = parts[p];
+    lhs_mem_scope  scope;
+    lhs_session    s;
+    if (pm.mvif == null || pm.collar == null) begin
+      return;
+    end
+    forever begin
+      @(pm.mvif.mem_en_o);
+      if (pm.mvif.mem_en_o === 1'b1 && scope == null && pm.cur_sess != null && pm.cur_sess.is_memory()) begin
+        s     = pm.cur_sess;
+        scope = sb.scope_of(s);
+        if (scope == null) begin
+          scope        = sb.scope_of(s, 1'b1);
+          scope.t_open = ($time > 200 * 3334) ? $time - 200 * 3334 : 0;
+        end
+        if (scope.stopped) begin
+          scope = null;
+        end
+      end else if (pm.mvif.mem_en_o !== 1'b1 && scope != null) begin
+        scope.stopped    = 1'b1;
+        scope.t_stop     = $time;
+        scope.stop_cycle = pm.collar.cycle;
+        scope.ops        = pm.steps.ops - s.base_mem_ops;
+        scope.writes     = pm.collar.rep_q.size() - s.rep_base;
+        scope.last_op    = longint'(pm.steps.last_op) + longint'(pm.collar.cycle) - longint'(pm.cycle);
+        scope            = null;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Admission order
   // ===========================================================================
 
@@ -784,6 +865,9 @@ class lhs_env;
     sys.part_clk_en[s.part] = 1'b1;
     parts[s.part].sess_q.push_back(s);
     sb.expect_session(s);
+    if (s.is_memory()) begin
+      void'(sb.scope_of(s, 1'b1));
+    end
     s.t_push = $time;
     s.c_push = cycle;
     tb_info($sformatf("push session %0d: %s", s.id, s.describe()));

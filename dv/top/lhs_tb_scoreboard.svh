@@ -3,6 +3,25 @@
 // Record, signature and chain-load checks against the model
 // =============================================================================
 
+// ===========================================================================
+// Memory session as seen at its partition's ports
+// ===========================================================================
+
+// The memory port of one memory session up to the fall of mem_en_o, which an
+// abort or an engine reset brings at once (MBS-17, MBS-4). Cycles are those
+// of the collar. Budget events are counted from t_open to t_stop.
+class lhs_mem_scope;
+  lhs_session      s;
+  time             t_open;
+  bit              stopped;
+  time             t_stop;
+  longint unsigned stop_cycle;
+  longint unsigned ops;
+  int unsigned     writes;
+  longint unsigned last_op;
+  int              throttles = -1;
+endclass
+
 class lhs_scoreboard;
 
   // Cover points, sampled once per record
@@ -157,6 +176,12 @@ class lhs_scoreboard;
   int unsigned     mem_records_checked;
   int unsigned     mem_sessions_checked;
   bit              mem_sessions;
+
+  // Port scopes of memory sessions, engine resets in collar cycles, and
+  // the times of budget falls and commits, each of which may cut
+  lhs_mem_scope    scopes[$];
+  longint unsigned reset_cycles[NUM_PART][$];
+  time             cut_times[$];
 
   function new();
     cg_record      = new();
@@ -698,6 +723,7 @@ class lhs_scoreboard;
     repair_msg_t          allowed[$];
     bit                   none_ok;
     bit                   ran;
+    string                throttle_rule;
     int unsigned          n = (s.mref != null) ? s.mref.result.size() : 0;
 
     records_of[rec.part]++;
@@ -759,9 +785,10 @@ class lhs_scoreboard;
       tb_check(s.mem_seen == n, $sformatf("%s: %0d memory records before a session record with status %0d, model %0d",
                                           who, s.mem_seen, rec.status, n));
       want.cycles    = sr.cycles;
-      want.throttles = sr.throttles;
+      want.throttles = 16'(want_throttles(s, sr.throttles, throttle_rule));
       unverified_set(s, 1'b0, allowed, none_ok);
     end else begin
+      check_mem_count(s, rec.status, who);
       unverified_set(s, rec.status == STATUS_ENGINE_RESET, allowed, none_ok);
       foreach (allowed[i]) begin
         if (sr.unverified_valid && sr.unverified_index == allowed[i].index
@@ -783,8 +810,9 @@ class lhs_scoreboard;
         options = {options, $sformatf("%s%0d:%012h", (options.len() != 0) ? ", " : "", allowed[i].index,
                                       allowed[i].word)};
       end
-      tb_error($sformatf("%s: session record at 0x%08h\n  seen  %s\n  model %s\n  unverified words allowed: %s",
-                         who, addr, describe_mem_sess(sr), describe_mem_sess(want), options));
+      tb_error($sformatf("%s: session record at 0x%08h\n  seen  %s\n  model %s\n  unverified words allowed: %s%s",
+                         who, addr, describe_mem_sess(sr), describe_mem_sess(want), options,
+                         ran ? {"\n  throttles: ", throttle_rule} : ""));
     end else begin
       tb_checks++;
     end
@@ -792,18 +820,46 @@ class lhs_scoreboard;
     if (ran) begin
       check_mem_run(s, sr, who);
     end
+    drop_scope(s);
   endfunction
 
   // MBS-19, MBS-21: the REPAIR word that the row may still hold. The words
   // of the memories without a record, in order, are matched with the repair
   // writes that the collar saw. The row holds the last loaded one or the
   // next one, whose message may have gone up before the abort stopped its
-  // load. With the link down, messages still in the up FIFO are lost, so any
-  // earlier word or none is possible as well.
+  // load. With the link down, messages still in the up FIFO are lost
+  // (SES-22), so an earlier word or none is possible as well, but only for
+  // words written shortly before the reset.
+  //
+  // A REPAIR is in the up FIFO by the cycle of its repair write (MBS-19).
+  // Its write pointer reaches the central side through a two-flop
+  // synchronizer (section 3), within three central cycles counting the edge
+  // that first samples it. At most three messages are ahead of it in the
+  // four-entry FIFO, and the session table takes one per central cycle
+  // (7.4), so it has left the FIFO seven central cycles after the write at
+  // the latest. That is 14.1 partition cycles at the testbench clocks
+  // (3,334 ps central, at least 1,660 ps partition), rounded up to 16 for
+  // the edge at which the collar counts the reset.
+  localparam int unsigned REPAIR_CROSS_CYCLES = 16;
+
+  // Collar cycle of the first engine reset of partition p at or after cycle
+  function bit reset_after(int unsigned p, longint unsigned cycle, output longint unsigned at);
+    foreach (reset_cycles[p][i]) begin
+      if (reset_cycles[p][i] >= cycle) begin
+        at = reset_cycles[p][i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void unverified_set(lhs_session s, bit link_lost, output repair_msg_t allowed[$], output bit none_ok);
-    repair_msg_t   words[$];
-    int unsigned   loaded;
-    int unsigned   stop;
+    repair_msg_t     words[$];
+    int unsigned     loaded;
+    longint unsigned loaded_at[$];
+    longint unsigned reset_at;
+    int              first;
+    int unsigned     stop;
     lhs_mem_collar collar = parts[s.part].collar;
     allowed.delete();
     if (s.mref == null || collar == null) begin
@@ -835,15 +891,31 @@ class lhs_scoreboard;
       end
       if (loaded < words.size() && words[loaded].word == collar.rep_q[k].data[REPAIR_W-1:0]
           && words[loaded].index == MEM_IDX_W'(index)) begin
+        loaded_at.push_back(collar.rep_q[k].cycle);
         loaded++;
       end else begin
         tb_error($sformatf("session %0d: repair write %012h to memory %0d is not the model's next word",
                            s.id, collar.rep_q[k].data[REPAIR_W-1:0], collar.rep_q[k].id));
       end
     end
-    none_ok = (loaded == 0) || link_lost;
+    none_ok = (loaded == 0);
     if (link_lost) begin
-      for (int k = 0; k <= int'(loaded) && k < words.size(); k++) begin
+      // The REPAIR of a word written more than REPAIR_CROSS_CYCLES before
+      // the reset has crossed, so neither it nor an earlier word can be
+      // lost. Without a reset on record every loaded word counts as crossed.
+      first   = 0;
+      none_ok = 1'b1;
+      if (loaded != 0 && !reset_after(s.part, collar.rep_q[s.rep_base].cycle, reset_at)) begin
+        reset_at = '1;
+      end
+      for (int k = int'(loaded) - 1; k >= 0; k--) begin
+        if (reset_at > loaded_at[k] + REPAIR_CROSS_CYCLES) begin
+          first   = k;
+          none_ok = 1'b0;
+          break;
+        end
+      end
+      for (int k = first; k <= int'(loaded) && k < words.size(); k++) begin
         allowed.push_back(words[k]);
       end
     end else begin
@@ -863,6 +935,144 @@ class lhs_scoreboard;
       end
     end
     return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port scopes of memory sessions
+  // ---------------------------------------------------------------------------
+
+  function lhs_mem_scope scope_of(lhs_session s, bit make = 1'b0);
+    lhs_mem_scope scope;
+    foreach (scopes[i]) begin
+      if (scopes[i].s == s) begin
+        return scopes[i];
+      end
+    end
+    if (!make) begin
+      return null;
+    end
+    scope        = new();
+    scope.s      = s;
+    scope.t_open = $time;
+    scopes.push_back(scope);
+    return scope;
+  endfunction
+
+  function void drop_scope(lhs_session s);
+    foreach (scopes[i]) begin
+      if (scopes[i].s == s) begin
+        scopes.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // THROTTLES of a memory session, for a test that knows every cut it made
+  function void expect_throttles(lhs_session s, int unsigned n);
+    lhs_mem_scope scope = scope_of(s, 1'b1);
+    scope.throttles = int'(n);
+  endfunction
+
+  // Budget falls and commits from the session's push to the end of its
+  // testing. A rate sent for a cut after that is never taken.
+  function int unsigned cuts_within(lhs_mem_scope scope);
+    int unsigned n = 0;
+    foreach (cut_times[i]) begin
+      if (cut_times[i] >= scope.t_open && (!scope.stopped || cut_times[i] < scope.t_stop)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // MBS-22, section 9.7: THROTTLES counts the rates taken from SET_RATE
+  // that paused the engine or raised its divider. Only a cut sends such a
+  // rate, and each cut sends at most one to a session, decided once
+  // (TOK-25, TOK-26). A reservation throttles as a cut does but may repeat
+  // (TOK-27). Raises and resumes do not count. The count is exact where the
+  // test gave it, else it lies between 0 and the cuts while the session ran.
+  function int unsigned want_throttles(lhs_session s, int unsigned seen, output string rule);
+    lhs_mem_scope scope = scope_of(s);
+    int unsigned  cuts;
+    if (scope != null && scope.throttles >= 0) begin
+      rule = $sformatf("exactly %0d, as the test made its cuts", scope.throttles);
+      return scope.throttles;
+    end
+    if (s.reserve_seen) begin
+      rule = "any, a reservation was possible";
+      return seen;
+    end
+    if (scope == null) begin
+      rule = "none, the session never drove mem_en_o";
+      return 0;
+    end
+    cuts = cuts_within(scope);
+    rule = $sformatf("at most %0d, the budget falls and commits while the session ran", cuts);
+    return (seen <= cuts) ? seen : cuts;
+  endfunction
+
+  // Memory results that an aborted session can have queued (MBS-17,
+  // MBS-20). A result needs every operation of its memory at the port, so
+  // hi counts the memories whose operations all issued before mem_en_o
+  // fell. The last repair write of such a memory may be the one dropped in
+  // the cycle of the abort. A memory whose operations and repair writes all
+  // came RESULT_SETTLE_CYCLES or more before the fall has its result
+  // queued, which lo counts: its last read returns within 4 cycles (MBS-2)
+  // and is compared within 12 cycles of its step (MBS-15), the analysis
+  // takes at most 4 more (MBS-25) and the result is four words.
+  localparam int unsigned RESULT_SETTLE_CYCLES = 32;
+
+  function void mem_result_bounds(lhs_session s, output int unsigned lo, output int unsigned hi);
+    lhs_mem_scope    scope = scope_of(s);
+    lhs_mem_collar   collar = parts[s.part].collar;
+    longint unsigned ops;
+    int unsigned     loads;
+    longint unsigned ended;
+    bit              settled;
+    lo = 0;
+    hi = 0;
+    if (scope == null || !scope.stopped || s.mref == null || collar == null) begin
+      return;
+    end
+    ops     = 0;
+    loads   = 0;
+    settled = 1'b1;
+    foreach (s.mref.result[i]) begin
+      ops   += s.mref.result[i].ops;
+      loads += s.mref.result[i].loads.size();
+      if (ops > scope.ops) begin
+        break;
+      end
+      hi++;
+
+      // The next memory's PRIOR load ends this one, else the last event
+      if (loads < scope.writes) begin
+        ended = collar.rep_q[s.rep_base + loads].cycle;
+      end else begin
+        ended = scope.last_op;
+        if (scope.writes != 0 && collar.rep_q[s.rep_base + scope.writes - 1].cycle > ended) begin
+          ended = collar.rep_q[s.rep_base + scope.writes - 1].cycle;
+        end
+      end
+      settled &= loads <= scope.writes && ended + RESULT_SETTLE_CYCLES <= scope.stop_cycle;
+      if (settled) begin
+        lo++;
+      end
+    end
+  endfunction
+
+  // Memory records of a session that ended without DONE, which are the
+  // results its ABORTED counted. After an engine reset some may be lost.
+  function void check_mem_count(lhs_session s, status_e status, string who);
+    int unsigned lo;
+    int unsigned hi;
+    mem_result_bounds(s, lo, hi);
+    if (status != STATUS_SOFTWARE_ABORT) begin
+      lo = 0;
+    end
+    tb_check(s.mem_seen >= lo && s.mem_seen <= hi,
+             $sformatf("%s: MBS-20 %0d memory records before the session record with status %0d, %0d to %0d expected from the port",
+                       who, s.mem_seen, status, lo, hi));
   endfunction
 
   // A memory session that ran to its end: operations and repair writes at
@@ -906,9 +1116,6 @@ class lhs_scoreboard;
     tb_check(sr.cycles + 2 >= s.mem_en_cycles && sr.cycles <= s.mem_en_cycles + 2 && sr.cycles >= ops,
              $sformatf("%s: MBS-22 cycles %0d, mem_en_o high for %0d cycles, %0d operations", who, sr.cycles,
                        s.mem_en_cycles, ops));
-    if (!rate_changes && !s.reserve_seen) begin
-      tb_check(sr.throttles == 0, $sformatf("%s: %0d throttles without a cut or reservation", who, sr.throttles));
-    end
     check_mem_sequencer(s, who);
     if (!s.reused) begin
       check_mem_reads(s, who, 1'b1);
