@@ -99,6 +99,14 @@
     return d;
   endfunction
 
+  // Operations of one fault-free memory: one pass per background
+  function automatic int unsigned memory_ops(input mem_desc_tb_t d, input int unsigned i);
+    int unsigned per_word;
+    per_word = 0;
+    for (int unsigned e = 0; e < d.elements; e++) per_word += d.elem[e].count;
+    return per_word * $countones(d.backgrounds) * (1 << d.entry[i].addr_bits);
+  endfunction
+
   // Operations of one memory over all its passes, for pacing the tests
   function automatic int unsigned ops_estimate(input mem_desc_tb_t d);
     int unsigned n;
@@ -133,6 +141,12 @@
   longint unsigned last_op_cycle;
   logic [3:0]      last_op_id;
   bit              last_cycle_op;
+
+  // Port counts at the fall of mem_en_o
+  bit              mem_en_q;
+  longint unsigned mem_stop_cycle;
+  int unsigned     mem_stop_ops;
+  int unsigned     mem_stop_writes;
 
   function automatic void configure_collars(input mem_desc_tb_t d);
     foreach (collar[i]) collar[i] = null;
@@ -209,6 +223,12 @@
         last_op_id    = mem_id;
       end
       last_cycle_op = mem_we || mem_re;
+      if (mem_en_q && !mem_en) begin
+        mem_stop_cycle  = cycle;
+        mem_stop_ops    = ops_total;
+        mem_stop_writes = rep_writes.size();
+      end
+      mem_en_q = mem_en;
     end
   end
 
@@ -271,6 +291,9 @@
     first_op_cycle      = 0;
     last_op_cycle       = 0;
     done_cycle          = 0;
+    mem_stop_cycle      = 0;
+    mem_stop_ops        = 0;
+    mem_stop_writes     = 0;
   endfunction
 
   function automatic void send_mem_config(input mem_desc_tb_t d);
@@ -440,6 +463,33 @@
     end
   endfunction
 
+  // Results that an abort leaves queued in a session of fault-free memories,
+  // each of them one PRIOR load and one pass (MBS-17, MBS-20). hi counts the
+  // memories whose operations all issued before mem_en_o fell. lo counts
+  // those whose last operation came 32 cycles or more before the fall, or
+  // whose successor's PRIOR load did, time enough for the last read to
+  // return (4 cycles, MBS-2), be compared (12, MBS-15) and its result to be
+  // queued.
+  function automatic void abort_result_bounds(input mem_desc_tb_t d, output int unsigned lo,
+                                              output int unsigned hi);
+    longint unsigned ops;
+    longint unsigned ended;
+    bit              settled;
+    lo      = 0;
+    hi      = 0;
+    ops     = 0;
+    settled = 1'b1;
+    if (mem_stop_cycle == 0) return;
+    for (int unsigned i = 0; i < d.count; i++) begin
+      ops += memory_ops(d, i);
+      if (ops > mem_stop_ops) break;
+      hi++;
+      ended = (i + 1 < mem_stop_writes) ? rep_writes[i+1].cycle : last_op_cycle;
+      settled &= ended + 32 <= mem_stop_cycle;
+      if (settled) lo++;
+    end
+  endfunction
+
   // Session that ended with DONE
   function automatic void check_mem_done(input mem_desc_tb_t d, input int unsigned throttles,
                                          input bit rate_fixed);
@@ -562,6 +612,8 @@
     mem_desc_tb_t d;
     session_t     s;
     int unsigned  results;
+    int unsigned  lo;
+    int unsigned  hi;
     d   = random_mem_desc($urandom_range(2, 4), -1);
     tag = 4'd6;
     send_mem_config(d);
@@ -573,7 +625,10 @@
     results = aborted_payload[0][MEM_RESULTS_LSB+:MEM_COUNT_W];
     check(aborted_payload[0][3:0] == 4'(STATUS_SOFTWARE_ABORT) && !aborted_payload[0][4],
           "ABORTED with SOFTWARE_ABORT");
-    check(results <= d.count, $sformatf("ABORTED counts %0d results of %0d", results, d.count));
+    abort_result_bounds(d, lo, hi);
+    check(results >= lo && results <= hi,
+          $sformatf("ABORTED counts %0d results, %0d to %0d expected from %0d operations at the port",
+                    results, lo, hi, mem_stop_ops));
     check(mem_results_started <= 1, "no result beyond the credit before ABORTED");
     eng_cycles(20);
     check(!mem_en && clamp && part_reset && quiesce_req, "memory port off and partition held");
