@@ -3,6 +3,60 @@
 // Memory BIST sessions at the top level
 // =============================================================================
 
+// =============================================================================
+// Events at a memory BIST unit, logged by the cover monitor
+// =============================================================================
+
+// One pause or throttle that reached the unit, in the monitor's cycles
+class lhs_mem_rate_arrival;
+  longint unsigned arrive;
+  time             arrive_t;
+  bit              pause;
+  bit              taken;
+  longint unsigned taken_at;
+  bit              op_seen;
+  longint unsigned last_op;
+endclass
+
+// Rate arrivals and the end of testing of one memory session, found by its
+// descriptor. Logs are kept only while a test enables them.
+class lhs_mem_unit_log;
+  static bit              enabled;
+  static lhs_mem_unit_log logs[$];
+
+  lhs_mem_desc            desc;
+  lhs_mem_rate_arrival    arrivals[$];
+  bit                     stopped;
+  time                    stop_t;
+  time                    last_op_t;
+
+  static function lhs_mem_unit_log find(lhs_mem_desc d, bit create = 1'b0);
+    lhs_mem_unit_log l;
+    foreach (logs[i]) begin
+      if (logs[i].desc == d) begin
+        return logs[i];
+      end
+    end
+    if (!create || !enabled || d == null) begin
+      return null;
+    end
+    l      = new();
+    l.desc = d;
+    logs.push_back(l);
+    return l;
+  endfunction
+
+  // Arrivals from time t on
+  function void arrivals_after(time t, output lhs_mem_rate_arrival found[$]);
+    found.delete();
+    foreach (arrivals[i]) begin
+      if (arrivals[i].arrive_t >= t) begin
+        found.push_back(arrivals[i]);
+      end
+    end
+  endfunction
+endclass
+
 class lhs_test_mem extends lhs_test_base;
 
   // Set by the interrupt-driven ring service
@@ -259,11 +313,21 @@ class lhs_test_mem extends lhs_test_base;
   // Section 11.11: after the session the engine's debug segment shows the
   // phase done and the outcome of the last memory
   task check_mem_debug(lhs_session s);
-    logic [255:0] din;
     logic [255:0] dout;
-    bit           en_ok;
     int unsigned  p = s.part;
     int unsigned  last = s.mdesc.count - 1;
+    read_debug(p, dout);
+    tb_check(dout[p + 216 +: 3] === 3'd6 && dout[p + 219 +: 2] === 2'(s.mref.result[last].record.outcome)
+             && dout[p + 221 +: 3] === 3'd0,
+             $sformatf("section 11.11: debug segment phase %0d, last outcome %0d, expected 6 and %0d",
+                       dout[p + 216 +: 3], dout[p + 219 +: 2], s.mref.result[last].record.outcome));
+  endtask
+
+  // The engine's debug segment through its SIB. Bit k of the segment lands
+  // at dout[p + k].
+  task read_debug(int unsigned p, output logic [255:0] dout);
+    logic [255:0] din;
+    bit           en_ok;
     env.tap.tlr();
     env.tap.to_idle();
     env.tap.shift(1'b1, lhs_env::TAP_IR_W, 256'(lhs_env::TAP_IR_SIB), dout, en_ok);
@@ -273,12 +337,90 @@ class lhs_test_mem extends lhs_test_base;
     repeat (8) env.tap.tms_step(1'b0);
     env.tap.shift(1'b0, NUM_PART + 224, din, dout, en_ok);
     tb_check(dout[p + 224] === 1'b1, "TAP-12: open SIB does not capture 1");
-    tb_check(dout[p + 216 +: 3] === 3'd6 && dout[p + 219 +: 2] === 2'(s.mref.result[last].record.outcome)
-             && dout[p + 221 +: 3] === 3'd0,
-             $sformatf("section 11.11: debug segment phase %0d, last outcome %0d, expected 6 and %0d",
-                       dout[p + 216 +: 3], dout[p + 219 +: 2], s.mref.result[last].record.outcome));
     env.tap.tlr();
   endtask
+
+  // Section 11.11 in a pause after ops operations of the session: memory,
+  // phase, element and address of the last step, and in the first pass of
+  // a memory its fails so far. A model of its own keeps the trace and every
+  // fail. The first pass runs from the PRIOR load to the next repair write,
+  // and a fail names its read by background, element, address and operation.
+  task check_paused_debug(lhs_session s, longint unsigned ops);
+    lhs_mbist_ref r = new(s.mdesc);
+    logic [255:0] dout;
+    lhs_mem_op_t  last;
+    int unsigned  p = s.part;
+    int unsigned  index = 0;
+    int           fails = -1;
+    longint       n = 0;
+    bit           found = 1'b0;
+
+    r.keep_trace = 1'b1;
+    r.keep_fails = '1;
+    foreach (s.mmodels[i]) begin
+      r.add_memory(s.mmodels[i]);
+    end
+    r.run();
+    foreach (r.result[i]) begin
+      bit          failed[longint];
+      int unsigned loads = 0;
+      int unsigned count = 0;
+      int unsigned op = 0;
+      if (found) begin
+        break;
+      end
+      foreach (r.result[i].fails[f]) begin
+        lhs_mem_fail_t fail = r.result[i].fails[f];
+        failed[fail_key(fail.background, fail.element, fail.addr, fail.op)] = 1'b1;
+      end
+      foreach (r.result[i].trace[t]) begin
+        lhs_mem_op_t e = r.result[i].trace[t];
+        if (e.kind == MOP_REPAIR) begin
+          loads++;
+          continue;
+        end
+        op = e.step_first ? 0 : op + 1;
+        if (loads == 1 && !e.verify && e.kind == MOP_READ
+            && failed.exists(fail_key(e.background, e.element, e.addr, op))) begin
+          count++;
+        end
+        n++;
+        if (n == longint'(ops)) begin
+          last  = e;
+          index = i;
+          fails = (loads == 1 && !e.verify) ? int'(count) : -1;
+          found = 1'b1;
+          break;
+        end
+      end
+    end
+    tb_check(found && ops != 0, $sformatf("11.11: pause after %0d operations, outside the model's run", ops));
+    if (!found || ops == 0) begin
+      return;
+    end
+
+    read_debug(p, dout);
+    tb_info($sformatf("11.11: paused after %0d operations in memory %0d, %s pass, element %0d, address %0h, %0d fails; debug reads memory %0d phase %0d element %0d address %0h fail count %0d",
+                      ops, index, last.verify ? "verify" : "first", last.element, last.addr, fails,
+                      dout[p + 176 +: 4], dout[p + 216 +: 3], dout[p + 180 +: 3], dout[p + 184 +: 16],
+                      dout[p + 200 +: 16]));
+    tb_check(dout[p + 176 +: 4] === 4'(index) && dout[p + 216 +: 3] === (last.verify ? 3'd4 : 3'd2),
+             $sformatf("11.11: debug memory %0d phase %0d in a pause, expected %0d and %0d", dout[p + 176 +: 4],
+                       dout[p + 216 +: 3], index, last.verify ? 4 : 2));
+    tb_check(dout[p + 180 +: 3] === 3'(last.element) && dout[p + 184 +: 16] === 16'(last.addr),
+             $sformatf("11.11: debug element %0d and step address %0h in a pause, expected %0d and %0h",
+                       dout[p + 180 +: 3], dout[p + 184 +: 16], last.element, last.addr));
+    if (fails >= 0) begin
+      tb_check(dout[p + 200 +: 16] === ((fails > 65535) ? 16'hffff : 16'(fails)),
+               $sformatf("11.11: debug fail count %0d in a pause of the first pass, expected %0d",
+                         dout[p + 200 +: 16], fails));
+    end
+  endtask
+
+  static function longint fail_key(background_e background, int unsigned element, int unsigned addr,
+                                   int unsigned op);
+    return ((longint'(background) * 16 + element) * 65536 + addr) * 16 + op;
+  endfunction
 
   // ===========================================================================
   // MB1: descriptor lengths, 4 KB boundaries and checks
@@ -664,8 +806,14 @@ class lhs_test_mem extends lhs_test_base;
   // Repair disabled, memories with no spares, PRIOR repair words
   // ===========================================================================
 
+  // PRIOR in mem_prior replaces a whole failing row of memories 1 and 2,
+  // which must then pass. With repair disabled, or with no spares, some
+  // memory must fail. Each is asserted from the model and from the records.
   task run_repair_modes();
+    lhs_session  sessions[$];
+    int unsigned first_slot;
     setup_mem();
+    first_slot = env.ring_tail;
     for (int k = 0; k < 3; k++) begin
       lhs_mem_desc d = small_desc(6, 5);
       lhs_session  s;
@@ -684,19 +832,27 @@ class lhs_test_mem extends lhs_test_base;
             d.entry[i].spare_ios  = 2;
             d.entry[i].prior      = d.entry[i].random_prior();
           end
+          for (int i = 1; i <= 2; i++) begin
+            d.entry[i].prior.row[0].valid = 1'b1;
+            d.entry[i].prior.row[0].row   = MEM_ADDR_W'(tb_range(0, d.entry[i].rows() - 1));
+            if (d.entry[i].prior.row[1].row == d.entry[i].prior.row[0].row) begin
+              d.entry[i].prior.row[1] = '0;
+            end
+          end
         end
       endcase
       s = mem_session(4 + 5 * k, d, tb_range(4, 12));
       build_memories(s);
       foreach (s.mmodels[i]) begin
-        if (name == "mem_prior" && i < 3 && s.mdesc.entry[i].prior.row[0].valid) begin
-          // A fault inside the row that PRIOR already replaces
-          s.mmodels[i].add_fault(lhs_mem_fault::row_fault(s.mdesc.entry[i].prior.row[0].row, 1'b1));
+        if (name == "mem_prior" && i inside {1, 2}) begin
+          // A whole row that PRIOR already replaces, and no other fault
+          s.mmodels[i].add_fault(lhs_mem_fault::row_fault(s.mdesc.entry[i].prior.row[0].row, i == 1));
         end else if (i != 0) begin
           s.mmodels[i].random_faults(tb_range(1, 2));
         end
       end
       env.launch(s);
+      sessions.push_back(s);
       for (int i = 1; i < 6; i++) begin
         tb_info($sformatf("%s session %0d: %s", name, k, s.mref.describe(i)));
         if (name == "mem_repair_off") begin
@@ -707,10 +863,65 @@ class lhs_test_mem extends lhs_test_base;
           tb_check(s.mref.result[i].record.outcome inside {MEM_PASS, MEM_UNREPAIRABLE},
                    "no spares: the model repairs a memory");
         end
+        if (name == "mem_prior" && i <= 2) begin
+          expect_outcome(s, i, MEM_PASS, "row replaced by PRIOR");
+        end
       end
     end
     env.wait_records(3000000);
+
+    // Outcomes as the records give them
+    foreach (sessions[k]) begin
+      lhs_session      s = sessions[k];
+      lhs_mem_record_t recs[$];
+      int unsigned     model_bad = 0;
+      int unsigned     seen_bad = 0;
+      mem_outcome_e    bad = (name == "mem_repair_off") ? MEM_FAIL : MEM_UNREPAIRABLE;
+      ring_mem_records(s, first_slot, recs);
+      tb_check(recs.size() == s.mdesc.count,
+               $sformatf("%s session %0d: %0d memory records, %0d memories", name, k, recs.size(), s.mdesc.count));
+      if (recs.size() != s.mdesc.count) begin
+        continue;
+      end
+      foreach (recs[i]) begin
+        model_bad += (s.mref.result[i].record.outcome == bad);
+        seen_bad  += (recs[i].index == i && recs[i].outcome == bad);
+      end
+      if (name == "mem_prior") begin
+        for (int i = 1; i <= 2; i++) begin
+          tb_check(recs[i].index == i && recs[i].outcome == MEM_PASS && recs[i].fail_count == 0
+                   && recs[i].repair == s.mdesc.entry[i].prior,
+                   $sformatf("mem_prior session %0d: memory %0d, whose failing row PRIOR replaces, recorded %s with %0d fails and repair %012h, PRIOR %012h",
+                             k, i, recs[i].outcome.name(), recs[i].fail_count, recs[i].repair,
+                             s.mdesc.entry[i].prior));
+        end
+      end else begin
+        tb_info($sformatf("%s session %0d: %0d memories %s in the model, %0d in the records", name, k, model_bad,
+                          bad.name(), seen_bad));
+        tb_check(model_bad != 0 && seen_bad == model_bad,
+                 $sformatf("%s session %0d: %0d memories %s in the model and %0d in the records, at least one expected",
+                           name, k, model_bad, bad.name(), seen_bad));
+      end
+    end
   endtask
+
+  // Memory records of a session's partition in the ring from slot first on,
+  // read back from memory once every record has been drained. The test
+  // runs one session per partition and writes fewer records than the ring
+  // holds.
+  function void ring_mem_records(lhs_session s, int unsigned first, output lhs_mem_record_t recs[$]);
+    recs.delete();
+    for (int slot = first; slot < int'(env.ring_tail) && recs.size() < s.mdesc.count; slot++) begin
+      lhs_record_t rec;
+      logic [31:0] a = env.ring_base + 32'(slot * RECORD_BYTES);
+      for (int b = 0; b < RECORD_BEATS; b++) begin
+        rec[b*64+:64] = env.axi.read64(a + 32'(b * 8));
+      end
+      if (rec.part == s.part) begin
+        recs.push_back(lhs_mem_record_t'(rec));
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Geometry: widths, latencies, column mux, sizes and address orders
@@ -792,20 +1003,34 @@ class lhs_test_mem extends lhs_test_base;
   // verified, and the collar never sees a repair write cut short.
   localparam int unsigned REPAIR_PART = 13;
 
+  // Phases reached by software aborts (0) and engine resets (1): before the
+  // new word was written, loaded and unverified, inside the verify pass
+  int unsigned phases[2][3];
+
+  // Abort latency from the ABORT write to stop_i at the memory BIST unit,
+  // measured on the software aborts
+  time         abort_latency;
+
   task run_repair_abort();
     int signed   sw_points[$] = '{-40, -20, -10, -4, 0, 4, 12, 100};
     int unsigned rst_points = 7;
-    int unsigned phases[3];
+    lhs_mem_unit_log::enabled = 1'b1;
     setup_mem();
     foreach (sw_points[i]) begin
-      repair_abort_case(1'b0, sw_points[i], phases);
+      repair_abort_case(1'b0, sw_points[i]);
     end
+    repair_abort_in_write();
     for (int k = 0; k < rst_points; k++) begin
-      repair_abort_case(1'b1, k, phases);
+      repair_abort_case(1'b1, k);
     end
-    tb_info($sformatf("MB5: aborts ended before the new word was written %0d times, with it loaded and unverified %0d times, inside the verify pass %0d times",
-                      phases[0], phases[1], phases[2]));
-    tb_check(phases[0] != 0 && phases[1] != 0 && phases[2] != 0, "MB5: a phase of the repair was never hit");
+    for (int how = 0; how < 2; how++) begin
+      tb_info($sformatf("MB5: %s ended before the new word was written %0d times, with it loaded and unverified %0d times, inside the verify pass %0d times",
+                        how ? "engine resets" : "software aborts", phases[how][0], phases[how][1], phases[how][2]));
+    end
+    tb_check(phases[0][0] != 0 && phases[0][2] != 0,
+             "MB5: no software abort before the new word was written, or none in the verify pass");
+    tb_check(phases[1][0] != 0 && phases[1][1] != 0 && phases[1][2] != 0,
+             "MB5: a phase of the repair was never hit by an engine reset");
 
     // The partition serves a full session afterwards
     begin
@@ -826,7 +1051,7 @@ class lhs_test_mem extends lhs_test_base;
   // how 0: software abort requested point operations after the end of the
   // first pass (before it when negative). how 1: engine reset at place
   // point of the list above.
-  task repair_abort_case(bit how, int point, ref int unsigned phases[3]);
+  task repair_abort_case(bit how, int point);
     lhs_session           s = repair_session();
     virtual lhs_tb_mem_if mv = env.parts[REPAIR_PART].mvif;
     lhs_mem_collar        collar = env.parts[REPAIR_PART].collar;
@@ -848,8 +1073,18 @@ class lhs_test_mem extends lhs_test_base;
     rep_before = collar.rep_q.size();
 
     if (!how) begin
+      time t_call;
+      lhs_mem_unit_log l;
       wait_session_ops(s, int'(first_ops) + point);
+      t_call = $time;
       env.sw_abort(REPAIR_PART);
+      l = lhs_mem_unit_log::find(s.mdesc);
+      while (l != null && !l.stopped && !s.ended) begin
+        @(posedge mv.clk_i);
+      end
+      if (l != null && l.stopped) begin
+        abort_latency = l.stop_t - t_call;
+      end
     end else begin
       collar_errors = collar.errors;
       case (point)
@@ -904,11 +1139,11 @@ class lhs_test_mem extends lhs_test_base;
     verify_ops = env.parts[REPAIR_PART].steps.ops - s.base_mem_ops;
     verify_ops = (verify_ops > first_ops) ? verify_ops - first_ops : 0;
     if (new_writes == 0) begin
-      phases[0]++;
+      phases[how][0]++;
     end else if (verify_ops == 0) begin
-      phases[1]++;
+      phases[how][1]++;
     end else begin
-      phases[2]++;
+      phases[how][2]++;
     end
     tb_info($sformatf("MB5 %s at %0d: status %0d, %0d new repair writes, %0d verify operations",
                       how ? "engine reset" : "software abort", point, s.seen_status, new_writes, verify_ops));
@@ -923,6 +1158,164 @@ class lhs_test_mem extends lhs_test_base;
     tb_check(v[REPAIR_PART] === 1'b1, $sformatf("MB5: partition %0d not held after the abort", REPAIR_PART));
     env.sw_release(REPAIR_PART);
     repeat (2000) @(posedge env.sys.clk_i);
+  endtask
+
+  // MBS-17: a software abort whose ABORT reaches the memory BIST unit in
+  // the cycle of the new word's repair write. A whole session first gives
+  // the port times of its operations and of that write. Each try then aborts
+  // from an operation of the first pass, corrects its delay by the cycles it
+  // missed by, and ends like the other cases. The collar must see the write
+  // whole or not at all, and the word in the partition must match.
+  time         port_op_t[$];
+  time         port_write_t;
+  bit          port_write_seen;
+
+  task automatic watch_repair_port(lhs_session s, lhs_repair_t prior);
+    virtual lhs_tb_mem_if mv = env.parts[s.part].mvif;
+    port_op_t.delete();
+    port_write_seen = 1'b0;
+    while (!s.started) begin
+      @(posedge mv.clk_i);
+    end
+    while (!s.ended) begin
+      @(posedge mv.clk_i);
+      if (mv.mem_en_o === 1'b1 && (mv.mem_we_o === 1'b1 || mv.mem_re_o === 1'b1)) begin
+        port_op_t.push_back($time);
+      end
+      if (!port_write_seen && mv.rep_we_o === 1'b1 && lhs_repair_t'(mv.rep_data_o) != prior) begin
+        port_write_seen = 1'b1;
+        port_write_t    = $time;
+      end
+    end
+  endtask
+
+  task repair_abort_in_write();
+    virtual lhs_tb_mem_if mv = env.parts[REPAIR_PART].mvif;
+    lhs_mem_collar        collar = env.parts[REPAIR_PART].collar;
+    lhs_session           s;
+    lhs_repair_t          prior;
+    time                  period;
+    time                  t0;
+    time                  to_write;
+    time                  delay;
+    int unsigned          anchor;
+    int unsigned          first_ops;
+    bit                   hit = 1'b0;
+    logic [31:0]          v;
+
+    @(posedge mv.clk_i);
+    t0 = $time;
+    @(posedge mv.clk_i);
+    period = $time - t0;
+
+    // Whole session for the times
+    s = repair_session();
+    prior = s.mdesc.entry[0].prior;
+    env.launch(s);
+    fork
+      watch_repair_port(s, prior);
+    join_none
+    env.wait_records(1000000);
+    first_ops = s.mref.result[0].first_pass_ops;
+    tb_check(port_write_seen && port_op_t.size() > first_ops,
+             "MB5: no new repair write after the first pass of a whole session, test set-up");
+    if (!port_write_seen || port_op_t.size() <= first_ops) begin
+      return;
+    end
+    anchor = first_ops;
+    while (anchor > 1 && port_write_t - port_op_t[anchor - 1] < abort_latency + 20 * period) begin
+      anchor--;
+    end
+    to_write = port_write_t - port_op_t[anchor - 1];
+    delay    = (to_write > abort_latency) ? to_write - abort_latency : 0;
+    tb_info($sformatf("MB5: new word written %0d cycles after the last first-pass operation, abort latency %0d cycles, anchor at operation %0d",
+                      (port_write_t - port_op_t[first_ops - 1]) / period, abort_latency / period, anchor));
+
+    for (int attempt = 0; attempt < 12 && !hit; attempt++) begin
+      lhs_mem_unit_log l;
+      int unsigned     rep_before;
+      int unsigned     errors_before;
+      int unsigned     new_writes;
+      repair_msg_t     word;
+      time             t_anchor;
+      time             t_call;
+      time             t_write;
+      longint          diff;
+      int              miss;
+
+      s = repair_session();
+      s.want_status = STATUS_SOFTWARE_ABORT;
+      env.launch(s);
+      fork
+        watch_repair_port(s, prior);
+      join_none
+      while (!s.started) begin
+        @(posedge mv.clk_i);
+      end
+      rep_before    = collar.rep_q.size();
+      errors_before = collar.errors;
+      while (port_op_t.size() < anchor && !s.ended) begin
+        @(posedge mv.clk_i);
+      end
+      if (s.ended) begin
+        tb_error("MB5: session ended before the abort, test set-up");
+        break;
+      end
+      t_anchor = port_op_t[anchor - 1];
+      if ($time < t_anchor + delay) begin
+        #(t_anchor + delay - $time);
+      end
+      t_call = $time;
+      env.sw_abort(REPAIR_PART);
+      env.wait_records(1000000);
+
+      l       = lhs_mem_unit_log::find(s.mdesc);
+      t_write = port_write_seen ? port_write_t : t_anchor + to_write;
+      if (l == null || !l.stopped) begin
+        tb_error("MB5: stop_i never seen at the memory BIST unit after the abort");
+        break;
+      end
+      diff = longint'(l.stop_t) - longint'(t_write);
+      miss = int'((diff + ((diff >= 0) ? longint'(period / 2) : -longint'(period / 2))) / longint'(period));
+      new_writes = 0;
+      word       = s.mref.messages[0];
+      for (int k = rep_before; k < collar.rep_q.size(); k++) begin
+        if (collar.rep_q[k].data[REPAIR_W-1:0] != prior) begin
+          new_writes++;
+          tb_check(collar.rep_q[k].id == 6 && collar.rep_q[k].data[REPAIR_W-1:0] == word.word,
+                   $sformatf("MBS-17: repair write %0d:%012h around the abort, the model's word %012h", collar.rep_q[k].id,
+                             collar.rep_q[k].data[REPAIR_W-1:0], word.word));
+        end
+      end
+      tb_info($sformatf("MB5 abort try %0d: stop_i %0d cycles %s the new word's write (%s), abort latency %0d cycles, %0d new repair writes, status %0d",
+                        attempt, (miss < 0) ? -miss : miss, (miss < 0) ? "before" : "after",
+                        port_write_seen ? "seen" : "expected", (l.stop_t - t_call) / period, new_writes,
+                        s.seen_status));
+      if (miss == 0) begin
+        hit = 1'b1;
+        tb_check(port_op_t.size() != 0 && l.last_op_t == port_op_t[$],
+                 "MB5: the unit's last operation and the port's fall in different cycles, test set-up");
+        tb_check(collar.errors == errors_before,
+                 $sformatf("MBS-17: the collar reported %0d errors around an abort in the cycle of the repair write, the last: %s",
+                           collar.errors - errors_before, collar.last_error));
+        tb_check(new_writes <= 1, $sformatf("MBS-17: %0d new repair writes for one word", new_writes));
+        tb_check(collar.memory(6).repair == ((new_writes != 0) ? word.word : prior),
+                 $sformatf("MBS-17: repair register %012h after an abort in the cycle of the write, %0d writes seen",
+                           collar.memory(6).repair, new_writes));
+        phases[0][(new_writes == 0) ? 0 : 1]++;
+      end else begin
+        diff  = longint'(delay) - longint'(miss) * longint'(period);
+        delay = (diff > 0) ? time'(diff) : 0;
+      end
+
+      // Held, then released for the next try
+      repeat (600) @(posedge env.sys.clk_i);
+      env.apb.rd(lhs_env::R_HELD, v);
+      tb_check(v[REPAIR_PART] === 1'b1, $sformatf("MB5: partition %0d not held after the abort", REPAIR_PART));
+      env.sw_release(REPAIR_PART);
+      repeat (2000) @(posedge env.sys.clk_i);
+    end
+    tb_check(hit, "MB5: no software abort reached the memory BIST unit in the cycle of the new word's write in 12 tries");
   endtask
 
   task wait_session_ops(lhs_session s, int target);
@@ -972,12 +1365,15 @@ class lhs_test_mem extends lhs_test_base;
     end
   endtask
 
-  // Six-operation steps at divider 8 last 12 cycles, at divider 4 six. A cut
-  // is requested at each cycle of a step: to a budget that fits the session
-  // at divider 16 (a throttle) and to one below it (a pause). Latency runs
-  // from the request to the first step at the new rate, or to the last
-  // operation before a pause. While paused, mem_en_o stays high with no
-  // operation (MBS-16).
+  // Six-operation steps at divider 8 last 12 cycles, at divider 4 six and at
+  // divider 16 24. A cut is requested at each cycle of a step: to a budget
+  // that fits the session at divider 16 (a throttle) and to one below it (a
+  // pause). At divider 16 nothing can be throttled, so only pauses are cut.
+  // Latency runs from the request to the first step at the new rate, or to
+  // the last operation before a pause. While paused, mem_en_o stays high
+  // with no operation (MBS-16). The rate point after each arrival at the
+  // memory BIST unit, and every operation before it, must come within 12
+  // cycles of the arrival (MBS-15), owed idle cycles or not.
   task run_step_cuts();
     lhs_mem_desc          d = new();
     lhs_session           s;
@@ -986,9 +1382,12 @@ class lhs_test_mem extends lhs_test_base;
     virtual lhs_tb_mem_if mv = env.parts[CUT_PART].mvif;
     real                  worst;
     int unsigned          cuts;
+    int unsigned          kinds;
     if (!$value$plusargs("TARGET=%d", target)) begin
       target = 8;
     end
+    kinds = (target == DIV_MAX) ? 1 : 2;
+    lhs_mem_unit_log::enabled = 1'b1;
     step_len = (6 * target + 3) / 4;
     env.mbase[CUT_PART] = 200;
     env.level_budget[0] = 100;
@@ -1017,7 +1416,9 @@ class lhs_test_mem extends lhs_test_base;
 
     worst = 0.0;
     cuts  = 0;
-    for (int pause = 0; pause < 2; pause++) begin
+    rate_point_worst = 0;
+    rate_arrivals    = 0;
+    for (int pause = 2 - kinds; pause < 2; pause++) begin
       for (int o = 0; o < int'(step_len); o++) begin
         real lat;
         bit  ok;
@@ -1037,11 +1438,49 @@ class lhs_test_mem extends lhs_test_base;
     end
     tb_info($sformatf("MB6 cut latency: worst %0.1f partition cycles over %0d cuts at every cycle of a %0d-cycle step (divider %0d), limit 64",
                       worst, cuts, step_len, target));
-    tb_check(cuts == 2 * step_len, $sformatf("MB6: %0d of %0d cuts were made before the session ended", cuts,
-                                             2 * step_len));
+    tb_info($sformatf("MBS-15: %0d arrivals at the memory BIST unit, longest wait to the rate point %0d cycles, limit %0d",
+                      rate_arrivals, rate_point_worst, RATE_POINT_MAX));
+    tb_check(cuts == kinds * step_len, $sformatf("MB6: %0d of %0d cuts were made before the session ended", cuts,
+                                                 kinds * step_len));
+    tb_check(rate_arrivals >= cuts, $sformatf("MBS-15: %0d rate arrivals seen at the unit for %0d cuts", rate_arrivals,
+                                              cuts));
     tb_check(worst <= 64.0, $sformatf("MB6: active cost above the budget %0.1f partition cycles after a cut", worst));
     env.wait_records(3000000);
   endtask
+
+  // MBS-15 at the memory BIST unit for the arrivals since time t. A pause
+  // must leave no operation after its rate point.
+  localparam int unsigned RATE_POINT_MAX = 12;
+  int unsigned rate_point_worst;
+  int unsigned rate_arrivals;
+
+  function void check_rate_points(lhs_session s, time t, int unsigned o, bit pause);
+    lhs_mem_unit_log     l = lhs_mem_unit_log::find(s.mdesc);
+    lhs_mem_rate_arrival found[$];
+    string               who = $sformatf("%s requested %0d cycles into a step", pause ? "pause" : "throttle", o);
+    if (l == null) begin
+      tb_error("MBS-15: no memory BIST unit log for the session, test set-up");
+      return;
+    end
+    l.arrivals_after(t, found);
+    tb_check(found.size() != 0, $sformatf("MBS-15: no %s reached the memory BIST unit", who));
+    foreach (found[i]) begin
+      lhs_mem_rate_arrival a = found[i];
+      rate_arrivals++;
+      tb_check(a.taken && a.taken_at - a.arrive <= RATE_POINT_MAX,
+               $sformatf("MBS-15: %s arrived at the unit at cycle %0d and was %s", who, a.arrive,
+                         a.taken ? $sformatf("taken %0d cycles later", a.taken_at - a.arrive) : "never taken"));
+      tb_check(!a.op_seen || a.last_op - a.arrive <= RATE_POINT_MAX,
+               $sformatf("MBS-15: %s arrived at cycle %0d, last operation before its rate point %0d cycles later",
+                         who, a.arrive, a.last_op - a.arrive));
+      tb_info($sformatf("MBS-15: %s reached the unit, rate point %0d cycles later, last operation %0s", who,
+                        a.taken_at - a.arrive,
+                        a.op_seen ? $sformatf("%0d cycles later", a.last_op - a.arrive) : "none after the arrival"));
+      if (a.taken && int'(a.taken_at - a.arrive) > int'(rate_point_worst)) begin
+        rate_point_worst = a.taken_at - a.arrive;
+      end
+    end
+  endfunction
 
   // Position of the last operation sampled within its six-operation step,
   // or -1 outside the six-operation elements. A pass of one background is
@@ -1154,6 +1593,24 @@ class lhs_test_mem extends lhs_test_base;
     end
     tb_check(found, $sformatf("MB6: no %s seen after the cut at cycle %0d of a step", pause ? "pause" : "throttle", o));
     lat = (t_fit > t_r) ? real'(t_fit - t_r) / real'(PART_PS) : 0.0;
+    check_rate_points(s, t_r, o, pause);
+
+    // The port's last operation against the pause's arrival at the unit,
+    // whose operations reach the port in the same cycle
+    if (pause && found) begin
+      lhs_mem_unit_log     l = lhs_mem_unit_log::find(s.mdesc);
+      lhs_mem_rate_arrival arrived[$];
+      if (l != null) begin
+        l.arrivals_after(t_r, arrived);
+      end
+      if (arrived.size() != 0) begin
+        real wait_cycles = (t_fit - PART_PS > arrived[0].arrive_t)
+                           ? real'(t_fit - PART_PS - arrived[0].arrive_t) / real'(PART_PS) : 0.0;
+        tb_check(wait_cycles <= real'(RATE_POINT_MAX) + 0.5,
+                 $sformatf("MBS-15: last operation at the port %0.1f cycles after the pause reached the unit, at most %0d",
+                           wait_cycles, RATE_POINT_MAX));
+      end
+    end
     tb_info($sformatf("MB6 %s requested %0d cycles into a step: %0.1f partition cycles", pause ? "pause" : "throttle",
                       o, lat));
     env.pwr.request(NUM_LEVELS - 1);
@@ -1258,6 +1715,8 @@ class lhs_test_mem extends lhs_test_base;
     env.sb.strict_timing = 1'b0;
     setup_mem();
     m = mem_session(CUT_PART, small_desc(4, 8, 8), 6);
+    build_memories(m);
+    m.mmodels[0].add_fault(lhs_mem_fault::io_fault(0, 1'b1));
     l = plain_session(11, 64, 20, 8, CAPTURE_FULL);
     env.launch(m);
     env.launch(l);
@@ -1276,6 +1735,8 @@ class lhs_test_mem extends lhs_test_base;
     tb_check(quiet == 3000, "MBS-16: mem_en_o fell while the session was paused");
     env.apb.rd(lhs_env::R_PART_STATUS + 12'(CUT_PART * 4), v);
     tb_check(v[13] === 1'b1 && v[2:0] == ROW_RUNNING, $sformatf("PART_STATUS %08h of the paused session", v));
+    check_paused_debug(m, ops - m.base_mem_ops);
+    tb_check(env.parts[CUT_PART].steps.ops == ops, "section 5.5: memory operations while the debug segment was read");
     env.pwr.request(NUM_LEVELS - 1);
     env.wait_records(3000000);
     tb_check(m.seen_status == m.exp_status, "the paused memory session did not end normally");
@@ -1301,12 +1762,81 @@ class lhs_test_mem extends lhs_test_base;
              "MBS-4: memory or repair writes after a quiesce timeout");
     env.apb.rd(lhs_env::R_IRQ_STATUS, v);
     tb_check(v[lhs_env::IRQ_QUIESCE_TIMEOUT] === 1'b1, "QUIESCE_TIMEOUT not set");
+    if (how == QACK_LATE) begin
+      late_ack_held(15);
+    end
     env.parts[15].qack_mode = QACK_NORMAL;
     env.sw_release(15);
     repeat (4000) @(posedge env.sys.clk_i);
     s = mem_session(15, small_desc(2, 3), 8);
     env.launch(s);
     env.wait_records(2000000);
+  endtask
+
+  // PAR-4: the acknowledge comes after the timeout and is ignored. The
+  // partition stays HELD with the memory port shut and no record follows.
+  task late_ack_held(int unsigned p);
+    lhs_part_model        pm = env.parts[p];
+    virtual lhs_part_if   pv = pm.vif;
+    virtual lhs_tb_mem_if mv = pm.mvif;
+    lhs_seq_times         seq = pm.cur;
+    longint unsigned      c0 = pm.cycle;
+    longint unsigned      ack_at;
+    logic [31:0]          head_a;
+    logic [31:0]          head_b;
+    logic [31:0]          v;
+    int unsigned          records = env.sb.records_checked;
+    int unsigned          ops = pm.collar.ops;
+    int unsigned          reps = pm.collar.rep_writes;
+    int unsigned          bad = 0;
+    string                what = "";
+
+    tb_check(seq != null && seq.req_rise != 0 && seq.reset_rise != 0,
+             "PAR-4: no quiesce request that timed out on the partition");
+    if (seq == null) begin
+      return;
+    end
+    while (pv.quiesce_ack !== 1'b1 && pm.cycle - c0 < 80000) begin
+      @(posedge pv.clk_i);
+    end
+    ack_at = pm.cycle;
+    tb_check(pv.quiesce_ack === 1'b1, "late acknowledge never raised, test set-up");
+    tb_check(pv.quiesce_req === 1'b1, "PAR-4: quiesce request fell before the late acknowledge");
+    tb_check(ack_at > seq.reset_rise && ack_at - seq.req_rise >= 65535,
+             $sformatf("PAR-4: acknowledge at cycle %0d, %0d cycles after the request, timeout at cycle %0d",
+                       ack_at, ack_at - seq.req_rise, seq.reset_rise));
+    tb_info($sformatf("PAR-4: late acknowledge %0d cycles after the request, %0d after the timeout",
+                      ack_at - seq.req_rise, ack_at - seq.reset_rise));
+    env.read_ring_head(head_a);
+
+    // HELD with the acknowledge high
+    repeat (600) begin
+      @(posedge pv.clk_i);
+      if (pv.quiesce_req !== 1'b1 || pv.clamp !== 1'b1 || pv.part_reset !== 1'b1) begin
+        bad++;
+        what = $sformatf("req %b clamp %b reset %b", pv.quiesce_req, pv.clamp, pv.part_reset);
+      end
+      if (pv.scan_en !== 1'b0 || mv.mem_en_o !== 1'b0 || mv.mem_we_o !== 1'b0 || mv.mem_re_o !== 1'b0
+          || mv.rep_we_o !== 1'b0) begin
+        bad++;
+        what = $sformatf("scan_en %b mem_en %b we %b re %b rep_we %b", pv.scan_en, mv.mem_en_o, mv.mem_we_o,
+                         mv.mem_re_o, mv.rep_we_o);
+      end
+    end
+    tb_check(bad == 0, $sformatf("PAR-4, MBS-4: %0d cycles not HELD after the late acknowledge, the last: %s",
+                                 bad, what));
+    tb_check(pm.collar.ops == ops && pm.collar.rep_writes == reps && pm.collar.ops == 0,
+             $sformatf("MBS-4: %0d memory operations and %0d repair writes after the late acknowledge",
+                       pm.collar.ops - ops, pm.collar.rep_writes - reps));
+    tb_check(pm.sessions_seen == 1 && pm.cur == seq,
+             "PAR-4: the late acknowledge started another sequence on the partition");
+    env.apb.rd(lhs_env::R_HELD, v);
+    tb_check(v[p] === 1'b1, $sformatf("PAR-4: HELD %06h after the late acknowledge", v));
+    env.apb.rd(lhs_env::R_PART_STATUS + 12'(p * 4), v);
+    tb_info($sformatf("PART_STATUS %08h after the late acknowledge", v));
+    env.read_ring_head(head_b);
+    tb_check(head_b == head_a && env.sb.records_checked == records,
+             $sformatf("PAR-4: ring head moved from %0d to %0d after the late acknowledge", head_a, head_b));
   endtask
 
   // ===========================================================================

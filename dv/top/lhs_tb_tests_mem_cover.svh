@@ -70,10 +70,12 @@ class lhs_mem_step_monitor;
   longint unsigned last_read;
   bit              read_seen;
   bit              wait_q;
+  lhs_mem_unit_log log;
 
   function void start(lhs_mem_desc d);
     desc        = d;
     armed       = 1'b1;
+    log         = lhs_mem_unit_log::find(d, 1'b1);
     session_ops = 0;
     pass_ops    = 0;
     read_seen   = 1'b0;
@@ -81,9 +83,16 @@ class lhs_mem_step_monitor;
     index_q     = '0;
   endfunction
 
+  // Called at every edge whose cycle has stop_i or done_o high, or no
+  // memory session
   function void stop();
+    if (armed && log != null && !log.stopped) begin
+      log.stopped = 1'b1;
+      log.stop_t  = $time;
+    end
     armed = 1'b0;
     desc  = null;
+    log   = null;
   endfunction
 
   // Where operation number ops of the current pass lies
@@ -149,6 +158,30 @@ class lhs_mem_step_monitor;
         where = MEM_STEP_COMPARE;
       end else begin
         where = MEM_STEP_IDLE;
+      end
+    end
+
+    // Wait from each arrival to its rate point, and the operations before it
+    if (armed && log != null) begin
+      if (op) begin
+        log.last_op_t = $time;
+      end
+      if (arrived) begin
+        lhs_mem_rate_arrival a = new();
+        a.arrive   = cycle;
+        a.arrive_t = $time;
+        a.pause    = rate_req.pause;
+        log.arrivals.push_back(a);
+      end
+      if (log.arrivals.size() != 0 && !log.arrivals[$].taken) begin
+        if (op) begin
+          log.arrivals[$].op_seen = 1'b1;
+          log.arrivals[$].last_op = cycle;
+        end
+        if (apply && rate_wait) begin
+          log.arrivals[$].taken    = 1'b1;
+          log.arrivals[$].taken_at = cycle;
+        end
       end
     end
 

@@ -180,6 +180,12 @@ module tb_lhs_mbist;
   lhs_repair_t     prior_of[MEM_MAX];
   int unsigned     memory_end[MEM_MAX];
 
+  // Fails of each memory's first pass up to each event, -1 outside it
+  int              fails_upto[$];
+  int unsigned     debug_pauses;
+  int unsigned     debug_fail_counts;
+  int unsigned     debug_fails_max;
+
   // Accepted REPAIR messages waiting for their repair write
   repair_msg_t     accepted[$];
   longint unsigned accepted_at[$];
@@ -584,6 +590,19 @@ module tb_lhs_mbist;
         check(dbg[42:40] == (last_event.verify ? 3'd4 : 3'd2),
               $sformatf("debug phase %0d in a pause of a %s pass", dbg[42:40],
                         last_event.verify ? "verify" : "first"));
+        check(dbg[6:4] == last_event.element && dbg[23:8] == last_event.addr,
+              $sformatf("debug element %0d and step address %0h in a pause, expected %0d and %0h", dbg[6:4],
+                        dbg[23:8], last_event.element, last_event.addr));
+        if (paused_for == 8) debug_pauses++;
+        if (event_pos > 0 && fails_upto[event_pos-1] >= 0) begin
+          if (paused_for == 8) begin
+            debug_fail_counts++;
+            if (fails_upto[event_pos-1] > int'(debug_fails_max)) debug_fails_max = fails_upto[event_pos-1];
+          end
+          check(dbg[39:24] == ((fails_upto[event_pos-1] > 65535) ? 16'hffff : 16'(fails_upto[event_pos-1])),
+                $sformatf("debug fail count %0d in a pause of the first pass, expected %0d", dbg[39:24],
+                          fails_upto[event_pos-1]));
+        end
       end
     end
   endfunction
@@ -660,6 +679,7 @@ module tb_lhs_mbist;
     desc      = session_desc;
     reference = new(desc);
     reference.keep_trace = 1'b1;
+    reference.keep_fails = '1;
     for (int i = 0; i < int'(desc.count); i++) begin
       if (collar.memory(desc.entry[i].id) == null) begin
         $fatal(1, "no collar memory for id %0d", desc.entry[i].id);
@@ -677,6 +697,7 @@ module tb_lhs_mbist;
       for (int b = 0; b < RESULT_WORDS; b++) result_words.push_back(reference.result[i].beat(b));
       prior_of[i] = desc.entry[i].prior;
     end
+    count_fails();
     messages = reference.messages;
     desc.entry_words(entry_words);
     event_pos        = 0;
@@ -695,6 +716,43 @@ module tb_lhs_mbist;
     done_seen        = 1'b0;
     last_progress    = cycle;
   endtask
+
+  // The first pass of a memory runs between its PRIOR load and the next
+  // repair write. Its fails are found by background, element, address and
+  // operation, which name one read of the pass.
+  function automatic void count_fails();
+    fails_upto.delete();
+    foreach (reference.result[i]) begin
+      bit          failed[longint];
+      int unsigned loads = 0;
+      int unsigned count = 0;
+      int unsigned op = 0;
+      foreach (reference.result[i].fails[f]) begin
+        lhs_mem_fail_t fail = reference.result[i].fails[f];
+        failed[fail_key(fail.background, fail.element, fail.addr, fail.op)] = 1'b1;
+      end
+      foreach (reference.result[i].trace[t]) begin
+        lhs_mem_op_t e = reference.result[i].trace[t];
+        if (e.kind == MOP_REPAIR) begin
+          loads++;
+          fails_upto.push_back(-1);
+          continue;
+        end
+        op = e.step_first ? 0 : op + 1;
+        if (loads != 1 || e.verify) begin
+          fails_upto.push_back(-1);
+          continue;
+        end
+        if (e.kind == MOP_READ && failed.exists(fail_key(e.background, e.element, e.addr, op))) count++;
+        fails_upto.push_back(count);
+      end
+    end
+  endfunction
+
+  function automatic longint fail_key(background_e background, int unsigned element, int unsigned addr,
+                                      int unsigned op);
+    return ((longint'(background) * 16 + element) * 65536 + addr) * 16 + op;
+  endfunction
 
   // Loads the configuration: load_i, then the entry words with random gaps
   // Every input gets at most one assignment per edge, because Verilator lets
@@ -1161,6 +1219,10 @@ module tb_lhs_mbist;
     check_runs(first_run);
     check(pauses_taken >= 4, $sformatf("%0d pauses taken", pauses_taken));
     tb_info($sformatf("%0d rates taken, longest wait %0d cycles", apply_waits, max_apply_wait));
+    tb_info($sformatf("debug segment read in %0d pauses, %0d in a first pass, up to %0d fails", debug_pauses,
+                      debug_fail_counts, debug_fails_max));
+    check(debug_pauses != 0 && debug_fail_counts != 0 && debug_fails_max != 0,
+          "11.11: no pause with fails in a first pass to read the debug segment in");
   endtask
 
   // stop_i at a random point: the port goes quiet and queued results drain
