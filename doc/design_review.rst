@@ -532,6 +532,7 @@ specification) carries every fix.
        reads are compared. Idle cycles owed do not delay it, so the wait is
        at most 12 cycles (MBS-15).
      - ``top_mem_step_cuts``, ``top_mem_step_cuts_d4``,
+       ``top_mem_step_cuts_d16``, ``mbist_pause``,
        ``targets_cut_latency_mem``
 
 8 Findings of the unbounded proofs and the reset tests

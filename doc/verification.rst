@@ -1116,9 +1116,26 @@ session record. The collar flags an operation or repair write without
 ``mem_en_o``, a read and write together, an operation outside the memory, an
 access while the partition is not acknowledged and clamped, a change of the
 memory selected between operations, and a torn repair write. The top-level
-scoreboard compares every memory record and every session record of a memory
-session bit for bit with the model, and the token, conflict-group and ramp
-checks of section 2 apply to memory sessions unchanged.
+scoreboard compares every memory record bit for bit with the model, and the
+token, conflict-group and ramp checks of section 2 apply to memory sessions
+unchanged. The session record of a memory session is compared bit for bit
+except for three fields that the model cannot give exactly.
+
+- CYCLES must lie within 2 of the cycles in which the collar saw
+  ``mem_en_o`` high.
+- THROTTLES equals the number of cuts where the test made every cut itself
+  (``top_mem_step_cuts``, ``top_mem_cut_below``). Otherwise it lies between
+  0 and the budget falls and commits made while the session ran, since each
+  cut throttles or pauses a session at most once (TOK-25, TOK-26), and it is
+  not checked when a reservation was possible.
+- In a session ended by software or an engine reset, the number of memory
+  records (and TESTED and WRITTEN) must lie between the memories whose
+  operations and repair writes all came at least 32 cycles before
+  ``mem_en_o`` fell and the memories whose operations had all issued. After
+  an engine reset, a record without the unverified word is accepted only when
+  the reset came within 16 partition cycles of the word's repair write, the
+  longest time its REPAIR message can take to cross the up link (section 3,
+  MBS-19).
 
 The repair analyzer has a second, independent check. The testbench of
 ``lhs_bira`` holds its own model of section 11.7 and an exhaustive search over
@@ -1158,6 +1175,11 @@ Tests                           What they cover
                                 fail in each background, a saturated fail count on 65,536 words,
                                 and cuts until a pause and a throttle have reached every phase of
                                 an address step (section 4)
+``top_mem_step_cuts``,          A throttle and a pause at every cycle of an address step at
+``top_mem_step_cuts_d4``,       dividers 8 and 4, and a pause at every cycle of a 24-cycle step
+``top_mem_step_cuts_d16``       at divider 16. Each rate change must reach its rate point at the
+                                memory BIST unit within 12 cycles (MBS-15), and THROTTLES must
+                                equal the cuts made
 ``targets_mem_rate``,           Operation rate at divider 4 and at every divider, cut latency
 ``targets_cut_latency_mem``     with memory sessions in the traffic
 ==============================  ==================================================================

@@ -462,8 +462,9 @@ Bits       Field
 179:176    Memory index under test
 182:180    Element
 183        0
-199:184    Address of the current step
-215:200    Fail count of the memory so far
+199:184    Address of the step issued last, held while paused
+215:200    Fails of the memory's first pass, saturating, held through the
+           analysis, the verify pass and a rerun
 218:216    Phase: 0 idle, 1 repair load, 2 first pass, 3 analysis, 4 verify,
            5 result, 6 done
 220:219    Outcome of the last memory finished

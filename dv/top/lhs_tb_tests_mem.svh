@@ -1445,6 +1445,9 @@ class lhs_test_mem extends lhs_test_base;
     tb_check(rate_arrivals >= cuts, $sformatf("MBS-15: %0d rate arrivals seen at the unit for %0d cuts", rate_arrivals,
                                               cuts));
     tb_check(worst <= 64.0, $sformatf("MB6: active cost above the budget %0.1f partition cycles after a cut", worst));
+
+    // Each cut throttles or pauses the session once (MBS-22)
+    env.sb.expect_throttles(s, cuts);
     env.wait_records(3000000);
   endtask
 
