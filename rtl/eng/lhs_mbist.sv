@@ -682,12 +682,16 @@ module lhs_mbist
             end else if (no_repair) begin
               outcome_q <= MEM_UNREPAIRABLE;
             end else begin
-              new_word_q  <= bira_word;
-              load_word_q <= bira_word;
               verify_q    <= 1'b1;
               after_q     <= NEXT_VERIFY;
             end
           end
+
+          // The words follow the analysis in every cycle, to keep the compare
+          // with PRIOR off their enables. Only a verify pass reads the new
+          // word, and ENTRY2 reloads the load word before any other repair.
+          new_word_q  <= bira_word;
+          load_word_q <= bira_word;
         end
 
         default: begin
@@ -744,8 +748,7 @@ module lhs_mbist
   logic to_msg;
 
   // The step from ANALYZE to MSG is written without the abort and reload
-  // terms of the state decode, which the branch below already excludes, to
-  // keep those late inputs off the payload load
+  // terms of the state decode, which the branch below applies first
   assign rep_write = (state_q == S_LOAD) && en && !hold;
   assign to_msg = (state_q == S_ANALYZE) && bira_idle && pass_fail_q && cfg_i.repair && !no_repair;
 
@@ -766,7 +769,12 @@ module lhs_mbist
         msg_valid_q <= 1'b0;
       end else if (to_msg) begin
         msg_valid_q <= 1'b1;
-        msg_q       <= '{reserved: '0, index: index_q, word: bira_word};
+      end
+
+      // The payload is read only while valid, which ANALYZE never is, so it
+      // is loaded there without the compare with PRIOR (a_no_msg_in_analysis)
+      if (state_q == S_ANALYZE) begin
+        msg_q <= '{reserved: '0, index: index_q, word: bira_word};
       end
     end
   end
@@ -835,6 +843,7 @@ module lhs_mbist
   `LHS_ASSERT_I(a_results_bounded, !testing || (state_q == S_IDLE) || (results_q < cfg_i.count),
                 clk_i, rst_ni)
   `LHS_ASSERT(a_done_stable, done_o && !load_i |=> done_o, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_no_msg_in_analysis, !msg_valid_q || (state_q != S_ANALYZE), clk_i, rst_ni)
   `LHS_ASSERT(a_stop_quiets_port, stop_i |=> !mem_en_o && !mem_we_o && !mem_re_o && !rep_we_o,
               clk_i, rst_ni)
 
