@@ -385,7 +385,7 @@ module lhs_mbist_march
   // The next step starts in the cycle after the last operation when no idle
   // cycle is owed, else once the owed cycles have passed
   assign free   = step_active_q ? (ending && (step_idle_q == '0)) : (idle_q <= IDLE_W'(1));
-  assign take   = free && go && gen_valid_q && !start_i;
+  assign take   = free && go && gen_valid_q;
 
   always_comb begin
     step_active_d = step_active_q;
@@ -547,6 +547,7 @@ module lhs_mbist_march
   `LHS_ASSERT_I(a_take_keeps_rate, !take || !apply_o || (rate_i == rate_q), clk_i, rst_ni)
   `LHS_ASSERT(a_rate_held, !apply_o |=> $stable(rate_q), clk_i, rst_ni)
   `LHS_ASSERT_I(a_advance_spaced, !(advance_q && take && gen_last), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_no_gen_at_start, !start_i || !gen_valid_q, clk_i, rst_ni)
   `LHS_ASSERT_I(a_idle_bounded, idle_q <= IDLE[DIV_MAX-DIV_MIN][MARCH_OPS_MAX], clk_i, rst_ni)
 
 endmodule
