@@ -51,7 +51,11 @@ module lhs_mbist_res
   assign rd_req_o = queued && !valid_q && !pending_q && ((word_q != '0) || (credit_q != '0));
   assign rd_addr_o = SEED_ADDR_W'(MEM_RESULT_BASE) + SEED_ADDR_W'({index_q[MEM_IDX_W-1:0], word_q});
   assign taken = valid_q && res_ready_i;
-  assign spend = taken && (word_q == '0);
+
+  // The credit is spent when word 0 is read rather than when it is taken, to
+  // keep the link's up arbitration off the credit sum. No other word 0 is
+  // read before the take, so every read sees the same credit.
+  assign spend = pending_q && (word_q == '0);
 
   // Credit, saturating at the top
   assign credit_sum = {1'b0, credit_q} + (credit_i ? {1'b0, credit_count_i} : '0);
