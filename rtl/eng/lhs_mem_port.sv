@@ -94,7 +94,7 @@ module lhs_mem_port
 
   assign mem_op = mem_we_o || mem_re_o;
 
-  // Memory port (MBS-1)
+  // Memory port
   `LHS_ASSERT(a_one_operation, !(mem_we_o && mem_re_o), clk_i, rst_ni)
   `LHS_ASSERT(
       a_idle_when_disabled,
@@ -105,8 +105,8 @@ module lhs_mem_port
   `LHS_ASSERT(a_id_stable_between_operations, mem_op && $past(mem_op) |-> $stable(mem_id_o), clk_i,
               rst_ni)
 
-  // Repair port (MBS-3). A write under way when the engine reset strikes
-  // ends at the next edge without mem_en_o.
+  // Repair port. A write under way when the engine reset strikes ends at
+  // the next edge without mem_en_o.
   `LHS_ASSERT(a_repair_alone, rep_we_o |-> mem_en_o && !mem_op, clk_i, rst_ni)
   `LHS_ASSERT(a_repair_zero_between, !rep_we_o |-> (rep_id_o == '0) && (rep_data_o == '0), clk_i,
               por_ni)
