@@ -114,10 +114,10 @@ module lhs_sess_rec
   logic accepted_q, accepted_d;
   logic cred_pend_q, cred_pend_d;
   logic                                  take;
+  logic                                  last_beat;
 
   logic                                  memory;
   lhs_mem_record_t                       held;
-  lhs_mem_record_t                       arriving;
   repair_msg_t                           repair_msg;
   logic            [RECORD_BEATS*64-1:0] keep;
 
@@ -125,8 +125,8 @@ module lhs_sess_rec
   // from one more credit. Any other record taken is the session's own.
   assign memory     = (kind_i == KIND_MEMORY);
   assign take       = rec_accept_i && full_q;
+  assign last_beat  = mem_result_i && (beat_q == 2'(MEM_BEATS));
   assign held       = lhs_mem_record_t'({64'd0, words_q[MEM_BEATS-1:0]});
-  assign arriving   = lhs_mem_record_t'({{(RECORD_BEATS - 1) {64'd0}}, payload_i});
   assign repair_msg = repair_msg_t'(payload_i);
   assign keep       = memory ? {64'hFFFF_FFFF_FFFF_FFFF, MEM_KEEP[MEM_BEATS*64-1:0]} : LOGIC_KEEP;
 
@@ -168,19 +168,21 @@ module lhs_sess_rec
       end
     end
 
-    // Memory result slot, beat 3 reserved
+    // Memory result slot, beat 3 reserved. The kept repair word goes only
+    // with the last beat, because a result cut short by a link fall is
+    // dropped and its memory still runs on that word.
     if (mem_result_i) begin
       if (beat_q < 2'(MEM_BEATS)) begin
         words_d[beat_q] = payload_i;
       end
-      if (beat_q == 2'(MEM_BEATS)) begin
+      if (last_beat) begin
         beat_d = '0;
         full_d = 1'b1;
+        if (unverified_valid_q && held.index == unverified_index_q) begin
+          unverified_valid_d = 1'b0;
+        end
       end else begin
         beat_d = beat_q + 2'd1;
-      end
-      if (beat_q == '0 && unverified_valid_q && arriving.index == unverified_index_q) begin
-        unverified_valid_d = 1'b0;
       end
     end
 
@@ -337,5 +339,7 @@ module lhs_sess_rec
   `LHS_ASSERT(a_mem_record_stable, (loaded_q && full_q) |=> $stable(words_q[MEM_BEATS-1:0]), clk_i,
               rst_ni)
   `LHS_ASSERT(a_no_result_after_loss, mem_result_i |-> !lost_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_unverified_kept,
+              (unverified_valid_q && !unverified_valid_d) |-> (clear_i || last_beat), clk_i, rst_ni)
 
 endmodule

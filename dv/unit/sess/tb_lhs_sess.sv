@@ -1849,6 +1849,7 @@ module tb_lhs_sess;
       "mem_slot":    test_mem_slot();
       "mem_link_loss": test_mem_link_loss();
       "mem_abort":   test_mem_abort();
+      "mem_partial_unverified": test_mem_partial_unverified();
       "mem_random":  test_mem_random();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase

@@ -199,7 +199,8 @@
   // ===========================================================================
 
   // Results and REPAIR words that reached the session table, in the order
-  // the engine sent them
+  // the engine sent them. A REPAIR stays unverified until the last word of a
+  // result of its index, so a result cut short leaves it.
   typedef struct {
     lhs_mem_record_t results[$];
     bit              unverified_valid;
@@ -209,7 +210,7 @@
   function automatic void mem_seen(int p, ref lhs_mem_record_t results[$], ref bit unv_valid,
                                    ref repair_msg_t unv);
     logic [255:0]    r;
-    lhs_mem_record_t first;
+    lhs_mem_record_t whole;
     int              beat;
     results.delete();
     unv_valid = 1'b0;
@@ -224,13 +225,13 @@
         unv       = repair_msg_t'(msg.payload);
       end else begin
         r[64*beat+:64] = msg.payload;
-        first          = lhs_mem_record_t'(r);
-        if (beat == 0 && unv_valid && first.index == unv.index) begin
-          unv_valid = 1'b0;
-        end
         beat++;
         if (beat == RECORD_BEATS) begin
-          results.push_back(lhs_mem_record_t'(r));
+          whole = lhs_mem_record_t'(r);
+          if (unv_valid && whole.index == unv.index) begin
+            unv_valid = 1'b0;
+          end
+          results.push_back(whole);
           beat = 0;
           r    = '0;
         end
@@ -784,6 +785,41 @@
     eng_rst_n[p] = 1'b1;
     check_mem_records(p, STATUS_ENGINE_RESET, 1'b0, 1'b0);
     check(rec_log[p][$][64*2+52], "repair word of a memory without result not reported");
+    cycles(200);
+    check(part_status_o[p].held, "partition not held after its engine reset");
+    release_held(p);
+    wait_idle(p);
+  endtask
+
+  // The link falls with part of a result in: the result is dropped and the
+  // repair word of its memory stays reported
+  task automatic test_mem_partial_unverified();
+    int                   p = 7;
+    tb_mdesc_t            d;
+    logic [63:0]          words[$];
+    lhs_mem_record_t      r;
+    repair_msg_t          repair;
+    lhs_mem_sess_record_t s;
+    int                   beats = $urandom_range(1, RECORD_BEATS - 1);
+    d = random_mdesc(3);
+    mdesc_words(d, words);
+    launch_mem(p, words, 6);
+    wait_until_granted(p);
+    repair = repair_msg_t'(repair_payload(0));
+    r      = random_result(0, 5, MEM_REPAIRED);
+    eng[p].push(UP_REPAIR, eng[p].live_tag, 64'(repair));
+    for (int i = 0; i < beats; i++) begin
+      eng[p].push(UP_MEM_RESULT, eng[p].live_tag, r[64*i+:64]);
+    end
+    `SESS_WAIT(eng[p].up_q.size() == 0, "result words never sent")
+    cycles(60);
+    eng_rst_n[p] = 1'b0;
+    cycles(4);
+    eng_rst_n[p] = 1'b1;
+    check_mem_records(p, STATUS_ENGINE_RESET, 1'b0, 1'b0);
+    s = lhs_mem_sess_record_t'(rec_log[p][cur[p].rec_base]);
+    check(s.unverified_valid && s.unverified_index == '0 && s.unverified == repair.word,
+          $sformatf("repair word lost with %0d words of its result", beats));
     cycles(200);
     check(part_status_o[p].held, "partition not held after its engine reset");
     release_held(p);
