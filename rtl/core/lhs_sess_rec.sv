@@ -32,7 +32,7 @@ module lhs_sess_rec
   input logic                   lost_i,
 
   output logic [2:0] result_cnt_o,
-  output logic       results_done_o,
+  output logic       results_arrived_o,
 
   // Records towards the log
   output logic      rec_pend_o,
@@ -115,6 +115,7 @@ module lhs_sess_rec
   logic cred_pend_q, cred_pend_d;
   logic                                  take;
   logic                                  last_beat;
+  logic                                  results_done;
 
   logic                                  memory;
   lhs_mem_record_t                       held;
@@ -296,14 +297,19 @@ module lhs_sess_rec
   // ===========================================================================
 
   assign result_cnt_o = result_cnt_q;
-  assign results_done_o = !full_q && (lost_q || (known_q && (tested_q >= expected_q)));
   assign accepted_o = accepted_q;
   assign mem_cred_pend_o = cred_pend_q;
+
+  // Every counted result arrived, and every one taken by the log. A result
+  // arrives only into an empty slot, so the results taken and the one held
+  // count every whole result.
+  assign results_arrived_o = lost_q || (known_q && (tested_q + MEM_COUNT_W'(full_q) >= expected_q));
+  assign results_done = !full_q && (lost_q || (known_q && (tested_q >= expected_q)));
 
   // A held memory result goes ahead of the session record, which waits for
   // every result counted at the session's end.
   assign rec_pend_o = !loaded_q && !accepted_q
-                   && (full_q || (record_i && (!memory || results_done_o)));
+                   && (full_q || (record_i && (!memory || results_done)));
 
   always_comb begin
     rec_o                  = '0;
@@ -339,6 +345,7 @@ module lhs_sess_rec
   `LHS_ASSERT(a_mem_record_stable, (loaded_q && full_q) |=> $stable(words_q[MEM_BEATS-1:0]), clk_i,
               rst_ni)
   `LHS_ASSERT(a_no_result_after_loss, mem_result_i |-> !lost_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_one_result_in_slot, (beat_q != '0) |-> !full_q, clk_i, rst_ni)
   `LHS_ASSERT(a_unverified_kept,
               (unverified_valid_q && !unverified_valid_d) |-> (clear_i || last_beat), clk_i, rst_ni)
 

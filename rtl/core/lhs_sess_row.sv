@@ -237,10 +237,10 @@ module lhs_sess_row
 
   // Memory results and repair words are taken from START until the last
   // result counted at the session's end has arrived, or the link falls.
-  logic rec_results_done;
+  logic rec_results_arrived;
 
   assign msg_results   = up_valid && (up_msg.tag == tag_q) && memory && start_sent_q && link_up
-                      && (active || ((state_q == ROW_RECORD) && !rec_results_done));
+                      && (active || ((state_q == ROW_RECORD) && !rec_results_arrived));
   assign up_mem_result = msg_results && (up_msg.kind == UP_MEM_RESULT);
   assign up_repair = msg_results && (up_msg.kind == UP_REPAIR);
 
@@ -307,8 +307,10 @@ module lhs_sess_row
 
   assign go_ending = !end_now && abort_cause && start_done;
 
-  // A memory session whose link falls while results are still to come
-  assign rec_link_lost = (state_q == ROW_RECORD) && memory && !rec_results_done && link_up_q
+  // A memory session whose link falls while results are still to come. A
+  // result that has arrived and waits for the log is still written, so the
+  // session keeps the status of its end.
+  assign rec_link_lost = (state_q == ROW_RECORD) && memory && !rec_results_arrived && link_up_q
                       && !link_up;
 
   // ===========================================================================
@@ -337,30 +339,30 @@ module lhs_sess_row
   assign expect_count = (up_done || up_aborted) ? up_msg.payload[MEM_RESULTS_LSB+:MEM_COUNT_W] : '0;
 
   lhs_sess_rec u_rec (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .clear_i        ((state_q == ROW_IDLE) && admit_i),
-    .kind_i         (cmd_q.kind),
-    .tag_i          (tag_q),
-    .status_i       (status_q),
-    .record_i       (state_q == ROW_RECORD),
-    .link_up_i      (link_up),
-    .result_i       (up_result),
-    .mem_result_i   (up_mem_result),
-    .repair_i       (up_repair),
-    .payload_i      (up_msg.payload),
-    .expect_i       (end_now && memory && !end_lost),
-    .expect_count_i (expect_count),
-    .lost_i         ((end_lost && memory) || rec_link_lost),
-    .result_cnt_o   (result_cnt),
-    .results_done_o (rec_results_done),
-    .rec_pend_o     (rec_pend_o),
-    .rec_o          (rec_o),
-    .rec_load_i     (rec_load_i),
-    .rec_accept_i   (rec_accept_i),
-    .accepted_o     (rec_accepted),
-    .mem_cred_pend_o(mem_cred_pend),
-    .mem_cred_wr_i  (mem_cred_wr)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          ((state_q == ROW_IDLE) && admit_i),
+    .kind_i           (cmd_q.kind),
+    .tag_i            (tag_q),
+    .status_i         (status_q),
+    .record_i         (state_q == ROW_RECORD),
+    .link_up_i        (link_up),
+    .result_i         (up_result),
+    .mem_result_i     (up_mem_result),
+    .repair_i         (up_repair),
+    .payload_i        (up_msg.payload),
+    .expect_i         (end_now && memory && !end_lost),
+    .expect_count_i   (expect_count),
+    .lost_i           ((end_lost && memory) || rec_link_lost),
+    .result_cnt_o     (result_cnt),
+    .results_arrived_o(rec_results_arrived),
+    .rec_pend_o       (rec_pend_o),
+    .rec_o            (rec_o),
+    .rec_load_i       (rec_load_i),
+    .rec_accept_i     (rec_accept_i),
+    .accepted_o       (rec_accepted),
+    .mem_cred_pend_o  (mem_cred_pend),
+    .mem_cred_wr_i    (mem_cred_wr)
   );
 
   // ===========================================================================

@@ -1850,6 +1850,7 @@ module tb_lhs_sess;
       "mem_link_loss": test_mem_link_loss();
       "mem_abort":   test_mem_abort();
       "mem_partial_unverified": test_mem_partial_unverified();
+      "mem_late_link_loss": test_mem_late_link_loss();
       "mem_random":  test_mem_random();
       default:       fail($sformatf("unknown test %s", test_name));
     endcase

@@ -826,6 +826,64 @@
     wait_idle(p);
   endtask
 
+  // The link falls in RECORD once every result has arrived, the last still
+  // in the slot behind the held log: the session keeps the status of DONE.
+  // A fall with the last result cut short still ends in ENGINE_RESET.
+  task automatic test_mem_late_link_loss();
+    int              p = 9;
+    tb_mdesc_t       d;
+    logic [63:0]     words[$];
+    lhs_mem_record_t r;
+    int              resets = ev_engine_reset;
+    d = random_mdesc(2);
+    mdesc_words(d, words);
+    launch_mem(p, words, 6);
+    wait_until_granted(p);
+    mem_test_memory(p, 0, 60, 1'b0);
+    mem_test_memory(p, 1, 60, 1'b1);
+    eng[p].mem_finish({$urandom, $urandom});
+    `SESS_WAIT(mrec_log[p].size() == cur[p].mrec_base + 1, "first record never written")
+    rec_block = 1'b1;
+    `SESS_WAIT(eng[p].mem_sent == 2 && eng[p].up_q.size() == 0, "second result never sent")
+    cycles(60);
+    check(part_status_o[p].row == ROW_RECORD && rec_valid_o && rec_memory_o,
+          "second result not held in the slot");
+    eng_rst_n[p] = 1'b0;
+    cycles(4);
+    eng_rst_n[p] = 1'b1;
+    cycles(20);
+    rec_block = 1'b0;
+    check_mem_records(p, STATUS_PASS, 1'b1, 1'b0);
+    check(ev_engine_reset == resets, "engine reset event after every result arrived");
+    cycles(200);
+    check(!part_status_o[p].held, "partition held after DONE");
+    wait_idle(p);
+
+    // Last result cut short
+    d = random_mdesc(2);
+    mdesc_words(d, words);
+    launch_mem(p, words, 6);
+    wait_until_granted(p);
+    mem_test_memory(p, 0, 60, 1'b0);
+    eng[p].mem_total++;
+    eng[p].mem_finish({$urandom, $urandom});
+    `SESS_WAIT(mrec_log[p].size() == cur[p].mrec_base + 1, "first record never written")
+    r = random_result(1, 3, MEM_PASS);
+    for (int i = 0; i < RECORD_BEATS - 1; i++) begin
+      eng[p].push(UP_MEM_RESULT, eng[p].live_tag, r[64*i+:64]);
+    end
+    `SESS_WAIT(eng[p].up_q.size() == 0, "result words never sent")
+    cycles(60);
+    check(part_status_o[p].row == ROW_RECORD, "row left RECORD with a result cut short");
+    eng_rst_n[p] = 1'b0;
+    cycles(4);
+    eng_rst_n[p] = 1'b1;
+    check_mem_records(p, STATUS_ENGINE_RESET, 1'b0, 1'b0);
+    check(ev_engine_reset == resets + 1, "engine reset event");
+    cycles(200);
+    wait_idle(p);
+  endtask
+
   // Software abort while testing: the results queued follow ABORTED, and a
   // repair word not yet verified is reported
   task automatic test_mem_abort();
