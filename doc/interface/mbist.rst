@@ -358,7 +358,8 @@ MBS-19
   Before it loads a word other than PRIOR, the engine sends REPAIR
   (``up_kind_e``, payload ``repair_msg_t``: the word and the memory's index in
   the descriptor) and loads the word only after the message is in the up FIFO.
-  The row keeps the latest REPAIR until a memory result of that index arrives.
+  The row keeps the latest REPAIR until the last word of a memory result of
+  that index arrives.
 
 MBS-20
   When testing ends, the engine runs the release sequence (PAR-5), then sends
@@ -374,10 +375,15 @@ MBS-21
   DONE or ABORTED releases the session's tokens at once, as for a logic
   session. The row stays in RECORD until every memory result counted in DONE or
   ABORTED has been taken by the log, then hands the session record to the log.
-  If the link goes down first, the row writes the memory records it holds and
-  then the session record, with status ENGINE_RESET and WRITTEN giving the
-  count written. A result of which only some words had arrived is dropped. A session ended before START (BAD_DESCRIPTOR, AXI_ERROR,
-  SOFTWARE_ABORT) has only its session record.
+  If the link goes down before every counted result has arrived, the row
+  writes the memory records it holds and then the session record, with status
+  ENGINE_RESET and WRITTEN giving the count written. A result of which only
+  some words had arrived is dropped. A result that has arrived whole and waits
+  for the log is written, and a link fall after the last result has arrived
+  leaves the status as DONE or ABORTED gave it.
+
+  A session ended before START (BAD_DESCRIPTOR, AXI_ERROR, SOFTWARE_ABORT) has
+  only its session record.
 
 MBS-22
   ``cycles`` counts from the cycle after the start grant is decoded to the last
@@ -432,7 +438,7 @@ Beat  Bits     Field             Description
 1     31:0     CYCLES            MBS-22
 1     47:32    THROTTLES         MBS-22
 1     63:48    STALLS            MBS-22
-2     47:0     UNVERIFIED        Last REPAIR word with no memory result of its index
+2     47:0     UNVERIFIED        Last REPAIR word with no whole memory result of its index
 2     51:48    UNVERIFIED_INDEX  Its memory index
 2     52       UNVERIFIED_VALID  Such a word is reported
 3     4:0      WRITTEN           Memory records written, equal to TESTED
