@@ -29,6 +29,8 @@ every run with its outcome.
 
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import json
 import os
 import re
@@ -251,24 +253,39 @@ def main():
         kept = [r for r in old if f"{r['name']}.s{r['seed']}" not in labels]
     workers = max(1, args.jobs)
 
-    # Each testbench is built once, the one with most runs first, and its
-    # runs start as soon as its build is done. Scripts need no build.
+    # Each testbench is built once, the one with most runs first. Its runs
+    # then wait in one queue with the runs of every other built testbench,
+    # ordered by their line in the tests.list, so that the long runs placed
+    # at the head of a list start first whichever build ends first. A run is
+    # started only when a worker is free. Scripts need no build.
     benches = {}
     for run in runs:
         key = "" if run.top.startswith("python:") else run.bench
         benches.setdefault(key, []).append(run)
+    ready = []
+    tickets = itertools.count()
+
+    def queue(run):
+        line = int(run.source.rsplit(":", 1)[1])
+        heapq.heappush(ready, (line, run.seed, next(tickets), run))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = set()
+
+        def fill():
+            while ready and len(pending) < workers:
+                run = heapq.heappop(ready)[-1]
+                pending.add(pool.submit(execute, run, args.sim, out_dir, args.timeout,
+                                        args.coverage))
+
         for key, bench_runs in sorted(benches.items(), key=lambda kv: -len(kv[1])):
-            if key and args.reuse_builds:
-                pending.update(pool.submit(execute, r, args.sim, out_dir, args.timeout,
-                                           args.coverage) for r in bench_runs)
-            elif key:
+            if key and not args.reuse_builds:
                 pending.add(pool.submit(build, bench_runs, args.sim, out_dir,
                                         args.build_timeout, args.coverage))
             else:
-                pending.update(pool.submit(execute, r, args.sim, out_dir, args.timeout,
-                                           args.coverage) for r in bench_runs)
+                for run in bench_runs:
+                    queue(run)
+        fill()
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -283,10 +300,10 @@ def main():
                       f"{'  (' + reason + ')' if reason else ''}", flush=True)
                 for run in benches[bench]:
                     if ok:
-                        pending.add(pool.submit(execute, run, args.sim, out_dir,
-                                                args.timeout, args.coverage))
+                        queue(run)
                     else:
                         report(run, False, reason, 0.0, counts, results, out_dir)
+            fill()
 
     failed = counts["FAIL"] + len(errors)
     write_results(out_dir, results, errors, kept)
