@@ -159,6 +159,12 @@ The following checks run with limits that the reader should know.
   to software (MEM-14). In hardware the late write response then moves
   RING_HEAD past slot 0 before that slot is written. An assertion of
   ``lhs_log`` flags it in simulation.
+- A pause of a memory session holds the address steps, the entry reads and
+  the repair writes (MBS-16), but a memory whose last step has issued still
+  finishes its analysis and sends its REPAIR and its result, and testing can
+  end with DONE while paused. The architecture has the pause hold the
+  analyzers and the memory selection as well. None of this work uses the
+  memory port, so it draws no shift power, and the session ends sooner.
 - For one cycle after a commit or a cut lowers the budget, the reservation
   target of the token manager (budget in force less the reserved cost) can
   wrap, and that cycle throttles nothing. The next cycle uses the settled

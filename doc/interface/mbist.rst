@@ -22,8 +22,9 @@ In this section a cycle is one period of ``part_clk_i[p]`` unless it names
 --------------------
 
 Each partition has one memory port and one repair port, in the domain of
-``part_clk_i[p]``. Every output is driven from a flip-flop. The ports are
-listed in section 2.6.
+``part_clk_i[p]``. Every output is driven from a flip-flop through the
+sequencer gate of PAR-7, as the scan enable is. The ports are listed in
+section 2.6.
 
 MBS-1
   ``mem_we_o`` and ``mem_re_o`` are never high together. Every memory port
@@ -323,9 +324,11 @@ MBS-15
   are dropped by a pause.
 
 MBS-16
-  A pause holds every counter, the analysis and the memory selection, with
-  ``mem_en_o`` high and no operation. Resume continues with the next address
-  step. A pause never splits a step.
+  A pause holds the address steps, the entry reads and the repair writes,
+  with ``mem_en_o`` high and no operation. A memory whose last step has
+  issued still finishes its analysis, sends its REPAIR and its result, and
+  testing can end with DONE while paused. Resume continues with the next
+  address step. A pause never splits a step.
 
 MBS-17
   An abort (section 9) stops the test at the next edge. ``mem_en_o`` and every
