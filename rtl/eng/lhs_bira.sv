@@ -167,27 +167,36 @@ module lhs_bira
     logic                                more;
   } kept_t;
 
-  function automatic kept_t merge(input kept_t low, input kept_t high);
-    kept_t               merged;
-    logic  [BIRA_BITS:0] holds;
-    // holds[m]: the low group keeps exactly m bits
+  // holds[m]: the low group keeps exactly m bits. The valid bits of a group
+  // always run from entry 0, so exactly one is set.
+  function automatic logic [BIRA_BITS:0] holds_of(input kept_t low);
+    logic [BIRA_BITS:0] holds;
     holds[0]         = !low.valid[0];
     holds[BIRA_BITS] = low.valid[BIRA_BITS-1];
     for (int m = 1; m < BIRA_BITS; m++) begin
       holds[m] = low.valid[m-1] && !low.valid[m];
     end
+    return holds;
+  endfunction
 
-    merged      = low;
+  // Entry k of the merged group is the low group's own, or entry k - m of
+  // the high group when the low group keeps m bits. The selects are one-hot,
+  // so the data is merged by AND-OR rather than by a priority chain.
+  function automatic kept_t merge(input kept_t low, input kept_t high);
+    kept_t              merged;
+    logic [BIRA_BITS:0] holds;
+    holds       = holds_of(low);
+    merged      = '0;
     merged.more = low.more || high.more;
     for (int m = 1; m <= BIRA_BITS; m++) begin
       merged.more = merged.more || (holds[m] && high.valid[BIRA_BITS-m]);
     end
     for (int k = 0; k < BIRA_BITS; k++) begin
+      merged.valid[k] = low.valid[k];
+      merged.index[k] = low.valid[k] ? low.index[k] : '0;
       for (int m = 0; m <= k; m++) begin
-        if (holds[m]) begin
-          merged.valid[k] = high.valid[k-m];
-          merged.index[k] = high.index[k-m];
-        end
+        merged.valid[k] |= holds[m] && high.valid[k-m];
+        merged.index[k] |= holds[m] ? high.index[k-m] : '0;
       end
     end
     return merged;
@@ -243,16 +252,38 @@ module lhs_bira
   // Each analyzer tests the reduced fail against its entries here, and
   // decides on it in the next cycle. The fields of the fail under decision
   // that the decision may write are compared with this one once for all.
+  // The bits are compared as they stand in half_q, ahead of the merge, and
+  // each kept bit then selects the results of its entry. This keeps the
+  // merge out of the comparators' path.
+  localparam int unsigned ENTRIES = 2 * BIRA_BITS;
+
   logic                                      test_valid_q;
   bira_fail_t                                test_q;
   logic                                      next_same_row;
-  logic       [BIRA_BITS-1:0][BIRA_BITS-1:0] next_same_bit;
+  logic       [  ENTRIES-1:0]                entry_valid;
+  logic       [  ENTRIES-1:0][MEM_BIT_W-1:0] entry_index;
+  logic       [  ENTRIES-1:0][BIRA_BITS-1:0] entry_same_bit;
+  logic       [BIRA_BITS-1:0][  ENTRIES-1:0] next_from;
 
   always_comb begin
+    logic [BIRA_BITS:0] holds;
     next_same_row = (next.row == test_q.row);
-    for (int j = 0; j < BIRA_BITS; j++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_valid[e] = half_q[e/BIRA_BITS].valid[e%BIRA_BITS];
+      entry_index[e] = half_q[e/BIRA_BITS].index[e%BIRA_BITS];
       for (int k = 0; k < BIRA_BITS; k++) begin
-        next_same_bit[j][k] = (next.bit_index[j] == test_q.bit_index[k]);
+        entry_same_bit[e][k] = (entry_index[e] == test_q.bit_index[k]);
+      end
+    end
+
+    // Kept bit j is entry j of the low half, or entry j - m of the high half
+    // when the low half keeps m bits
+    holds     = holds_of(half_q[0]);
+    next_from = '0;
+    for (int j = 0; j < BIRA_BITS; j++) begin
+      next_from[j][j] = half_q[0].valid[j];
+      for (int i = 0; i <= j; i++) begin
+        next_from[j][BIRA_BITS+i] = holds[j-i];
       end
     end
   end
@@ -279,20 +310,23 @@ module lhs_bira
 
   for (genvar a = 0; a < BIRA_ANALYZERS; a++) begin : g_analyzer
     lhs_bira_analyzer u_analyzer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_i         (init_i),
-      .enable_i       (enable[a]),
-      .prior_i        (prior_i),
-      .plan_i         (plan[a]),
-      .fail_valid_i   (test_valid_q),
-      .fail_i         (test_q),
-      .next_i         (next),
-      .next_same_row_i(next_same_row),
-      .next_same_bit_i(next_same_bit),
-      .live_o         (live[a]),
-      .used_o         (used[a]),
-      .word_o         (word[a])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_i          (init_i),
+      .enable_i        (enable[a]),
+      .prior_i         (prior_i),
+      .plan_i          (plan[a]),
+      .fail_valid_i    (test_valid_q),
+      .fail_i          (test_q),
+      .next_i          (next),
+      .next_same_row_i (next_same_row),
+      .entry_valid_i   (entry_valid),
+      .entry_index_i   (entry_index),
+      .entry_same_bit_i(entry_same_bit),
+      .next_from_i     (next_from),
+      .live_o          (live[a]),
+      .used_o          (used[a]),
+      .word_o          (word[a])
     );
   end
 
@@ -360,8 +394,19 @@ module lhs_bira
   // Assertions
   // ===========================================================================
 
+  logic next_from_one_hot;
+
+  always_comb begin
+    next_from_one_hot = 1'b1;
+    for (int j = 0; j < BIRA_BITS; j++) begin
+      next_from_one_hot &= (next_from[j] != '0) &&
+          ((next_from[j] & (next_from[j] - ENTRIES'(1))) == '0);
+    end
+  end
+
   `LHS_ASSERT_I(a_fail_bits, !fail_valid_i || (fail_bits_i != '0), clk_i, rst_ni)
   `LHS_ASSERT_I(a_fail_not_at_init, !(fail_valid_i && init_i), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_next_from_one_hot, next_from_one_hot, clk_i, rst_ni)
   `LHS_ASSERT_I(a_one_winner, ((wins & (wins - 1'b1)) == '0) && ((|wins) == found_d), clk_i, rst_ni)
   `LHS_ASSERT_I(a_idle_after_init, !$past(init_i) || idle_o, clk_i, rst_ni)
   `LHS_ASSERT_KNOWN(a_idle_known, idle_o, clk_i, rst_ni)

@@ -21,10 +21,15 @@ module lhs_bira_analyzer
   input logic       fail_valid_i,
   input bira_fail_t fail_i,
 
-  // Next fail, and its fields compared with those of the fail under decision
-  input bira_fail_t                                next_i,
-  input logic                                      next_same_row_i,
-  input logic       [BIRA_BITS-1:0][BIRA_BITS-1:0] next_same_bit_i,
+  // Next fail, and its fields compared with those of the fail under decision.
+  // The bits come as the eight entries of the two halves ahead of the merge,
+  // with the entry that each kept bit takes.
+  input bira_fail_t                                        next_i,
+  input logic                                              next_same_row_i,
+  input logic       [2*BIRA_BITS-1:0]                      entry_valid_i,
+  input logic       [2*BIRA_BITS-1:0][      MEM_BIT_W-1:0] entry_index_i,
+  input logic       [2*BIRA_BITS-1:0][      BIRA_BITS-1:0] entry_same_bit_i,
+  input logic       [  BIRA_BITS-1:0][2*BIRA_BITS-1:0]     next_from_i,
 
   // Analyzer state
   output logic                          live_o,
@@ -33,6 +38,7 @@ module lhs_bira_analyzer
 );
 
   localparam int unsigned STEP_W = $bits(bira_step_t);
+  localparam int unsigned ENTRIES = 2 * BIRA_BITS;
 
   // ===========================================================================
   // State
@@ -172,18 +178,18 @@ module lhs_bira_analyzer
 
   // The next fail is compared with the entries as they stand and with the
   // fields that this cycle writes. The entry writes only select between the
-  // two, which keeps the comparators out of the loop.
-  logic [BIRA_BITS-1:0] same_first;
-  logic [BIRA_BITS-1:0] same_second;
+  // two, which keeps the comparators out of the loop. Every entry of the two
+  // halves is tested, and each kept bit takes the result of its entry.
+  logic [ENTRIES-1:0] same_first;
+  logic [ENTRIES-1:0] same_second;
+  logic [ENTRIES-1:0] entry_left;
 
   always_comb begin
     logic row_hit;
     logic bit_hit;
-    same_first  = '0;
-    same_second = '0;
-    for (int j = 0; j < BIRA_BITS; j++) begin
-      same_first[j]  = |(first & next_same_bit_i[j]);
-      same_second[j] = |(second & next_same_bit_i[j]);
+    for (int e = 0; e < ENTRIES; e++) begin
+      same_first[e]  = |(first & entry_same_bit_i[e]);
+      same_second[e] = |(second & entry_same_bit_i[e]);
     end
 
     row_hit_d = 1'b0;
@@ -192,14 +198,17 @@ module lhs_bira_analyzer
       row_hit_d |= row_write[n] ? next_same_row_i : row_hit;
     end
 
-    for (int j = 0; j < BIRA_BITS; j++) begin
-      uncovered_d[j] = next_i.bit_valid[j];
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_left[e] = entry_valid_i[e];
       for (int n = 0; n < MEM_SPARES_MAX; n++) begin
-        bit_hit = word_q.io[n].valid && (word_q.io[n].bit_index == next_i.bit_index[j]);
-        if (io_write_first[n] ? same_first[j] : io_write_second[n] ? same_second[j] : bit_hit) begin
-          uncovered_d[j] = 1'b0;
+        bit_hit = word_q.io[n].valid && (word_q.io[n].bit_index == entry_index_i[e]);
+        if (io_write_first[n] ? same_first[e] : io_write_second[n] ? same_second[e] : bit_hit) begin
+          entry_left[e] = 1'b0;
         end
       end
+    end
+    for (int j = 0; j < BIRA_BITS; j++) begin
+      uncovered_d[j] = |(next_from_i[j] & entry_left);
     end
     io_hit_d = !next_i.more && (uncovered_d == '0);
   end
