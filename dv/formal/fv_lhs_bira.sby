@@ -3,15 +3,17 @@
 # Bounded proof of the repair word
 # =============================================================================
 
-# Depth 12 with six fails per memory (FAIL_MAX of the harness): a reset
-# cycle, an init, six fails back to back and the four cycles that the last
-# one takes to reach the word. Every shorter sequence, with gaps, inits and
-# reruns between fails, lies within the same bound. Rows and failing bits
-# come from the small sets of the harness.
+# Depth 13 with six fails per memory (FAIL_MAX of the harness): a reset
+# cycle, an init, six fails back to back, the four cycles that the last one
+# takes to reach the word, and one more step because a clocked assertion
+# checks the state of the step before. Every shorter sequence, with gaps,
+# inits and reruns between fails, lies within the same bound, and c_bound of
+# fv_lhs_bira_cover.sby shows that the sixth fail is checked. Rows and
+# failing bits come from the small sets of the harness.
 
 [options]
 mode bmc
-depth 12
+depth 13
 timeout 600
 
 [engines]

@@ -3,14 +3,17 @@
 # Cases that the repair proofs reach
 # =============================================================================
 
-# Within the depth of fv_lhs_bira.sby: a word that uses both spare rows and
-# both spare IOs, a memory with no word, and a rerun with a bad spare that
-# still finds a new word.
+# Within the depth of fv_lhs_bira.sby: a word checked after six fails, a
+# word that uses both spare rows and both spare IOs, a memory with no word,
+# and a rerun with a bad spare that still finds a new word.
 
 [options]
 mode cover
-depth 12
+depth 13
 timeout 600
+# Traces are kept as witness files only, because writing each as VCD takes
+# minutes on this design
+vcd off
 
 [engines]
 smtbmc bitwuzla

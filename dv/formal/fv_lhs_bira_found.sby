@@ -4,9 +4,10 @@
 # =============================================================================
 
 # MBS-12: whenever an allocation of the free spares that the solver offers
-# covers every fail, a word is found. Depth 12 with six fails per memory, as
-# in fv_lhs_bira.sby, and rows and failing bits from the small sets of the
-# harness.
+# covers every fail, a word is found. Depth 12 with five fails per memory
+# (FAIL_MAX), one fewer than fv_lhs_bira.sby, because the step that checks a
+# sixth does not finish in the timeout. Rows and failing bits come from the
+# small sets of the harness.
 
 [options]
 mode bmc
@@ -17,7 +18,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL lhs_pkg.sv lhs_bira_analyzer.sv lhs_bira.sv lhs_bira_props.sv fv_lhs_bira.sv --top fv_lhs_bira
+read_slang -G FAIL_MAX=5 -DFORMAL lhs_pkg.sv lhs_bira_analyzer.sv lhs_bira.sv lhs_bira_props.sv fv_lhs_bira.sv --top fv_lhs_bira
 prep -top fv_lhs_bira
 async2sync
 

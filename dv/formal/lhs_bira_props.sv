@@ -249,6 +249,9 @@ module lhs_bira_props
       a_found,
       !checked || found_o || overflow || !(witness_keeps && witness_legal && witness_covers),
       clk_i, rst_ni)
+
+  // The bound is reached: a word is checked after FAIL_MAX fails
+  `LHS_COVER_I(c_bound, checked && (count_q == COUNT_W'(FAIL_MAX)), clk_i, rst_ni)
 `else
   `LHS_ASSERT_I(a_found, !checked || found_o || overflow || !allocation_exists(
                 count_q, row_q, bits_q, prior_i, free_row, free_io), clk_i, rst_ni)
