@@ -5,7 +5,8 @@
 
 # Within the depth of fv_lhs_bira.sby: a word checked after six fails, a
 # word that uses both spare rows and both spare IOs, a memory with no word,
-# and a rerun with a bad spare that still finds a new word.
+# and a rerun that marks bad a spare that the last word took, whose word
+# then takes the other spare of that kind.
 
 [options]
 mode cover

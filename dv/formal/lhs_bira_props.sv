@@ -44,6 +44,8 @@ module lhs_bira_props
 
   logic                                started_q;
   logic                                rerun_q;
+  logic                                took_bad;
+  lhs_repair_t                         prior_q;
   logic [ COUNT_W-1:0]                 count_q;
   logic [FAIL_MAX-1:0][MEM_ADDR_W-1:0] row_q;
   logic [FAIL_MAX-1:0][MEM_DATA_W-1:0] bits_q;
@@ -53,15 +55,17 @@ module lhs_bira_props
     if (!rst_ni) begin
       started_q <= 1'b0;
       rerun_q   <= 1'b0;
+      prior_q   <= '0;
       count_q   <= '0;
       row_q     <= '0;
       bits_q    <= '0;
       history_q <= '0;
     end else begin
       history_q <= {history_q[1:0], fail_valid_i};
+      prior_q   <= prior_i;
       if (init_i) begin
         started_q <= 1'b1;
-        rerun_q   <= started_q;
+        rerun_q   <= started_q && idle_o && found_o && took_bad;
         count_q   <= '0;
       end else if (fail_valid_i && (count_q <= COUNT_W'(FAIL_MAX))) begin
         count_q <= count_q + COUNT_W'(1);
@@ -77,6 +81,16 @@ module lhs_bira_props
 
   logic overflow;
   assign overflow = (count_q > COUNT_W'(FAIL_MAX));
+
+  // A rerun: the init marks bad a spare that the last memory's word took
+  // beside its PRIOR (prior_q)
+  always_comb begin
+    took_bad = 1'b0;
+    for (int n = 0; n < MEM_SPARES_MAX; n++) begin
+      took_bad |= word_o.row[n].valid && !prior_q.row[n].valid && bad_i[n];
+      took_bad |= word_o.io[n].valid && !prior_q.io[n].valid && bad_i[MEM_SPARES_MAX+n];
+    end
+  end
 
   // ===========================================================================
   // Words
@@ -148,10 +162,18 @@ module lhs_bira_props
   logic                      word_keeps;
   logic                      word_legal;
   logic                      all_new;
+  logic                      moved;
 
+  // moved: a bad spare that exists and is not PRIOR's, and a new entry in
+  // the other spare of its kind
   always_comb begin
     all_new = 1'b1;
+    moved   = 1'b0;
     for (int n = 0; n < MEM_SPARES_MAX; n++) begin
+      moved |= bad_i[n] && (SPARE_COUNT_W'(n) < spare_rows_i) && !prior_i.row[n].valid &&
+          word_o.row[1-n].valid && !prior_i.row[1-n].valid;
+      moved |= bad_i[MEM_SPARES_MAX+n] && (SPARE_COUNT_W'(n) < spare_ios_i) &&
+          !prior_i.io[n].valid && word_o.io[1-n].valid && !prior_i.io[1-n].valid;
       free_row[n] = (SPARE_COUNT_W'(n) < spare_rows_i) && !prior_i.row[n].valid && !bad_i[n];
       free_io[n]  = (SPARE_COUNT_W'(n) < spare_ios_i) && !prior_i.io[n].valid &&
           !bad_i[MEM_SPARES_MAX+n];
@@ -264,9 +286,6 @@ module lhs_bira_props
   // Cases to reach
   `LHS_COVER_I(c_all_spares, checked && found_o && all_new, clk_i, rst_ni)
   `LHS_COVER_I(c_unrepairable, checked && !found_o, clk_i, rst_ni)
-  `LHS_COVER_I(
-      c_rerun_bad_spare,
-      checked && found_o && rerun_q && (bad_i != '0) && (count_q != '0) && (word_o != prior_i),
-      clk_i, rst_ni)
+  `LHS_COVER_I(c_rerun_bad_spare, checked && found_o && rerun_q && moved, clk_i, rst_ni)
 
 endmodule
