@@ -320,7 +320,7 @@ FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant \
                  lhs_pwr_deep_budget lhs_pwr_deep_grant lhs_pwr_deep_cover \
                  lhs_pwr_unb_acct lhs_pwr_unb_acct_cover lhs_pwr_unb_sess lhs_pwr_unb_sess_cover \
                  lhs_pwr_unb_grant lhs_pwr_unb_order lhs_pwr_unb_ramp lhs_pwr_unb_grant_cover \
-                 lhs_bira lhs_bira_found lhs_bira_cover
+                 lhs_bira lhs_bira_wide lhs_bira_found lhs_bira_cover
 
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 

@@ -5,10 +5,14 @@
 
 // Any sequence of up to FAIL_MAX fails per memory, in any cycles, with inits
 // (and so reruns with other bad spares) at any time. Rows and failing bits
-// come from small sets, so that fails and PRIOR's entries collide: four rows
-// at both ends of the row range, and six bits at both ends of each half of
-// the word, enough for a fail with more than four failing bits. The
-// properties are those of lhs_bira_props.
+// come from small sets, so that fails and PRIOR's entries collide. By
+// default these are four rows at both ends of the row range, and six bits at
+// both ends of each half of the word, enough for a fail with more than four
+// failing bits. With HAMMING set the rows are 0, every row with one bit set
+// and all ones, and the bits are 0, 1, 2, 4, 8, 16, 32, 33, 34, 40, 48 and
+// 63. Each value then differs from another in one bit only, so a compare
+// that drops any address or bit index bit is seen. The properties are those
+// of lhs_bira_props.
 
 module fv_lhs_bira
   import lhs_pkg::*;
@@ -17,7 +21,8 @@ module fv_lhs_bira
   // Rows are the lowest and the highest 2^ROW_BITS
   parameter int unsigned                  ROW_BITS = 1,
   // Failing bits and PRIOR's IOs: 0, 1, 31, 32, 62 and 63
-  parameter logic        [MEM_DATA_W-1:0] BIT_SET  = 64'hC000_0001_8000_0003
+  parameter logic        [MEM_DATA_W-1:0] BIT_SET  = 64'hC000_0001_8000_0003,
+  parameter bit                           HAMMING  = 1'b0
 ) (
   input logic                            clk,
   input logic                            rst_n,
@@ -76,13 +81,17 @@ module fv_lhs_bira
   // ===========================================================================
 
   localparam int unsigned COUNT_W = $clog2(FAIL_MAX + 1);
+  localparam logic [MEM_DATA_W-1:0] BITS = HAMMING ? 64'h8001_0107_0001_0117 : BIT_SET;
 
   function automatic logic in_row_set(input logic [MEM_ADDR_W-1:0] row);
+    if (HAMMING) begin
+      return ((row & (row - MEM_ADDR_W'(1))) == '0) || (row == '1);
+    end
     return (row[MEM_ADDR_W-1:ROW_BITS] == '0) || (row[MEM_ADDR_W-1:ROW_BITS] == '1);
   endfunction
 
   function automatic logic in_bit_set(input logic [MEM_BIT_W-1:0] index);
-    return BIT_SET[index];
+    return BITS[index];
   endfunction
 
   typedef struct packed {
@@ -135,7 +144,7 @@ module fv_lhs_bira
     assume (!fail_valid || (started_q && !init && (fail_bits != '0)));
     assume (!fail_valid || (count_q < COUNT_W'(FAIL_MAX)));
     assume (in_row_set(fail_row));
-    assume ((fail_bits & ~BIT_SET) == '0);
+    assume ((fail_bits & ~BITS) == '0);
   end
 
 endmodule
