@@ -63,8 +63,17 @@ points, mutants, model and proofs. The following items are open.
   ramp parameters with unchanged defaults to ``lhs_pwr`` and
   ``lhs_pwr_ramp``. They were not repeated after it.
   ``make synth-lhs_core`` on the final RTL meets by 186.1 ps.
-- The lhs_bira proofs are bounded at depth 12, with six fails per memory,
-  rows from four values and failing bits from six positions.
+- The lhs_bira proofs are bounded. The word proof checks six fails per
+  memory over four rows and six bit positions. The proof over rows and bit
+  indices one bit apart and the proof that a word is found check five fails,
+  because the step that checks a sixth did not finish within the 10-minute
+  limit.
+- A spare IO with a fail outside the rows that the new word assigned is
+  marked bad as a whole (interface specification, section 11.6, step 5),
+  although a spare row on that row could hide the faulty cell. Such a memory
+  can end UNREPAIRABLE although an allocation that repairs it exists. A
+  faulty spare row has no such case, because a row spare wins over an IO
+  spare. The testbenches model faults inside spares only through this rule.
 - A repair word of PRIOR with two entries on one row or one bit is not
   refused by the descriptor check, and which spare then serves is not
   specified. The testbench models take entry 0 and their generators never

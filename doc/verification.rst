@@ -1198,10 +1198,21 @@ hand in copies of the model that were not kept (a result sent without credit,
 no credit returned, no credit at START, a wrong count in DONE) were each
 caught. It leaves out the contents of the results and the timing of the log.
 
-``make formal`` proves three properties of ``lhs_bira`` to depth 12 with up
-to six fails per memory, rows drawn from four values and failing bits from
-six positions: the word covers every fail given, keeps the prior entries and
-uses only free spares (``lhs_bira``), a word is found whenever some
-allocation of the free spares covers the fails (``lhs_bira_found``), and the
-interesting cases are reached (``lhs_bira_cover``). The same properties run
-as assertions in every simulation of the analyzer.
+``make formal`` proves four properties of ``lhs_bira``. The word covers
+every fail given, keeps the prior entries and uses only free spares
+(``lhs_bira``), to depth 13 with up to six fails per memory, rows drawn from
+four values and failing bits from six positions. The same word properties are
+proved over rows and bit indices that each differ from another in one bit
+(rows 0, every one-hot row and all ones, bits 0, 1, 2, 4, 8, 16, 32, 33, 34,
+40, 48 and 63) to depth 12 with up to five fails (``lhs_bira_wide``), so a
+comparator that ignores an address or index bit fails. A word is found
+whenever some allocation of the free spares covers the fails
+(``lhs_bira_found``), to depth 12 with up to five fails. The cover run
+(``lhs_bira_cover``) reaches a word checked after six fails, a word using all
+four spares, an unrepairable memory, and a rerun in which a spare taken by the
+previous word is marked bad and the word takes the other spare of that kind.
+An assertion in a clocked block checks the state of the step before, so each
+depth is one step more than the last fail's result needs. The same
+properties run as assertions in every simulation of the analyzer. Comparators
+cut to two row bits and three index bits, planted by hand in a copy that was
+not kept, passed the four-row proof and failed ``lhs_bira_wide`` at step 7.

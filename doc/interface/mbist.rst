@@ -243,7 +243,8 @@ memories in descriptor order. For each memory it does the following.
    REPAIRED.
 5. Each fail of the verify pass is classified. A fail in a row that the new
    word assigned marks that spare row bad. Otherwise each failing bit at an IO
-   that the new word assigned marks that spare IO bad. A fail in a row or IO
+   that the new word assigned marks that spare IO bad as a whole, even when a
+   free spare row could take the failing row. A fail in a row or IO
    that PRIOR assigned makes the memory UNREPAIRABLE. If the pass marked a
    spare bad that was not bad before and no fail was in a spare of PRIOR, the
    engine loads PRIOR again and returns to step 2 (a rerun), with every bad
@@ -272,7 +273,8 @@ there is one analyzer for each distinct sequence of ``r`` row letters and ``s``
 IO letters, numbered in lexicographic order with the row letter first (for
 ``r = s = 2``: RRII, RIRI, RIIR, IRRI, IRIR, IIRR). With no free spare there is
 one analyzer with the empty sequence. Free rows are taken in increasing spare
-index, and so are free IOs.
+index, and so are free IOs. A spare marked bad is left out entirely, so the
+analysis never covers a faulty cell of a spare IO with a spare row.
 
 Each analyzer starts with PRIOR's entries and is live. For each fail, in the
 order of the pass:

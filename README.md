@@ -130,7 +130,7 @@ parameters with unchanged defaults) and were not repeated after it.
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) (1.0) | `make grade` |
 | Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.9 % of lines and 99.3 % of branches, every cover point hit, memory BIST modules 100 % after listed exclusions | `make coverage` |
 | Proofs of `lhs_iso`, `lhs_occ` and the token manager | pass | 15 of 15: `lhs_iso`, `lhs_occ` and the token manager's units unbounded (ramp window reduced), the whole token manager bounded at depths 9, 13 and 21, with 4 cover runs | `make formal` |
-| Proofs of `lhs_bira` | pass | 3 of 3, bounded at depth 12 | `make formal` |
+| Proofs of `lhs_bira` | pass | 4 of 4: the word proof at depth 13 (six fails), the proofs over one-bit-apart rows and bits and of a word found at depth 12 (five fails), and a cover run | `make formal` |
 | Mutants | every one killed, at most two waived | 99 rows: 6 equivalent (proved), 2 waived, the other 91 killed | `make mutants` |
 | Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +32.0 ps, `lhs_core` +186.1 ps, `lhs_top` +201.0 ps (`clk_i`) and -44.8 ps (worst partition clock, missed in three attempts) | `make synth` |
 | `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +425.3 ps, +11.5 ps, 0 | `make pnr` |
