@@ -1061,3 +1061,43 @@ is proved equal at every output by ABC at four sessions
 those whose price now is 1 it fails at frame 4. The table keeps two waivers
 (m22 and m25).
 
+
+17 Draw on the memory BIST timing and session changes
+=====================================================
+
+The timing changes of ``lhs_mbist_res`` and ``lhs_bira`` and the change of
+the session row's link-loss rule moved the lines of m07, m27, m89, m94, m96,
+m98, m99, m102, m103 and m110. Their line numbers were updated, and each still
+names its own text. Two rows lost their lines and moved to ``left.csv``. The
+line of m93 went when the result credit came to be spent on the read of word
+0, and the line of m97 went when each kept bit came to be compared with its
+entry ahead of the merge of the two halves. Rows m114 and m115 were drawn on
+the lines that replaced them.
+
+::
+
+   draw.py --add 1 datapath --seed 4 --changed-since bb61fca
+     --test mbist_credit --files 'lhs_mbist_res'
+   draw.py --add 1 datapath --seed 4 --changed-since c520f55
+     --test bira_random --files 'lhs_bira_analyzer'
+
+The following table gives the results of ``dv/mutants/run.py`` on the new
+rows and on the moved rows of ``lhs_mbist_res`` and ``lhs_bira``.
+
+====  =====  ========  ===============================  ===========  ==================  ======
+Id    Unit   Class     File and line                    Operator     Test                Result
+====  =====  ========  ===============================  ===========  ==================  ======
+m89   mbist  datapath  ``lhs_mbist_res.sv`` 62          arith_swap   mbist_credit.s1     killed
+m94   bira   control   ``lhs_bira.sv`` 369              cond_invert  bira_random.s1      killed
+m95   bira   control   ``lhs_bira.sv`` 177              logic_swap   bira_random.s1      killed
+m96   bira   control   ``lhs_bira.sv`` 337              const_bit    bira_random.s1      killed
+m98   bira   datapath  ``lhs_bira.sv`` 381              const_bit    bira_random.s1      killed
+m99   bira   datapath  ``lhs_bira_analyzer.sv`` 213     eq_flip      bira_random.s1      killed
+m110  mbist  datapath  ``lhs_mbist_res.sv`` 85          stuck_zero   mbist_random.s1     killed
+m114  mbist  datapath  ``lhs_mbist_res.sv`` 58          eq_flip      mbist_credit.s1     killed
+m115  bira   datapath  ``lhs_bira_analyzer.sv`` 204     eq_flip      bira_random.s1      killed
+====  =====  ========  ===============================  ===========  ==================  ======
+
+m114 is caught by the assertion ``a_credit_not_negative`` of
+``lhs_mbist_res`` and m115 by ``a_cover_test`` of an analyzer, both in the
+unit testbench. The table keeps two waivers (m22 and m25).
