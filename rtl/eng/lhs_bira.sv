@@ -169,12 +169,12 @@ module lhs_bira
 
   // holds[m]: the low group keeps exactly m bits. The valid bits of a group
   // always run from entry 0, so exactly one is set.
-  function automatic logic [BIRA_BITS:0] holds_of(input kept_t low);
+  function automatic logic [BIRA_BITS:0] holds_of(input logic [BIRA_BITS-1:0] valid);
     logic [BIRA_BITS:0] holds;
-    holds[0]         = !low.valid[0];
-    holds[BIRA_BITS] = low.valid[BIRA_BITS-1];
+    holds[0]         = !valid[0];
+    holds[BIRA_BITS] = valid[BIRA_BITS-1];
     for (int m = 1; m < BIRA_BITS; m++) begin
-      holds[m] = low.valid[m-1] && !low.valid[m];
+      holds[m] = valid[m-1] && !valid[m];
     end
     return holds;
   endfunction
@@ -183,9 +183,9 @@ module lhs_bira
   // the high group when the low group keeps m bits. The selects are one-hot,
   // so the data is merged by AND-OR rather than by a priority chain.
   function automatic kept_t merge(input kept_t low, input kept_t high);
-    kept_t              merged;
-    logic [BIRA_BITS:0] holds;
-    holds       = holds_of(low);
+    kept_t               merged;
+    logic  [BIRA_BITS:0] holds;
+    holds       = holds_of(low.valid);
     merged      = '0;
     merged.more = low.more || high.more;
     for (int m = 1; m <= BIRA_BITS; m++) begin
@@ -278,7 +278,7 @@ module lhs_bira
 
     // Kept bit j is entry j of the low half, or entry j - m of the high half
     // when the low half keeps m bits
-    holds     = holds_of(half_q[0]);
+    holds     = holds_of(half_q[0].valid);
     next_from = '0;
     for (int j = 0; j < BIRA_BITS; j++) begin
       next_from[j][j] = half_q[0].valid[j];
@@ -318,7 +318,8 @@ module lhs_bira
       .plan_i          (plan[a]),
       .fail_valid_i    (test_valid_q),
       .fail_i          (test_q),
-      .next_i          (next),
+      .next_row_i      (next.row),
+      .next_more_i     (next.more),
       .next_same_row_i (next_same_row),
       .entry_valid_i   (entry_valid),
       .entry_index_i   (entry_index),

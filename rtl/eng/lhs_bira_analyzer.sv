@@ -24,12 +24,13 @@ module lhs_bira_analyzer
   // Next fail, and its fields compared with those of the fail under decision.
   // The bits come as the eight entries of the two halves ahead of the merge,
   // with the entry that each kept bit takes.
-  input bira_fail_t                                        next_i,
-  input logic                                              next_same_row_i,
-  input logic       [2*BIRA_BITS-1:0]                      entry_valid_i,
-  input logic       [2*BIRA_BITS-1:0][      MEM_BIT_W-1:0] entry_index_i,
-  input logic       [2*BIRA_BITS-1:0][      BIRA_BITS-1:0] entry_same_bit_i,
-  input logic       [  BIRA_BITS-1:0][2*BIRA_BITS-1:0]     next_from_i,
+  input logic [ MEM_ADDR_W-1:0]                  next_row_i,
+  input logic                                    next_more_i,
+  input logic                                    next_same_row_i,
+  input logic [2*BIRA_BITS-1:0]                  entry_valid_i,
+  input logic [2*BIRA_BITS-1:0][  MEM_BIT_W-1:0] entry_index_i,
+  input logic [2*BIRA_BITS-1:0][  BIRA_BITS-1:0] entry_same_bit_i,
+  input logic [  BIRA_BITS-1:0][2*BIRA_BITS-1:0] next_from_i,
 
   // Analyzer state
   output logic                          live_o,
@@ -194,7 +195,7 @@ module lhs_bira_analyzer
 
     row_hit_d = 1'b0;
     for (int n = 0; n < MEM_SPARES_MAX; n++) begin
-      row_hit = word_q.row[n].valid && (word_q.row[n].row == next_i.row);
+      row_hit = word_q.row[n].valid && (word_q.row[n].row == next_row_i);
       row_hit_d |= row_write[n] ? next_same_row_i : row_hit;
     end
 
@@ -210,7 +211,7 @@ module lhs_bira_analyzer
     for (int j = 0; j < BIRA_BITS; j++) begin
       uncovered_d[j] = |(next_from_i[j] & entry_left);
     end
-    io_hit_d = !next_i.more && (uncovered_d == '0);
+    io_hit_d = !next_more_i && (uncovered_d == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

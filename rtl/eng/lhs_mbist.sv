@@ -682,8 +682,8 @@ module lhs_mbist
             end else if (no_repair) begin
               outcome_q <= MEM_UNREPAIRABLE;
             end else begin
-              verify_q    <= 1'b1;
-              after_q     <= NEXT_VERIFY;
+              verify_q <= 1'b1;
+              after_q  <= NEXT_VERIFY;
             end
           end
 
