@@ -36,15 +36,20 @@ clock an edge before a reset held low from time zero has acted.
 =================
 
 ``lhs_top`` misses its partition clocks at synthesis on the memory BIST RTL
-(``make synth``). In three attempts its worst slack was -75.3 ps, -99.2 ps
-and -44.8 ps. The third and best run fails on 3 of 24 partition clocks and 55
-endpoints, in groups of ``lhs_bira``, ``lhs_mbist`` and ``lhs_mbist_march``
-that met in the earlier runs, while ``clk_i`` meets by 201.0 ps (physical
-design document, sections 6 and 7.2). ``lhs_eng`` alone meets 600 MHz at
-synthesis (+32.0 ps) and after layout (+425.3 ps at the slow corner, ``make
-pnr``), and ``lhs_core`` meets 300 MHz (+186.1 ps at synthesis on the final
-RTL). Engine paths move by up to about 100 ps between synthesis runs of the
-top, so the miss is within that spread of the engine's own margin. Every
+(``make synth``). In four runs its worst slack was -75.3 ps, -99.2 ps,
+-44.8 ps and -136.6 ps. The third and best run fails on 3 of 24 partition
+clocks and 55 endpoints, in groups of ``lhs_bira``, ``lhs_mbist`` and
+``lhs_mbist_march`` that met in the earlier runs, while ``clk_i`` meets by
+201.0 ps. The fourth run followed changes to those groups, which no longer
+fail, and fails on 4 partition clocks and ``clk_i`` (-16.4 ps) in groups
+whose RTL did not change, the worst from the link's configuration register
+to the seed ring's mask seed (physical design document, sections 6 and 7.2).
+``lhs_eng`` alone meets 600 MHz at synthesis (+100.0 ps on the final RTL)
+and met it after layout (+425.3 ps at the slow corner, ``make pnr``, before
+the last changes), and ``lhs_core`` meets 300 MHz (+186.1 ps at synthesis
+before the change of the session row). Engine paths move by more than 100 ps
+between synthesis runs of the top, so the miss is within that spread of the
+engine's own margin. Every
 other target of the requirements is met, each with the make target named in
 the README. The stuck-at grading and the utilization over 200,000 cycles were
 measured on the release 1.0 RTL and not again since.
@@ -56,13 +61,33 @@ The memory BIST with repair (interface specification, section 11) is built
 and runs at the top level with its unit tests, top-level tests, targets, cover
 points, mutants, model and proofs. The following items are open.
 
-- The layout, equivalence proof and gate-level runs of ``lhs_core`` (``make
-  pnr``, ``make gates``) were made on the RTL before the change of the
-  commit in the token manager (review row 42), which changed the repricing
-  condition in ``lhs_pwr``, ``lhs_pwr_commit`` and ``lhs_pwr_sess`` and added
-  ramp parameters with unchanged defaults to ``lhs_pwr`` and
-  ``lhs_pwr_ramp``. They were not repeated after it.
-  ``make synth-lhs_core`` on the final RTL meets by 186.1 ps.
+- The layouts, equivalence proofs and gate-level runs (``make pnr``,
+  ``make gates``) were made on the RTL before its last changes and were not
+  repeated after them. For ``lhs_core`` these are the commit of the token
+  manager (review row 42), which changed the repricing condition in
+  ``lhs_pwr``, ``lhs_pwr_commit`` and ``lhs_pwr_sess`` and added ramp
+  parameters with unchanged defaults, and the link-loss rule of the session
+  row. For ``lhs_eng`` they are the timing changes of ``lhs_mbist``,
+  ``lhs_mbist_res``, ``lhs_mbist_march`` and ``lhs_bira``, after which ``make
+  synth-lhs_eng`` meets by 100.0 ps. ``make synth-lhs_core`` before the
+  change of the session row met by 186.1 ps.
+- The session row now ends a memory session with ENGINE_RESET only when its
+  link falls before every counted result has arrived (MBS-21). The unit test
+  ``sess_mem_late_link_loss`` covers a link fall with the last result held
+  behind a full ring, and no top-level test does.
+- The repair margin of review row MB5 at an engine reset (a REPAIR message in
+  the up FIFO against the held flag of the link) is about one central clock
+  cycle, by reading. No directed test aims at that race, and the top-level
+  scoreboard accepts a missing unverified word only for a reset within 16
+  partition cycles of its repair write.
+- ``mem_rdata_i`` goes to the compare of ``lhs_mbist_cmp`` without a
+  register of its own, so the memory's read path and the partition's
+  input delay share that cycle. Registering it would add a cycle to the
+  12-cycle wait of MBS-15. The abort decode of the engine also reaches
+  about 140 memory port and repair flops in one cycle. Neither path failed
+  in the fourth synthesis run of ``lhs_top``.
+- The memory BIST tests run at RTL only. Their timing checks of MBS-15 and
+  MB5 use the cover monitor, which the gate-level build leaves out.
 - The lhs_bira proofs are bounded. The word proof checks six fails per
   memory over four rows and six bit positions. The proof over rows and bit
   indices one bit apart and the proof that a word is found check five fails,

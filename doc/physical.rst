@@ -326,6 +326,27 @@ link's CONFIG FIFO (``u_link.conf_head_q``) through the credit decode and
 the 8-bit credit sum to ``u_mbist.u_res.credit_q``, at +32.0 ps. Its RTL did
 not change, and it was above 100 ps in the earlier runs and in ``lhs_top``.
 
+A fourth run followed changes aimed at the paths of the third run, with
+``make synth-lhs_eng`` and ``make synth-lhs_top``. The result credit of
+``lhs_mbist_res`` is now spent on the read of word 0, ``lhs_mbist`` loads the
+REPAIR payload and the repair words in every analysis cycle so that the
+compare with PRIOR steers only the state and outcome flops, the step take of
+``lhs_mbist_march`` lost a redundant start term, and ``lhs_bira`` compares the
+kept bits with their entries ahead of the merge of the two halves.
+``lhs_eng`` then meets ``clk`` by +100.0 ps (33,815 cells, 8,275 registers,
+8,210.0 um2, layout estimate met by 9 ps). ``lhs_top`` does not meet, and the
+run is worse than the third: ``clk_i`` -16.4 ps, the partition clocks -136.6
+ps to +210.2 ps with 4 of 24 below 0 ps, a total negative slack of -15,033.6
+ps and 179 failing endpoints (1,091,015 cells, 240,477.0 um2, 542 s). None of
+the failing groups is one of the third run. The worst two go from the link's
+configuration register (``u_link.u_conf.cfg_q``) to the mask seed of the seed
+ring (``u_stim.u_ring.mask_seed_q``) at ``part_clk_13`` and ``part_clk_19``,
+whose RTL did not change. The others end at ``u_mbist.u_march.wdata_q``
+(-19.3 ps), at ``u_mbist.width_mask_q`` (-5.9 ps) and, in ``clk_i``, at the
+DMA buffer from the session checker's slot partition (-16.4 ps). The miss of
+``lhs_top`` therefore moves between units from run to run, and the third run
+remains the best figure.
+
 The spread between the partition clocks of ``lhs_top`` comes from the
 synthesis of each copy, because the engines share their RTL and differ only
 in ``PART``. The same group can also move between runs when other parts of

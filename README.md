@@ -99,10 +99,11 @@ given in `tools/README.rst`.
 Release 1.0 is commit f084af1. Main now also carries the memory BIST with
 repair, and the VERSION register and the C header in `sw/` read 1.1. The
 memory BIST runs at the top level with its unit tests, top-level tests,
-targets, cover points, coverage, mutants, protocol model and proofs, and the
-engine and central controller are laid out and proved equal to their RTL.
-`lhs_top` misses timing on 3 of its 24 partition clocks at synthesis, by
-44.8 ps at worst, while `lhs_eng` meets alone and after layout.
+targets, cover points, coverage, mutants, protocol model and proofs. The
+engine and the central controller were laid out and proved equal to their RTL
+before the last changes of the RTL (rows marked (*) below). `lhs_top` misses
+timing on its partition clocks at synthesis, by 44.8 ps at worst in the best
+of four runs, while `lhs_eng` meets alone.
 `doc/known_issues.rst` lists this miss, the open items, the limits of the
 checks, the deliberate deviations and the one run that fails under
 Verilator.
@@ -112,9 +113,11 @@ Verilator.
 The following figures were measured by the make targets named. Rows marked
 (1.0) were measured on the release 1.0 RTL and have not been measured again
 on the memory BIST RTL. Rows marked (*) were measured on the memory BIST RTL
-before the last change of the token manager's commit (the repricing
-condition in `lhs_pwr`, `lhs_pwr_commit` and `lhs_pwr_sess`, and new ramp
-parameters with unchanged defaults) and were not repeated after it.
+before its last changes and were not repeated after them: the token
+manager's commit (the repricing condition in `lhs_pwr`, `lhs_pwr_commit` and
+`lhs_pwr_sess`, and new ramp parameters with unchanged defaults), the timing
+changes of `lhs_mbist`, `lhs_mbist_res`, `lhs_mbist_march` and `lhs_bira`,
+and the link-loss rule of the session row.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
@@ -132,10 +135,10 @@ parameters with unchanged defaults) and were not repeated after it.
 | Proofs of `lhs_iso`, `lhs_occ` and the token manager | pass | 15 of 15: `lhs_iso`, `lhs_occ` and the token manager's units unbounded (ramp window reduced), the whole token manager bounded at depths 9, 13 and 21, with 4 cover runs | `make formal` |
 | Proofs of `lhs_bira` | pass | 4 of 4: the word proof at depth 13 (six fails), the proofs over one-bit-apart rows and bits and of a word found at depth 12 (five fails), and a cover run | `make formal` |
 | Mutants | every one killed, at most two waived | 99 rows: 6 equivalent (proved), 2 waived, the other 91 killed | `make mutants` |
-| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +32.0 ps, `lhs_core` +186.1 ps, `lhs_top` +201.0 ps (`clk_i`) and -44.8 ps (worst partition clock, missed in three attempts) | `make synth` |
-| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +425.3 ps, +11.5 ps, 0 | `make pnr` |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +100.0 ps, `lhs_core` +186.1 ps (*), `lhs_top` missed in four runs, at best -44.8 ps on 3 of 24 partition clocks with `clk_i` at +201.0 ps (third run, (*)), in the last -136.6 ps | `make synth` |
+| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +425.3 ps, +11.5 ps, 0 (*) | `make pnr` |
 | `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +871.6 ps, +11.6 ps, 0 (*) | `make pnr` |
-| Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 proofs (*)) | `make pnr` |
+| Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 proofs) (*) | `make pnr` |
 | Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass (*) | `make gates` |
 | Protocol models | no error | all three pass | `make model` |
 
