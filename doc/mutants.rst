@@ -1088,16 +1088,21 @@ rows and on the moved rows of ``lhs_mbist_res`` and ``lhs_bira``.
 Id    Unit   Class     File and line                    Operator     Test                Result
 ====  =====  ========  ===============================  ===========  ==================  ======
 m89   mbist  datapath  ``lhs_mbist_res.sv`` 62          arith_swap   mbist_credit.s1     killed
-m94   bira   control   ``lhs_bira.sv`` 369              cond_invert  bira_random.s1      killed
+m94   bira   control   ``lhs_bira.sv`` 370              cond_invert  bira_random.s1      killed
 m95   bira   control   ``lhs_bira.sv`` 177              logic_swap   bira_random.s1      killed
-m96   bira   control   ``lhs_bira.sv`` 337              const_bit    bira_random.s1      killed
-m98   bira   datapath  ``lhs_bira.sv`` 381              const_bit    bira_random.s1      killed
-m99   bira   datapath  ``lhs_bira_analyzer.sv`` 213     eq_flip      bira_random.s1      killed
+m96   bira   control   ``lhs_bira.sv`` 338              const_bit    bira_random.s1      killed
+m98   bira   datapath  ``lhs_bira.sv`` 382              const_bit    bira_random.s1      killed
+m99   bira   datapath  ``lhs_bira_analyzer.sv`` 214     eq_flip      bira_random.s1      killed
 m110  mbist  datapath  ``lhs_mbist_res.sv`` 85          stuck_zero   mbist_random.s1     killed
 m114  mbist  datapath  ``lhs_mbist_res.sv`` 58          eq_flip      mbist_credit.s1     killed
-m115  bira   datapath  ``lhs_bira_analyzer.sv`` 204     eq_flip      bira_random.s1      killed
+m115  bira   datapath  ``lhs_bira_analyzer.sv`` 205     eq_flip      bira_random.s1      killed
 ====  =====  ========  ===============================  ===========  ==================  ======
 
 m114 is caught by the assertion ``a_credit_not_negative`` of
 ``lhs_mbist_res`` and m115 by ``a_cover_test`` of an analyzer, both in the
-unit testbench. The table keeps two waivers (m22 and m25).
+unit testbench. The table gives the lines after the analyzers came to take
+only the row and the more flag of the next fail, which rewrote the text of
+m95 (``valid`` for ``low.valid``) and m99 (``next_more_i`` for
+``next_i.more``) with the same mutation. Those two were run again on the
+rewritten lines in ``make mutants``. The table keeps two waivers (m22 and
+m25).
