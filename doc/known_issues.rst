@@ -217,3 +217,11 @@ The following checks run with limits that the reader should know.
 - ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
   prefix sums of the parallel cut solver (physical design document,
   section 8). This share was counted on release 1.0.
+- ``lhs_mbist`` holds about 650 lines of code apart from comments and blank
+  lines, declarations included, past the split of about 600 lines of logic.
+  Its repair flow (repair load, analysis, REPAIR message and result) could
+  go to a unit of its own, and was left in place.
+- ``lhs_mbist_march`` names its next-element registers with ``nxt``, and a
+  few widths of the memory BIST units (``credit_count_i``, ``dbg_o``) are
+  written as literals rather than with the package's names. The debug phase
+  encoding is a local enum of ``lhs_mbist``.
