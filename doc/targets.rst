@@ -247,52 +247,42 @@ largest within 256 central cycles (section 1.2).
 =====================  =====  ====================================================  ======
 Test                   Seed   Figure                                                Result
 =====================  =====  ====================================================  ======
-``cut_latency``        1      Worst 37.4 partition cycles over 14 cuts, all 14      pass
+``cut_latency``        1      Worst 32.4 partition cycles over 14 cuts, all 14      pass
                               above the new budget at the request (limit 64)
-``cut_latency``        2      Worst 36.0 partition cycles over 14 cuts, 13 above    pass
-                              the new budget at the request (limit 64)
-``cut_latency_mem``    1      Worst 53.3 partition cycles over 14 cuts, all 14      pass
-                              above the new budget, 6 timed from an address step
+``cut_latency``        2      Worst 36.0 partition cycles over 14 cuts, all 14      pass
+                              above the new budget at the request (limit 64)
+``cut_latency_mem``    1      Worst 49.7 partition cycles over 14 cuts, all 14      pass
+                              above the new budget, 8 timed from an address step
                               (limit 64)
-``cut_latency_mem``    2      Worst 51.6 partition cycles over 14 cuts, all 14      pass
-                              above the new budget, 10 timed from an address step
+``cut_latency_mem``    2      Worst 53.2 partition cycles over 14 cuts, all 14      pass
+                              above the new budget, 9 timed from an address step
                               (limit 64)
 ``mem_rate``           1      1.00 operations per cycle at divider 4 (10,240 in     pass
                               10,240 cycles, at least 0.95). At dividers 5 to 16
                               from 0.6250 (limit 0.8000) to 0.2500 (limit
                               0.2500), each within ``4 / d``
-``utilization``        1      95.51 % of the budget over a 10,000-cycle window,     pass
-                              9 to 12 commands waiting, 10 aged (longest wait
-                              3,495 cycles), all 8 base costs admitted
+``utilization``        1      94.33 % of the budget over a 10,000-cycle window,     pass
+                              8 to 12 commands waiting, 16 aged (longest wait
+                              4,182 cycles), all 8 base costs admitted
 ``utilization``        1      95.65 % over 200,000 cycles (``make utilization``,    pass
                               release 1.0 RTL, 56,655 samples), 8 to 12 commands
                               waiting, 174 aged (longest wait 4,794 cycles), all
                               8 base costs admitted, 16,212 samples with the
                               oldest command not fitting and a younger one
                               fitting
-``ramp_release``       1      90 current steps, at most 100 in any 256-cycle        pass
+``ramp_release``       1      89 current steps, at most 100 in any 256-cycle        pass
                               window, ramp cost rise 100 (RAMP_STEP 100). Every
                               first period at divider 16, and no three starts
                               within 128 cycles
-``ramp_window``        1      10 starts and 81 raises. Every alignment of fixed     pass
+``ramp_window``        1      10 starts and 79 raises. Every alignment of fixed     pass
                               windows holds, ramp cost rise 100 (RAMP_STEP 100)
-``ramp_window``        2      10 starts and 82 raises. Every alignment holds,       pass
+``ramp_window``        2      10 starts and 78 raises. Every alignment holds,       pass
                               ramp cost rise 100
-``flush_price``        1      810 samples at 48 before the first capture, 1,567     pass
+``flush_price``        1      810 samples at 48 before the first capture, 1,565     pass
                               at 18 after it
-``stall_raise``        1      18 returns after a stall, all at divider 16, no       pass
-                              change of more than one step across a gap, ramp
-                              cost rise 160 (RAMP_STEP 1,023)
-``stall_raise``        2      6 returns after a stall, 8 changes of two steps       pass
-                              across a gap, ramp cost rise 160
-``stall_ramp``         1      10 returns after a stall, ramp cost rise 50           pass
-                              (RAMP_STEP 50)
-``stall_ramp``         2      5 returns after a stall, 2 changes of two steps       pass
-                              across a gap, ramp cost rise 50
-``resume_bound``       1      Resumed 6,276 cycles after the cut (bound 9,248)      pass
-``resume_bound``       2      Resumed 6,295 cycles after the cut (bound 9,266)      pass
-``aged_cgroup``        1      Admitted 4,501 cycles after the push (WAIT_BOUND      pass
-                              3,000, bound 8,878)
+``stall_raise``        1      12 returns after a stall, all at divider 16, 2        pass
+                              changes of more than one step across a gap of idle
+                              cycles, ramp cost rise 160 (RAMP_STEP 1,023)
 =====================  =====  ====================================================  ======
 
 The 200,000-cycle run takes about 3 minutes, so the suite runs a

@@ -598,10 +598,10 @@ unload.
 Toggle mode    Seed 1, reseed     Seed 1, reseed on  Seed 2, reseed     Seed 2, reseed on
                off                                   off
 =============  =================  =================  =================  =================
-Plain          44.38 %            44.57 %            44.49 %            44.29 %
-Weight 1/2     24.18 %            23.73 %            21.31 %            22.16 %
-Weight 1/4     10.77 %            11.69 %            12.72 %            11.63 %
-Weight 1/8     5.70 %             6.68 %             5.43 %             4.98 %
+Plain          44.46 %            44.26 %            44.24 %            44.23 %
+Weight 1/2     22.78 %            23.49 %            21.54 %            23.79 %
+Weight 1/4     11.60 %            12.47 %            10.84 %            11.30 %
+Weight 1/8     5.45 %             5.74 %             5.81 %             6.68 %
 =============  =================  =================  =================  =================
 
 In top_pause_launch 20 and 24 of the 60 pauses (seeds 1 and 2) were taken

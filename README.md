@@ -121,14 +121,14 @@ and the link-loss rule of the session row.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
-| Active cost at or below a new budget after a cut | 64 partition cycles | worst 37.4 | `make test` (`targets_cut_latency`) |
-| The same with memory sessions in the traffic | 64 partition cycles | worst 53.3 | `make test` (`targets_cut_latency_mem`) |
+| Active cost at or below a new budget after a cut | 64 partition cycles | worst 36.0 | `make test` (`targets_cut_latency`) |
+| The same with memory sessions in the traffic | 64 partition cycles | worst 53.2 | `make test` (`targets_cut_latency_mem`) |
 | Memory operations per partition cycle, March C- of 1,024 words at divider 4 | 0.95 | 1.00 | `make test` (`targets_mem_rate`) |
 | Memory operation rate at dividers 4 to 16 | 4/d or less | within 4/d at every divider | `make test` (`targets_mem_rate`) |
 | Granted tokens with six or more sessions waiting, 200,000 central cycles | 85 % of the budget | 95.65 % (1.0) | `make utilization` |
-| The same over 10,000 cycles | 85 % of the budget | 95.51 % | `make test` (`targets_utilization`) |
+| The same over 10,000 cycles | 85 % of the budget | 94.33 % | `make test` (`targets_utilization`) |
 | Ramp amounts in any 256 central cycles, at the ports | RAMP_STEP (100) | 100 | `make test` (`targets_ramp_release`) |
-| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.45 % to 12.55 % at `lhs_stim`, 10.77 % to 12.72 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
+| Chain-input toggle rate at weight 1/4 | 25 % or less | 12.45 % to 12.55 % at `lhs_stim`, 10.84 % to 12.47 % at the partition ports | `make test` (`stim`, `top_toggle_rate`) |
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.34 % (1.0) | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.51 to 2.17 points above plain) (1.0) | `make grade` |
 | Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.9 % of lines and 99.3 % of branches, every cover point hit, memory BIST modules 100 % after listed exclusions | `make coverage` |
