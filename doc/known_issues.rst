@@ -11,8 +11,9 @@ Known issues
 ===============
 
 Every test of the ``tests.list`` files passes in the default simulator
-(``make test``). The following run is marked ``known:verilator`` and fails
-under Verilator (``make coverage``), where it is not counted.
+(``make test``). The following run is marked ``known:verilator``, because
+it has failed under Verilator (``make coverage``), where it is not counted.
+It passed in the last coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -158,12 +159,15 @@ The following checks run with limits that the reader should know.
   its quiesce request (seed 2 of an earlier run), and a memory burst of
   several steps at divider 4 that the ramp monitor counted only when it
   closed, later than the lag of its check, so that a window begun after a
-  change of RAMP_STEP saw its cost rise from 0 (seeds 2 and 4).
-- ``.ci/run`` took 80 minutes on a clean clone with eight cores on a machine
-  loaded by other jobs, not the half hour it aims at (lint 402 s, test 983 s,
-  coverage 2,812 s, formal 350 s, mutants 259 s). The coverage step is set by
-  the Verilator builds of the top-level and targets testbenches (about 22
-  minutes each under that load) and by the top-level runs.
+  change of RAMP_STEP saw its cost rise from 0 (seeds 2 and 4). The four
+  soak seeds have passed under Verilator in the two coverage runs since.
+- The last ``.ci/run`` took 84 minutes on a clean clone with eight cores,
+  not the half hour it aims at (lint 480 s, test 715 s, coverage 3,104 s,
+  formal 596 s, mutants 149 s), and ended with 1,222 passed and 0 failed. The
+  coverage step is set by the Verilator builds of the top-level and targets
+  testbenches (about 17 minutes each) and by the soak runs (17 to 23 minutes
+  each under Verilator), which now start first. The formal step is set by
+  ``lhs_pwr_deep_grant`` at depth 21.
 - Engine paths move by up to about 100 ps between synthesis runs of the same
   RTL (physical design document, section 6).
 

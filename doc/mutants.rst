@@ -1104,5 +1104,10 @@ unit testbench. The table gives the lines after the analyzers came to take
 only the row and the more flag of the next fail, which rewrote the text of
 m95 (``valid`` for ``low.valid``) and m99 (``next_more_i`` for
 ``next_i.more``) with the same mutation. Those two were run again on the
-rewritten lines in ``make mutants``. The table keeps two waivers (m22 and
+rewritten lines in ``make mutants``, whose last run on the final RTL in
+``.ci/run`` ended with 91 passed and 0 failed (99 rows, 6 equivalent, 2
+waived). The proofs ``fv_mbist_m85`` and ``fv_eng_m108`` (prove) cover
+``lhs_mbist`` and ``lhs_mbist_res``, which the timing changes touched, and
+were run again on the final RTL. Both pass by k-induction. The cover run of
+``fv_eng_m108`` was not repeated. The table keeps two waivers (m22 and
 m25).

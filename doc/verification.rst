@@ -1056,17 +1056,14 @@ the four-state simulator, so a seed reaches different cases in each.
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run``
 on a clean clone, from a random start state, on the seeds of the lists, with
-eight runs in parallel, on the memory BIST RTL. Line and branch points are
-summed over 460 passing runs. Four runs failed and are not counted:
-``top_pause_launch`` seeds 1 and 2, whose steering read the partition model
-before it had taken the edge that starts a load (fixed in the test and passed
-again under Verilator), and ``top_soak`` seeds 2 and 4 (section 3.2).
-``top_mem_cover_points`` seed 2, marked ``known:verilator``, passed in that
-run. ``top_soak`` took 194 s to 287 s per seed in the default simulator and
-under 600 s under Verilator, against 1,270 s to 1,460 s before the partition
-models were called from the testbench's clock edges.
+eight runs in parallel, on the final RTL. All 471 runs passed, and line and
+branch points are summed over them. ``top_mem_cover_points`` seed 2, marked
+``known:verilator``, passed in that run. ``top_pause_launch`` seeds 1 and 2
+and ``top_soak`` seeds 2 and 4, which failed in an earlier run on faults of
+the testbench (section 3.2), passed. ``top_soak`` took 1,046 s to 1,385 s
+per seed under Verilator with coverage.
 
-The total is 99.9 % of 2,301 lines and 99.3 % of 1,456 branches. Every
+The total is 99.9 % of 2,322 lines and 99.3 % of 1,458 branches. Every
 module of ``rtl/lhs_top.f`` reaches 90 % of both, and every line and branch
 of the memory BIST modules (``lhs_mbist``, ``lhs_mbist_cmp``,
 ``lhs_mbist_march``, ``lhs_mbist_res``, ``lhs_bira``, ``lhs_bira_analyzer``,

@@ -105,8 +105,8 @@ before the last changes of the RTL (rows marked (*) below). `lhs_top` misses
 timing on its partition clocks at synthesis, by 44.8 ps at worst in the best
 of four runs, while `lhs_eng` meets alone.
 `doc/known_issues.rst` lists this miss, the open items, the limits of the
-checks, the deliberate deviations and the one run that fails under
-Verilator.
+checks, the deliberate deviations and the one run marked as a known failure
+under Verilator, which passed in the last coverage run.
 
 ## Measured results
 
