@@ -110,14 +110,9 @@
   // Operations of one memory over all its passes, for pacing the tests
   function automatic int unsigned ops_estimate(input mem_desc_tb_t d);
     int unsigned n;
-    int unsigned per_word;
-    int unsigned backgrounds;
-    per_word    = 0;
-    backgrounds = $countones(d.backgrounds);
-    for (int unsigned e = 0; e < d.elements; e++) per_word += d.elem[e].count;
     n = 0;
     for (int unsigned i = 0; i < d.count; i++) begin
-      n += per_word * backgrounds * (1 << d.entry[i].addr_bits) * (d.entry[i].faulty ? 2 : 1);
+      n += memory_ops(d, i) * (d.entry[i].faulty ? 2 : 1);
     end
     return n;
   endfunction
