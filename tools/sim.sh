@@ -56,20 +56,42 @@ case "$simulator" in
     # must hold its resets low from time zero.
     jobs=${SIM_BUILD_JOBS:-4}
     objdir=$(realpath -m "${SIM_BUILD_DIR:-$workdir/obj}")
-    options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+    options=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style
              --timescale 1ns/1ps --x-assign unique --x-initial unique
              --x-initial-edge)
+
+    # Statement reordering takes 60 % of Verilator's time on the top-level
+    # testbench and gains its runs about 3 %, so it is off
+    options+=(-fno-reorder)
+
     if [ "${SIM_COVERAGE:-0}" = 1 ]; then
       options+=(--coverage-line --coverage-user "$here/cover_scope.vlt")
+    fi
+
+    # Options of one testbench, in verilator.f beside its file list
+    bench_options=$(dirname "$filelist")/verilator.f
+    if [ -f "$bench_options" ]; then
+      options+=(-F "$bench_options")
     fi
     mkdir -p "$objdir"
 
     # Runs of one testbench share SIM_BUILD_DIR. The lock lets the first run
-    # build while the others wait, then rebuild nothing.
+    # build while the others wait, then rebuild nothing. The compile runs
+    # after Verilator has exited rather than under --build, so that its
+    # memory, over a gigabyte for the top level, is free while the compilers
+    # run.
+    #
+    # The model's fast code is compiled at -O1 in place of Verilator's -Os.
+    # The top-level testbench then runs about three times faster and
+    # compiles in half the time, and -O2 compiles twice as long again for
+    # no further speed.
     if [ "${SIM_BUILD_DONE:-0}" = 1 ]; then
       [ -x "$objdir/sim" ] || { echo "FATAL: no build in $objdir"; exit 1; }
-    elif ! flock "$objdir/.lock" verilator "${options[@]}" -F "$filelist" \
-        --top-module "$top" -Mdir "$objdir" -o sim -j "$jobs" > build.log 2>&1; then
+    elif ! ( flock 9 &&
+             verilator "${options[@]}" -F "$filelist" --top-module "$top" \
+               -Mdir "$objdir" -o sim -j "$jobs" &&
+             make -C "$objdir" -f "V$top.mk" -j "$jobs" OPT_FAST=-O1 ) \
+           9> "$objdir/.lock" > build.log 2>&1; then
       cat build.log
       echo "FATAL: the testbench did not build"
       exit 1

@@ -15,8 +15,11 @@ GATESYN   ?= gatesyn
 # Lint
 # ==============================================================================
 
-# $(1) file list, $(2) top module, $(3) parameter overrides as -GNAME=VALUE
-LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --timescale 1ns/1ps \
+# $(1) file list, $(2) top module, $(3) parameter overrides as -GNAME=VALUE.
+# The data-flow optimizer is off. Its cycle breaking took 70 % of the lint
+# of lhs_top, and without it the lint gives the same warnings, waivers
+# applied or not, except that the waived SYNCASYNCNET names more nets.
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall -fno-dfg --timescale 1ns/1ps \
                  rtl/lint/lhs_lint.vlt -F $(1) -F rtl/macros/files.f \
                  --top-module $(2) $(3)
 
