@@ -16,7 +16,7 @@
 
 /* VERSION: RO */
 #define LHS_VERSION_OFFSET                       0x004u
-#define LHS_VERSION_RESET                        0x00010001u
+#define LHS_VERSION_RESET                        0x00010002u
 #define LHS_VERSION_MINOR_SHIFT                  0u
 #define LHS_VERSION_MINOR_MASK                   0x0000FFFFu
 #define LHS_VERSION_MAJOR_SHIFT                  16u
@@ -71,12 +71,14 @@
 #define LHS_IRQ_STATUS_TRIGGER_DROPPED_MASK      0x00000080u
 #define LHS_IRQ_STATUS_RECORD_WRITTEN_SHIFT      8u
 #define LHS_IRQ_STATUS_RECORD_WRITTEN_MASK       0x00000100u
+#define LHS_IRQ_STATUS_UNVERIFIED_REPAIR_SHIFT   9u
+#define LHS_IRQ_STATUS_UNVERIFIED_REPAIR_MASK    0x00000200u
 
 /* IRQ_ENABLE: RW */
 #define LHS_IRQ_ENABLE_OFFSET                    0x014u
 #define LHS_IRQ_ENABLE_RESET                     0x00000000u
 #define LHS_IRQ_ENABLE_ENABLE_SHIFT              0u
-#define LHS_IRQ_ENABLE_ENABLE_MASK               0x000001FFu
+#define LHS_IRQ_ENABLE_ENABLE_MASK               0x000003FFu
 
 /* FAULT_STATUS: W1C */
 #define LHS_FAULT_STATUS_OFFSET                  0x018u
@@ -111,6 +113,8 @@
 #define LHS_CMD_PUSH_MODE_MASK                   0x00000300u
 #define LHS_CMD_PUSH_KIND_SHIFT                  12u
 #define LHS_CMD_PUSH_KIND_MASK                   0x00001000u
+#define LHS_CMD_PUSH_LAUNCH_SHIFT                13u
+#define LHS_CMD_PUSH_LAUNCH_MASK                 0x00002000u
 #define LHS_CMD_PUSH_DIV_SHIFT                   16u
 #define LHS_CMD_PUSH_DIV_MASK                    0x001F0000u
 
@@ -222,7 +226,7 @@
 
 /* MODE_FACTOR: RW */
 #define LHS_MODE_FACTOR_OFFSET(n)                (0x0E0u + 4u * (n))
-#define LHS_MODE_FACTOR_COUNT                    4u
+#define LHS_MODE_FACTOR_COUNT                    8u
 #define LHS_MODE_FACTOR_RESET                    0x00000008u
 #define LHS_MODE_FACTOR_EIGHTHS_SHIFT            0u
 #define LHS_MODE_FACTOR_EIGHTHS_MASK             0x0000000Fu
@@ -258,6 +262,12 @@
 #define LHS_RING_TAIL_INDEX_SHIFT                0u
 #define LHS_RING_TAIL_INDEX_MASK                 0x0000FFFFu
 
+/* UNVERIFIED: W1C */
+#define LHS_UNVERIFIED_OFFSET                    0x130u
+#define LHS_UNVERIFIED_RESET                     0x00000000u
+#define LHS_UNVERIFIED_MASK_SHIFT                0u
+#define LHS_UNVERIFIED_MASK_MASK                 0x00FFFFFFu
+
 /* MEM_BASE_COST: RW */
 #define LHS_MEM_BASE_COST_OFFSET(n)              (0x140u + 4u * (n))
 #define LHS_MEM_BASE_COST_COUNT                  24u
@@ -273,6 +283,8 @@
 #define LHS_TEMPLATE_CMD_MODE_MASK               0x00000300u
 #define LHS_TEMPLATE_CMD_KIND_SHIFT              12u
 #define LHS_TEMPLATE_CMD_KIND_MASK               0x00001000u
+#define LHS_TEMPLATE_CMD_LAUNCH_SHIFT            13u
+#define LHS_TEMPLATE_CMD_LAUNCH_MASK             0x00002000u
 #define LHS_TEMPLATE_CMD_DIV_SHIFT               16u
 #define LHS_TEMPLATE_CMD_DIV_MASK                0x001F0000u
 
@@ -346,7 +358,7 @@
 
 /* MODE_FACTOR_IF: RO */
 #define LHS_MODE_FACTOR_IF_OFFSET(n)             (0x6E0u + 4u * (n))
-#define LHS_MODE_FACTOR_IF_COUNT                 4u
+#define LHS_MODE_FACTOR_IF_COUNT                 8u
 #define LHS_MODE_FACTOR_IF_RESET                 0x00000008u
 #define LHS_MODE_FACTOR_IF_EIGHTHS_SHIFT         0u
 #define LHS_MODE_FACTOR_IF_EIGHTHS_MASK          0x0000000Fu

@@ -27,6 +27,7 @@ package lhs_pkg;
   localparam int unsigned WEIGHT_PRPG_W = 32;
   localparam int unsigned SEED_DEPTH = 512;
   localparam int unsigned SEED_ADDR_W = 9;
+  localparam int unsigned SEED_W = 64;
   localparam int unsigned MASK_DEPTH = 64;
   localparam int unsigned MASK_ADDR_W = 6;
   localparam int unsigned MASK_COUNT_W = 7;
@@ -40,6 +41,7 @@ package lhs_pkg;
   localparam int unsigned NUM_LEVELS = 8;
   localparam int unsigned LEVEL_W = 3;
   localparam int unsigned NUM_MODES = 4;
+  localparam int unsigned NUM_LAUNCH = 2;
 
   // ===========================================================================
   // Tokens
@@ -136,6 +138,11 @@ package lhs_pkg;
     CAPTURE_HALF_FULL = 2'd3
   } capture_order_e;
 
+  typedef enum logic {
+    LAUNCH_LOC = 1'b0,
+    LAUNCH_LOS = 1'b1
+  } launch_e;
+
   typedef struct packed {
     logic             pause;
     logic [DIV_W-1:0] div;
@@ -152,6 +159,7 @@ package lhs_pkg;
 
   typedef struct packed {
     sess_kind_e            kind;
+    launch_e               launch;
     logic [AXI_ADDR_W-1:0] desc_addr;
     logic [DIV_W-1:0]      target_div;
     toggle_mode_e          mode;
@@ -210,6 +218,7 @@ package lhs_pkg;
 
   // Session configuration as held by an engine (descriptor words 0 to 4)
   typedef struct packed {
+    launch_e                  launch;
     logic [PRPG_W-1:0]        mask_seed;
     logic [WEIGHT_PRPG_W-1:0] weight_seed;
     logic [PRPG_W-1:0]        prpg_seed;
@@ -260,7 +269,8 @@ package lhs_pkg;
     // beat 0
     logic [10:0]          reserved0;
     logic [PATTERN_W-1:0] patterns;
-    logic [12:0]          reserved0b;
+    logic [11:0]          reserved0b;
+    launch_e              launch;
     logic                 flush_run;
     logic                 flush_pass;
     logic                 pass;
@@ -288,11 +298,13 @@ package lhs_pkg;
   localparam int unsigned MEM_BIT_W = 6;
   localparam int unsigned MEM_LAT_MAX = 4;
   localparam int unsigned MEM_LAT_W = 3;
+  localparam int unsigned MEM_COL_LOG2_W = 2;
   localparam int unsigned MEM_SPARES_MAX = 2;
   localparam int unsigned MARCH_MAX = 8;
   localparam int unsigned MARCH_IDX_W = 3;
   localparam int unsigned MARCH_OPS_MAX = 6;
   localparam int unsigned MARCH_OP_IDX_W = 3;
+  localparam int unsigned MARCH_COUNT_W = 4;
   localparam int unsigned NUM_BACKGROUNDS = 4;
   localparam int unsigned FAIL_COUNT_W = 16;
   localparam int unsigned MDESC_MAX_WORDS = MDESC_HEADER_WORDS + MDESC_ENTRY_WORDS * MEM_MAX;
@@ -423,12 +435,33 @@ package lhs_pkg;
   // Session header as held by an engine in a memory session
   typedef struct packed {
     march_elem_t [MARCH_MAX-1:0] elem;
-    logic [3:0]                  elements;
+    logic [MARCH_COUNT_W-1:0]    elements;
     logic [NUM_BACKGROUNDS-1:0]  backgrounds;
     addr_order_e                 order;
     logic                        repair;
     logic [MEM_COUNT_W-1:0]      count;
   } lhs_mbist_cfg_t;
+
+  // Memory BIST sequencer, shared by the unit and its repair flow
+  typedef enum logic [3:0] {
+    MBIST_IDLE    = 4'd0,
+    MBIST_ENTRY0  = 4'd1,
+    MBIST_ENTRY1  = 4'd2,
+    MBIST_ENTRY2  = 4'd3,
+    MBIST_LOAD    = 4'd4,
+    MBIST_START   = 4'd5,
+    MBIST_PASS    = 4'd6,
+    MBIST_ANALYZE = 4'd7,
+    MBIST_MSG     = 4'd8,
+    MBIST_RESULT  = 4'd9,
+    MBIST_DONE    = 4'd10,
+    MBIST_STOPPED = 4'd11,
+    MBIST_SENT    = 4'd12,
+    MBIST_WRITE   = 4'd13
+  } mbist_state_e;
+
+  // Memory BIST share of the debug segment, bits 223:176
+  localparam int unsigned MBIST_DBG_W = 48;
 
   // ===========================================================================
   // Memory results
@@ -524,6 +557,7 @@ package lhs_pkg;
   // ===========================================================================
 
   localparam int unsigned TAG_W = 4;
+  localparam int unsigned PAYLOAD_W = 64;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned LINK_DEPTH = 4;
   localparam int unsigned LINK_PTR_W = 3;
@@ -562,6 +596,15 @@ package lhs_pkg;
 
   localparam int unsigned MSG_W = $bits(lhs_msg_t);
 
+  // START payload
+  typedef struct packed {
+    logic [54:0]      reserved;
+    launch_e          launch;
+    sess_kind_e       kind;
+    logic [DIV_W-1:0] target_div;
+    toggle_mode_e     mode;
+  } start_msg_t;
+
   // SET_RATE payload, echoed in RATE_DONE
   typedef struct packed {
     logic [39:0]      reserved;
@@ -586,7 +629,8 @@ package lhs_pkg;
   } iso_state_e;
 
   typedef struct packed {
-    logic [51:0] reserved;
+    logic [50:0] reserved;
+    logic        unverified;
     logic        live;
     logic        held;
     logic        timeout;
@@ -597,6 +641,7 @@ package lhs_pkg;
 
   // RESULT words follow DONE's order: beats 0 to 3 of the record, engine fields
   localparam int unsigned RESULT_WORDS = 4;
+  localparam int unsigned RESULT_WORD_W = 2;
 
   // ===========================================================================
   // Link crossing bundles
@@ -667,12 +712,12 @@ package lhs_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [NUM_PART-1:0][BASE_W-1:0]     mbase;
-    logic [NUM_PART-1:0][BASE_W-1:0]     base;
-    logic [NUM_MODES-1:0][FACTOR_W-1:0]  factor;
-    logic [NUM_LEVELS-1:0][BUDGET_W-1:0] level_budget;
-    logic [BUDGET_W-1:0]                 cap;
-    logic [BUDGET_W-1:0]                 ramp_step;
+    logic [NUM_PART-1:0][BASE_W-1:0]                    mbase;
+    logic [NUM_PART-1:0][BASE_W-1:0]                    base;
+    logic [NUM_LAUNCH-1:0][NUM_MODES-1:0][FACTOR_W-1:0] factor;
+    logic [NUM_LEVELS-1:0][BUDGET_W-1:0]                level_budget;
+    logic [BUDGET_W-1:0]                                cap;
+    logic [BUDGET_W-1:0]                                ramp_step;
   } lhs_tables_t;
 
   typedef struct packed {
@@ -728,6 +773,7 @@ package lhs_pkg;
   // What a session's prices depend on besides the tables
   typedef struct packed {
     sess_kind_e       kind;
+    launch_e          launch;
     toggle_mode_e     mode;
     logic             loaded;
     logic [DIV_W-1:0] div;
