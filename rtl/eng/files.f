@@ -17,5 +17,6 @@ lhs_bira.sv
 lhs_mbist_cmp.sv
 lhs_mbist_march.sv
 lhs_mbist_res.sv
+lhs_mbist_rep.sv
 lhs_mbist.sv
 lhs_eng.sv

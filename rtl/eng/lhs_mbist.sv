@@ -1,6 +1,6 @@
 // =============================================================================
 // lhs_mbist.sv
-// Memory BIST engine unit with repair flow
+// Memory BIST engine unit and its sequencer
 // =============================================================================
 
 `include "lhs_assert.svh"
@@ -15,7 +15,7 @@ module lhs_mbist
   input  lhs_mbist_cfg_t                   cfg_i,
   input  logic                             load_i,
   input  logic                             entry_wr_valid_i,
-  input  logic           [           63:0] entry_wr_data_i,
+  input  logic           [     SEED_W-1:0] entry_wr_data_i,
   input  logic                             run_i,
   input  logic                             stop_i,
   output logic                             done_o,
@@ -31,8 +31,8 @@ module lhs_mbist
   output logic                   ram_req_o,
   output logic                   ram_we_o,
   output logic [SEED_ADDR_W-1:0] ram_addr_o,
-  output logic [           63:0] ram_wdata_o,
-  input  logic [           63:0] ram_rdata_i,
+  output logic [     SEED_W-1:0] ram_wdata_o,
+  input  logic [     SEED_W-1:0] ram_rdata_i,
 
   // Memory port, before the sequencer gate
   output logic                  mem_en_o,
@@ -47,49 +47,27 @@ module lhs_mbist
   output logic                        rep_we_o,
   output logic        [MEM_IDX_W-1:0] rep_id_o,
   output lhs_repair_t                 rep_data_o,
+  output logic                        rep_new_o,
+  output logic                        rep_verified_o,
 
   // REPAIR message
   output logic        rep_msg_valid_o,
   output repair_msg_t rep_msg_o,
   input  logic        rep_msg_ready_i,
+  input  logic        rep_msg_freed_i,
+  input  logic        rep_busy_i,
 
   // Memory results
-  input  logic        credit_i,
-  input  logic [ 7:0] credit_count_i,
-  output logic        res_valid_o,
-  output logic [63:0] res_data_o,
-  input  logic        res_ready_i,
-  output logic        res_pending_o,
+  input  logic                    credit_i,
+  input  logic [MEM_CREDIT_W-1:0] credit_count_i,
+  output logic                    res_valid_o,
+  output logic [   PAYLOAD_W-1:0] res_data_o,
+  input  logic                    res_ready_i,
+  output logic                    res_pending_o,
 
   // Debug segment bits 223:176
-  output logic [47:0] dbg_o
+  output logic [MBIST_DBG_W-1:0] dbg_o
 );
-
-  // ===========================================================================
-  // States
-  // ===========================================================================
-
-  typedef enum logic [3:0] {
-    S_IDLE    = 4'd0,
-    S_ENTRY0  = 4'd1,
-    S_ENTRY1  = 4'd2,
-    S_ENTRY2  = 4'd3,
-    S_LOAD    = 4'd4,
-    S_START   = 4'd5,
-    S_PASS    = 4'd6,
-    S_ANALYZE = 4'd7,
-    S_MSG     = 4'd8,
-    S_RESULT  = 4'd9,
-    S_DONE    = 4'd10,
-    S_STOPPED = 4'd11
-  } state_e;
-
-  // What follows a repair load
-  typedef enum logic [1:0] {
-    NEXT_FIRST  = 2'd0,
-    NEXT_VERIFY = 2'd1,
-    NEXT_RESULT = 2'd2
-  } after_load_e;
 
   typedef enum logic [2:0] {
     PHASE_IDLE     = 3'd0,
@@ -101,70 +79,40 @@ module lhs_mbist
     PHASE_DONE     = 3'd6
   } phase_e;
 
-  localparam int unsigned ENTRY_COUNT_W = 6;
   localparam int unsigned ENTRY_WORDS = MDESC_ENTRY_WORDS * MEM_MAX;
-  localparam int unsigned WORD_W = 2;
-  localparam int unsigned RERUN_W = 3;
+  localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRY_WORDS + 1);
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  state_e                             state_q;
-  state_e                             state_d;
+  mbist_state_e                       state_q;
+  mbist_state_e                       state_d;
   logic         [      MEM_IDX_W-1:0] index_q;
-  logic         [         WORD_W-1:0] word_q;
+  logic         [  RESULT_WORD_W-1:0] word_q;
   logic         [    MEM_COUNT_W-1:0] results_q;
   logic         [  ENTRY_COUNT_W-1:0] entry_count_q;
+  mem_outcome_e                       last_outcome_q;
 
   // Memory entry
   logic         [      MEM_IDX_W-1:0] id_q;
   logic         [MEM_ADDR_BITS_W-1:0] addr_bits_q;
   logic         [    MEM_WIDTH_W-1:0] width_q;
-  logic         [                1:0] col_mux_log2_q;
-  logic         [                1:0] spare_rows_q;
-  logic         [                1:0] spare_ios_q;
+  logic         [ MEM_COL_LOG2_W-1:0] col_mux_log2_q;
+  logic         [  SPARE_COUNT_W-1:0] spare_rows_q;
+  logic         [  SPARE_COUNT_W-1:0] spare_ios_q;
   logic         [      MEM_LAT_W-1:0] latency_q;
   logic         [     MEM_ADDR_W-1:0] addr_mask_q;
   logic         [     MEM_DATA_W-1:0] width_mask_q;
   lhs_repair_t                        prior_q;
 
-  // Repair flow
-  lhs_repair_t                        new_word_q;
-  lhs_repair_t                        load_word_q;
-  lhs_repair_t                        loaded_word_q;
-  after_load_e                        after_q;
-  logic                               verify_q;
-  logic                               first_run_q;
-  logic                               pass_fail_q;
-  logic         [   SPARE_MASK_W-1:0] marked_q;
-  logic                               prior_fail_q;
-  logic         [   SPARE_MASK_W-1:0] bad_q;
-  logic         [        RERUN_W-1:0] reruns_q;
-  mem_outcome_e                       outcome_q;
-  mem_outcome_e                       last_outcome_q;
-  logic                               fail_past_q;
+  // Decodes of the next state
   logic                               in_pass_q;
   logic                               start_q;
   logic                               init_q;
   logic                               analyze_q;
   logic                               counting_q;
-
-  // First pass fails
-  logic         [   FAIL_COUNT_W-1:0] fail_count_q;
-  logic                               first_open_q;
-  logic         [     MEM_ADDR_W-1:0] first_addr_q;
-  logic         [    MARCH_IDX_W-1:0] first_elem_q;
-  logic         [ MARCH_OP_IDX_W-1:0] first_op_q;
-  background_e                        first_bg_q;
-  logic         [     MEM_DATA_W-1:0] first_bits_q;
-
-  // Repair port and message
-  logic                               rep_we_q;
-  logic         [      MEM_IDX_W-1:0] rep_id_q;
-  lhs_repair_t                        rep_data_q;
-  logic                               msg_valid_q;
-  repair_msg_t                        msg_q;
+  logic                               fail_past_q;
 
   // ===========================================================================
   // Units
@@ -174,7 +122,6 @@ module lhs_mbist
   logic                               halt;
   logic                               hold;
   logic                               en;
-  logic                               pass_start;
   logic                               quiet;
   logic                               cmp_busy;
   logic                               rd_flip;
@@ -193,19 +140,32 @@ module lhs_mbist
   logic         [ MARCH_OP_IDX_W-1:0] fail_op;
   background_e                        fail_bg;
 
-  logic                               bira_init;
   logic                               bira_fail;
   logic                               bira_idle;
   logic                               bira_found;
   lhs_repair_t                        bira_word;
+  logic         [   SPARE_MASK_W-1:0] bad;
+
+  logic                               verify;
+  logic                               first_run;
+  logic                               pass_fail;
+  logic                               to_result;
+  logic                               no_repair;
+  mem_outcome_e                       outcome;
+  logic         [   FAIL_COUNT_W-1:0] fail_count;
+  logic         [         SEED_W-1:0] beat;
 
   rate_t                              rate_in_force;
+  logic                               drained;
+  logic                               write_word;
+  logic                               last_word;
+  logic                               last_memory;
+  mdesc_entry_t                       entry;
 
-  assign testing    = (state_q != S_DONE) && (state_q != S_STOPPED);
-  assign halt       = stop_i || (state_q == S_STOPPED) || (state_q == S_IDLE);
-  assign hold       = !run_i || rate_in_force.pause;
-  assign en         = run_i && testing && !stop_i;
-  assign pass_start = start_q;
+  assign testing = (state_q != MBIST_DONE) && (state_q != MBIST_STOPPED);
+  assign halt    = stop_i || (state_q == MBIST_STOPPED) || (state_q == MBIST_IDLE);
+  assign hold    = !run_i || rate_in_force.pause;
+  assign en      = run_i && testing && !stop_i;
 
   lhs_mbist_march u_march (
     .clk_i         (clk_i),
@@ -217,7 +177,7 @@ module lhs_mbist
     .addr_mask_i   (addr_mask_q),
     .col_mux_log2_i(col_mux_log2_q),
     .width_mask_i  (width_mask_q),
-    .start_i       (pass_start),
+    .start_i       (start_q),
     .halt_i        (halt),
     .run_i         (run_i),
     .en_i          (en),
@@ -271,17 +231,16 @@ module lhs_mbist
   );
 
   // Only the runs of the first pass feed the analysis
-  assign bira_init = init_q;
   assign bira_fail = fail && analyze_q;
 
   lhs_bira u_bira (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .init_i      (bira_init),
+    .init_i      (init_q),
     .prior_i     (prior_q),
     .spare_rows_i(spare_rows_q),
     .spare_ios_i (spare_ios_q),
-    .bad_i       (bad_q),
+    .bad_i       (bad),
     .fail_valid_i(bira_fail),
     .fail_row_i  (fail_row),
     .fail_bits_i (fail_bits),
@@ -303,7 +262,6 @@ module lhs_mbist
   logic                   send_req;
   logic                   send_gnt;
   logic [SEED_ADDR_W-1:0] send_addr;
-  logic [           63:0] beat;
 
   // Entry words arrive before START and never wait, so they come first. The
   // unit's own entry reads and result writes come next, and the sender takes
@@ -312,17 +270,17 @@ module lhs_mbist
                      && (load_i || (entry_count_q < ENTRY_COUNT_W'(ENTRY_WORDS)));
   assign entry_addr = SEED_ADDR_W'(MEM_ENTRY_BASE) + (load_i ? '0 : SEED_ADDR_W'(entry_count_q));
 
-  assign own_req     = ((state_q == S_ENTRY0) && !hold) || (state_q == S_ENTRY1)
-                     || (state_q == S_RESULT);
+  assign own_req     = ((state_q == MBIST_ENTRY0) && !hold) || (state_q == MBIST_ENTRY1)
+                     || (state_q == MBIST_RESULT);
   assign own_gnt = own_req && !entry_write;
-  assign own_we = (state_q == S_RESULT);
+  assign own_we = (state_q == MBIST_RESULT);
   assign send_gnt = send_req && !entry_write && !own_req;
 
   always_comb begin
     unique case (state_q)
-      S_ENTRY0: own_addr = SEED_ADDR_W'(MEM_ENTRY_BASE) + SEED_ADDR_W'({index_q, 1'b0});
-      S_ENTRY1: own_addr = SEED_ADDR_W'(MEM_ENTRY_BASE) + SEED_ADDR_W'({index_q, 1'b1});
-      default:  own_addr = SEED_ADDR_W'(MEM_RESULT_BASE) + SEED_ADDR_W'({index_q, word_q});
+      MBIST_ENTRY0: own_addr = SEED_ADDR_W'(MEM_ENTRY_BASE) + SEED_ADDR_W'({index_q, 1'b0});
+      MBIST_ENTRY1: own_addr = SEED_ADDR_W'(MEM_ENTRY_BASE) + SEED_ADDR_W'({index_q, 1'b1});
+      default:      own_addr = SEED_ADDR_W'(MEM_RESULT_BASE) + SEED_ADDR_W'({index_q, word_q});
     endcase
   end
 
@@ -345,30 +303,54 @@ module lhs_mbist
   end
 
   // ===========================================================================
-  // Memory result
+  // Repair flow and memory result
   // ===========================================================================
 
-  lhs_mem_record_t                          record;
-  logic            [RESULT_WORDS-1:0][63:0] beats;
-
-  always_comb begin
-    record                 = '0;
-    record.id              = id_q;
-    record.outcome         = outcome_q;
-    record.index           = index_q;
-    record.fail_count      = fail_count_q;
-    record.fail_addr       = first_addr_q;
-    record.fail_element    = first_elem_q;
-    record.fail_op         = first_op_q;
-    record.fail_background = first_bg_q;
-    record.reruns          = reruns_q;
-    record.bad_spares      = bad_q;
-    record.repair          = loaded_word_q;
-    record.fail_bits       = first_bits_q;
-  end
-
-  assign beats = record;
-  assign beat  = beats[word_q];
+  lhs_mbist_rep u_rep (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .state_i        (state_q),
+    .load_i         (load_i),
+    .en_i           (en),
+    .hold_i         (hold),
+    .halt_i         (halt),
+    .drained_i      (drained),
+    .counting_i     (counting_q),
+    .repair_i       (cfg_i.repair),
+    .verify_o       (verify),
+    .first_run_o    (first_run),
+    .pass_fail_o    (pass_fail),
+    .to_result_o    (to_result),
+    .no_repair_o    (no_repair),
+    .outcome_o      (outcome),
+    .fail_count_o   (fail_count),
+    .id_i           (id_q),
+    .index_i        (index_q),
+    .prior_i        (prior_q),
+    .entry_prior_i  (lhs_repair_t'(ram_rdata_i[REPAIR_W-1:0])),
+    .word_i         (word_q),
+    .fail_i         (fail),
+    .fail_addr_i    (fail_addr),
+    .fail_row_i     (fail_row),
+    .fail_bits_i    (fail_bits),
+    .fail_elem_i    (fail_elem),
+    .fail_op_i      (fail_op),
+    .fail_bg_i      (fail_bg),
+    .bira_idle_i    (bira_idle),
+    .bira_found_i   (bira_found),
+    .bira_word_i    (bira_word),
+    .bad_o          (bad),
+    .rep_we_o       (rep_we_o),
+    .rep_id_o       (rep_id_o),
+    .rep_data_o     (rep_data_o),
+    .rep_new_o      (rep_new_o),
+    .rep_verified_o (rep_verified_o),
+    .rep_msg_valid_o(rep_msg_valid_o),
+    .rep_msg_o      (rep_msg_o),
+    .rep_msg_ready_i(rep_msg_ready_i),
+    .rep_msg_freed_i(rep_msg_freed_i),
+    .beat_o         (beat)
+  );
 
   lhs_mbist_res u_res (
     .clk_i         (clk_i),
@@ -388,52 +370,12 @@ module lhs_mbist
   );
 
   // ===========================================================================
-  // Verify fails
-  // ===========================================================================
-
-  // A verify fail in a row of the new word is in that spare row, because the
-  // spare row wins over a spare IO. Only outside those rows do the failing
-  // bits fall in the word's spare IOs. Spares that PRIOR assigned stay put.
-  logic [MEM_SPARES_MAX-1:0] row_hit;
-  logic [MEM_SPARES_MAX-1:0] io_hit;
-  logic [MEM_SPARES_MAX-1:0] prior_row;
-  logic [MEM_SPARES_MAX-1:0] prior_io;
-  logic [  SPARE_MASK_W-1:0] marks;
-  logic                      marks_prior;
-
-  always_comb begin
-    for (int n = 0; n < MEM_SPARES_MAX; n++) begin
-      row_hit[n]   = new_word_q.row[n].valid && (fail_row == new_word_q.row[n].row);
-      io_hit[n]    = new_word_q.io[n].valid && fail_bits[new_word_q.io[n].bit_index];
-      prior_row[n] = prior_q.row[n].valid;
-      prior_io[n]  = prior_q.io[n].valid;
-    end
-    if (|row_hit) begin
-      marks       = {{MEM_SPARES_MAX{1'b0}}, row_hit & ~prior_row};
-      marks_prior = |(row_hit & prior_row);
-    end else begin
-      marks       = {io_hit & ~prior_io, {MEM_SPARES_MAX{1'b0}}};
-      marks_prior = |(io_hit & prior_io);
-    end
-  end
-
-  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
-  logic         drained;
-  logic         new_bad;
-  logic         no_repair;
-  logic         write_word;
-  logic         last_word;
-  logic         last_memory;
-  mdesc_entry_t entry;
-
   assign drained     = quiet && !cmp_busy && !fail && !fail_past_q;
-  assign new_bad     = (marked_q & ~bad_q) != '0;
-  assign no_repair   = !bira_found || (bira_word == prior_q);
-  assign write_word  = (state_q == S_RESULT) && own_gnt;
-  assign last_word   = write_word && (word_q == WORD_W'(RESULT_WORDS - 1));
+  assign write_word  = (state_q == MBIST_RESULT) && own_gnt;
+  assign last_word   = write_word && (word_q == RESULT_WORD_W'(RESULT_WORDS - 1));
   assign last_memory = ({1'b0, index_q} + 1'b1) >= cfg_i.count;
   assign entry       = mdesc_entry_t'(ram_rdata_i);
 
@@ -441,63 +383,78 @@ module lhs_mbist
     state_d = state_q;
 
     unique case (state_q)
-      S_IDLE: begin
+      MBIST_IDLE: begin
         if (!hold) begin
-          state_d = (cfg_i.count == '0) ? S_DONE : S_ENTRY0;
+          state_d = (cfg_i.count == '0) ? MBIST_DONE : MBIST_ENTRY0;
         end
       end
 
-      S_ENTRY0: begin
+      MBIST_ENTRY0: begin
         if (own_gnt) begin
-          state_d = S_ENTRY1;
+          state_d = MBIST_ENTRY1;
         end
       end
 
-      S_ENTRY1: begin
-        state_d = own_gnt ? S_ENTRY2 : S_ENTRY0;
+      MBIST_ENTRY1: begin
+        state_d = own_gnt ? MBIST_ENTRY2 : MBIST_ENTRY0;
       end
 
-      S_ENTRY2: begin
-        state_d = S_LOAD;
+      MBIST_ENTRY2: begin
+        state_d = MBIST_LOAD;
       end
 
-      S_LOAD: begin
+      MBIST_LOAD: begin
         if (en && !hold) begin
-          state_d = (after_q == NEXT_RESULT) ? S_RESULT : S_START;
+          state_d = MBIST_WRITE;
         end
       end
 
-      S_START: begin
-        state_d = S_PASS;
+      // The port takes the word a few edges later, once the synchronized
+      // engine reset has shown that no reset struck its capture
+      MBIST_WRITE: begin
+        if (!rep_we_o && !rep_busy_i) begin
+          state_d = to_result ? MBIST_RESULT : MBIST_START;
+        end
       end
 
-      S_PASS: begin
+      MBIST_START: begin
+        state_d = MBIST_PASS;
+      end
+
+      MBIST_PASS: begin
         if (drained) begin
-          if (!verify_q) begin
-            state_d = S_ANALYZE;
-          end else if (!pass_fail_q) begin
-            state_d = S_RESULT;
+          if (!verify) begin
+            state_d = MBIST_ANALYZE;
+          end else if (!pass_fail) begin
+            state_d = MBIST_RESULT;
           end else begin
-            state_d = S_LOAD;
+            state_d = MBIST_LOAD;
           end
         end
       end
 
-      S_ANALYZE: begin
+      MBIST_ANALYZE: begin
         if (bira_idle) begin
-          state_d = (!pass_fail_q || !cfg_i.repair || no_repair) ? S_RESULT : S_MSG;
+          state_d = (!pass_fail || !cfg_i.repair || no_repair) ? MBIST_RESULT : MBIST_MSG;
         end
       end
 
-      S_MSG: begin
-        if (msg_valid_q && rep_msg_ready_i) begin
-          state_d = S_LOAD;
+      MBIST_MSG: begin
+        if (rep_msg_valid_o && rep_msg_ready_i) begin
+          state_d = MBIST_SENT;
         end
       end
 
-      S_RESULT: begin
+      // The new word waits until the central side has read its message
+      MBIST_SENT: begin
+        if (rep_msg_freed_i) begin
+          state_d = MBIST_LOAD;
+        end
+      end
+
+      MBIST_RESULT: begin
         if (last_word) begin
-          state_d = last_memory ? S_DONE : S_ENTRY0;
+          state_d = last_memory ? MBIST_DONE : MBIST_ENTRY0;
         end
       end
 
@@ -506,11 +463,11 @@ module lhs_mbist
       end
     endcase
 
-    if (stop_i && (state_q != S_DONE)) begin
-      state_d = S_STOPPED;
+    if (stop_i && (state_q != MBIST_DONE)) begin
+      state_d = MBIST_STOPPED;
     end
     if (load_i) begin
-      state_d = S_IDLE;
+      state_d = MBIST_IDLE;
     end
   end
 
@@ -519,19 +476,21 @@ module lhs_mbist
   // never change on the way into START or PASS, so they are read as they are.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= S_IDLE;
-      in_pass_q  <= 1'b0;
-      start_q    <= 1'b0;
-      init_q     <= 1'b0;
-      analyze_q  <= 1'b0;
-      counting_q <= 1'b0;
+      state_q     <= MBIST_IDLE;
+      in_pass_q   <= 1'b0;
+      start_q     <= 1'b0;
+      init_q      <= 1'b0;
+      analyze_q   <= 1'b0;
+      counting_q  <= 1'b0;
+      fail_past_q <= 1'b0;
     end else begin
-      state_q    <= state_d;
-      in_pass_q  <= (state_d == S_PASS);
-      start_q    <= (state_d == S_START);
-      init_q     <= (state_d == S_START) && !verify_q;
-      analyze_q  <= (state_d == S_PASS) && !verify_q;
-      counting_q <= (state_d == S_PASS) && !verify_q && first_run_q;
+      state_q     <= state_d;
+      in_pass_q   <= (state_d == MBIST_PASS);
+      start_q     <= (state_d == MBIST_START);
+      init_q      <= (state_d == MBIST_START) && !verify;
+      analyze_q   <= (state_d == MBIST_PASS) && !verify;
+      counting_q  <= (state_d == MBIST_PASS) && !verify && first_run;
+      fail_past_q <= fail;
     end
   end
 
@@ -561,7 +520,7 @@ module lhs_mbist
       results_q      <= '0;
       last_outcome_q <= MEM_PASS;
     end else begin
-      if (state_q == S_ENTRY1) begin
+      if (state_q == MBIST_ENTRY1) begin
         id_q           <= entry.id;
         addr_bits_q    <= entry.addr_bits;
         width_q        <= entry.width;
@@ -571,7 +530,7 @@ module lhs_mbist
         latency_q      <= entry.latency;
       end
 
-      if (state_q == S_ENTRY2) begin
+      if (state_q == MBIST_ENTRY2) begin
         prior_q <= lhs_repair_t'(ram_rdata_i[REPAIR_W-1:0]);
         for (int b = 0; b < MEM_ADDR_W; b++) begin
           addr_mask_q[b] <= (MEM_ADDR_BITS_W'(b) < addr_bits_q);
@@ -586,204 +545,13 @@ module lhs_mbist
       end
       if (last_word) begin
         results_q      <= results_q + 1'b1;
-        last_outcome_q <= outcome_q;
+        last_outcome_q <= outcome;
         if (!last_memory) begin
           index_q <= index_q + 1'b1;
         end
       end
     end
   end
-
-  // ===========================================================================
-  // Repair flow
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_word_q    <= '0;
-      load_word_q   <= '0;
-      loaded_word_q <= '0;
-      after_q       <= NEXT_FIRST;
-      verify_q      <= 1'b0;
-      first_run_q   <= 1'b0;
-      pass_fail_q   <= 1'b0;
-      marked_q      <= '0;
-      prior_fail_q  <= 1'b0;
-      bad_q         <= '0;
-      reruns_q      <= '0;
-      outcome_q     <= MEM_PASS;
-      fail_past_q   <= 1'b0;
-    end else begin
-      fail_past_q <= fail;
-
-      unique case (state_q)
-        S_ENTRY1: begin
-          verify_q    <= 1'b0;
-          first_run_q <= 1'b1;
-          bad_q       <= '0;
-          reruns_q    <= '0;
-          outcome_q   <= MEM_PASS;
-          after_q     <= NEXT_FIRST;
-        end
-
-        S_ENTRY2: begin
-          load_word_q   <= lhs_repair_t'(ram_rdata_i[REPAIR_W-1:0]);
-          loaded_word_q <= lhs_repair_t'(ram_rdata_i[REPAIR_W-1:0]);
-        end
-
-        S_LOAD: begin
-          if (en && !hold) begin
-            loaded_word_q <= load_word_q;
-          end
-        end
-
-        S_START: begin
-          pass_fail_q  <= 1'b0;
-          marked_q     <= '0;
-          prior_fail_q <= 1'b0;
-        end
-
-        S_PASS: begin
-          if (fail) begin
-            pass_fail_q <= 1'b1;
-            if (verify_q) begin
-              marked_q     <= marked_q | marks;
-              prior_fail_q <= prior_fail_q || marks_prior;
-            end
-          end
-
-          // End of a verify pass: repaired, rerun without the bad spares, or
-          // back to PRIOR
-          if (drained && verify_q) begin
-            if (!pass_fail_q) begin
-              outcome_q <= MEM_REPAIRED;
-            end else begin
-              load_word_q <= prior_q;
-              bad_q       <= bad_q | marked_q;
-              if (new_bad && !prior_fail_q) begin
-                reruns_q <= (reruns_q == '1) ? reruns_q : reruns_q + 1'b1;
-                verify_q <= 1'b0;
-                after_q  <= NEXT_FIRST;
-              end else begin
-                outcome_q <= MEM_UNREPAIRABLE;
-                after_q   <= NEXT_RESULT;
-              end
-            end
-          end
-        end
-
-        S_ANALYZE: begin
-          if (bira_idle) begin
-            first_run_q <= 1'b0;
-            if (!pass_fail_q) begin
-              outcome_q <= MEM_PASS;
-            end else if (!cfg_i.repair) begin
-              outcome_q <= MEM_FAIL;
-            end else if (no_repair) begin
-              outcome_q <= MEM_UNREPAIRABLE;
-            end else begin
-              verify_q <= 1'b1;
-              after_q  <= NEXT_VERIFY;
-            end
-          end
-
-          // The words follow the analysis in every cycle, to keep the compare
-          // with PRIOR off their enables. Only a verify pass reads the new
-          // word, and ENTRY2 reloads the load word before any other repair.
-          new_word_q  <= bira_word;
-          load_word_q <= bira_word;
-        end
-
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // ===========================================================================
-  // First fail and fail count
-  // ===========================================================================
-
-  logic count_fail;
-
-  assign count_fail = fail && counting_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_count_q <= '0;
-      first_open_q <= 1'b1;
-      first_addr_q <= '0;
-      first_elem_q <= '0;
-      first_op_q   <= '0;
-      first_bg_q   <= BG_SOLID;
-      first_bits_q <= '0;
-    end else if (state_q == S_ENTRY1) begin
-      fail_count_q <= '0;
-      first_open_q <= 1'b1;
-      first_addr_q <= '0;
-      first_elem_q <= '0;
-      first_op_q   <= '0;
-      first_bg_q   <= BG_SOLID;
-      first_bits_q <= '0;
-    end else if (count_fail) begin
-      first_open_q <= 1'b0;
-      if (fail_count_q != '1) begin
-        fail_count_q <= fail_count_q + 1'b1;
-      end
-      if (first_open_q) begin
-        first_addr_q <= fail_addr;
-        first_elem_q <= fail_elem;
-        first_op_q   <= fail_op;
-        first_bg_q   <= fail_bg;
-        first_bits_q <= fail_bits;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Repair port and message
-  // ===========================================================================
-
-  logic rep_write;
-  logic to_msg;
-
-  // The step from ANALYZE to MSG is written without the abort and reload
-  // terms of the state decode, which the branch below applies first
-  assign rep_write = (state_q == S_LOAD) && en && !hold;
-  assign to_msg = (state_q == S_ANALYZE) && bira_idle && pass_fail_q && cfg_i.repair && !no_repair;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rep_we_q    <= 1'b0;
-      rep_id_q    <= '0;
-      rep_data_q  <= '0;
-      msg_valid_q <= 1'b0;
-      msg_q       <= '0;
-    end else begin
-      rep_we_q   <= rep_write;
-      rep_id_q   <= rep_write ? id_q : '0;
-      rep_data_q <= rep_write ? load_word_q : '0;
-
-      // The message is dropped by an abort, since its word is never loaded
-      if (halt || load_i || (msg_valid_q && rep_msg_ready_i)) begin
-        msg_valid_q <= 1'b0;
-      end else if (to_msg) begin
-        msg_valid_q <= 1'b1;
-      end
-
-      // The payload is read only while valid, which ANALYZE never is, so it
-      // is loaded there without the compare with PRIOR (a_no_msg_in_analysis)
-      if (state_q == S_ANALYZE) begin
-        msg_q <= '{reserved: '0, index: index_q, word: bira_word};
-      end
-    end
-  end
-
-  assign rep_we_o        = rep_we_q;
-  assign rep_id_o        = rep_id_q;
-  assign rep_data_o      = rep_data_q;
-  assign rep_msg_valid_o = msg_valid_q;
-  assign rep_msg_o       = msg_q;
 
   // ===========================================================================
   // Status and debug
@@ -793,19 +561,20 @@ module lhs_mbist
 
   always_comb begin
     unique case (state_q)
-      S_ENTRY0, S_ENTRY1, S_ENTRY2, S_LOAD, S_MSG: phase = PHASE_LOAD;
-      S_START, S_PASS:                             phase = verify_q ? PHASE_VERIFY : PHASE_FIRST;
-      S_ANALYZE:                                   phase = PHASE_ANALYSIS;
-      S_RESULT:                                    phase = PHASE_RESULT;
-      S_DONE:                                      phase = PHASE_DONE;
-      default:                                     phase = PHASE_IDLE;
+      MBIST_ENTRY0, MBIST_ENTRY1, MBIST_ENTRY2, MBIST_LOAD, MBIST_WRITE, MBIST_MSG, MBIST_SENT:
+      phase = PHASE_LOAD;
+      MBIST_START, MBIST_PASS: phase = verify ? PHASE_VERIFY : PHASE_FIRST;
+      MBIST_ANALYZE: phase = PHASE_ANALYSIS;
+      MBIST_RESULT: phase = PHASE_RESULT;
+      MBIST_DONE: phase = PHASE_DONE;
+      default: phase = PHASE_IDLE;
     endcase
   end
 
-  assign done_o = (state_q == S_DONE);
+  assign done_o    = (state_q == MBIST_DONE);
   assign results_o = results_q;
 
-  assign dbg_o = {3'd0, last_outcome_q, phase, fail_count_q, step_addr, 1'b0, step_elem, index_q};
+  assign dbg_o     = {3'd0, last_outcome_q, phase, fail_count, step_addr, 1'b0, step_elem, index_q};
 
   // Reserved entry bits, zero after the descriptor check
   logic unused_entry;
@@ -824,26 +593,17 @@ module lhs_mbist
       rst_ni)
   `LHS_ASSERT_I(a_repair_write_alone, !rep_we_o || (mem_en_o && !mem_we_o && !mem_re_o), clk_i,
                 rst_ni)
-  `LHS_ASSERT_I(a_repair_zero_between, rep_we_o || (!(|rep_id_o) && (rep_data_o == '0)), clk_i,
-                rst_ni)
-  `LHS_ASSERT(
-      a_msg_held, msg_valid_q && !rep_msg_ready_i && !halt && !load_i |=> msg_valid_q && $stable
-                  (msg_q), clk_i, rst_ni)
-  `LHS_ASSERT(a_fail_count_saturates,
-              (fail_count_q == '1) && (state_q != S_ENTRY1) && !load_i |=> fail_count_q == '1,
-              clk_i, rst_ni)
   `LHS_ASSERT(a_no_entry_write_in_access, entry_wr_valid_i |-> !own_req, clk_i, rst_ni)
-  `LHS_ASSERT_I(a_fails_in_pass, !fail || (state_q == S_PASS), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_in_pass_decode, in_pass_q == (state_q == S_PASS), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_start_decode, start_q == (state_q == S_START), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_init_decode, init_q == ((state_q == S_START) && !verify_q), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_analyze_decode, analyze_q == (in_pass_q && !verify_q), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_counting_decode, counting_q == (analyze_q && first_run_q), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_first_open_decode, first_open_q == (fail_count_q == '0), clk_i, rst_ni)
-  `LHS_ASSERT_I(a_results_bounded, !testing || (state_q == S_IDLE) || (results_q < cfg_i.count),
-                clk_i, rst_ni)
+  `LHS_ASSERT_I(a_fails_in_pass, !fail || (state_q == MBIST_PASS), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_in_pass_decode, in_pass_q == (state_q == MBIST_PASS), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_start_decode, start_q == (state_q == MBIST_START), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_init_decode, init_q == ((state_q == MBIST_START) && !verify), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_analyze_decode, analyze_q == (in_pass_q && !verify), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_counting_decode, counting_q == (analyze_q && first_run), clk_i, rst_ni)
+  `LHS_ASSERT_I(a_results_bounded,
+                !testing || (state_q == MBIST_IDLE) || (results_q < cfg_i.count), clk_i, rst_ni)
   `LHS_ASSERT(a_done_stable, done_o && !load_i |=> done_o, clk_i, rst_ni)
-  `LHS_ASSERT_I(a_no_msg_in_analysis, !msg_valid_q || (state_q != S_ANALYZE), clk_i, rst_ni)
+  `LHS_ASSERT(a_port_takes_write, rep_we_o && !stop_i |=> rep_busy_i, clk_i, rst_ni)
   `LHS_ASSERT(a_stop_quiets_port, stop_i |=> !mem_en_o && !mem_we_o && !mem_re_o && !rep_we_o,
               clk_i, rst_ni)
 

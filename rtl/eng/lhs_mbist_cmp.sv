@@ -12,10 +12,10 @@ module lhs_mbist_cmp
   input logic rst_ni,
 
   // Memory under test, stable during a pass
-  input logic [ MEM_LAT_W-1:0] latency_i,
-  input logic [           1:0] col_mux_log2_i,
-  input logic [MEM_DATA_W-1:0] width_mask_i,
-  input logic                  flush_i,
+  input logic [     MEM_LAT_W-1:0] latency_i,
+  input logic [MEM_COL_LOG2_W-1:0] col_mux_log2_i,
+  input logic [    MEM_DATA_W-1:0] width_mask_i,
+  input logic                      flush_i,
 
   // Read in the port registers, with its expected data and origin
   input logic                             rd_i,
@@ -47,29 +47,33 @@ module lhs_mbist_cmp
   // Latency line
   // ===========================================================================
 
+  // One stage more than the longest latency, for the input register
+  localparam int unsigned LINE_LEN = MEM_LAT_MAX + 1;
+
   // Latency 1 to 4, out-of-range values clamped
   logic [MEM_LAT_W-1:0] tap;
-  logic [MEM_LAT_MAX:1] enter;
+  logic [   LINE_LEN:1] enter;
 
   assign tap = (latency_i == '0) ? MEM_LAT_W'(1)
              : (latency_i > MEM_LAT_W'(MEM_LAT_MAX)) ? MEM_LAT_W'(MEM_LAT_MAX) : latency_i;
 
   always_comb begin
-    for (int k = 1; k <= MEM_LAT_MAX; k++) begin
-      enter[k] = (MEM_LAT_W'(k) == tap);
+    for (int k = 1; k <= LINE_LEN; k++) begin
+      enter[k] = (k == int'(tap) + 1);
     end
   end
 
-  // A read enters the line at the stage of its latency and moves down one
-  // stage a cycle, so it reaches stage 1 as its data arrives and the compare
-  // reads a fixed stage. The latency must not change while reads are in it.
-  logic        [MEM_LAT_MAX:1]                     line_valid_q;
-  logic        [MEM_LAT_MAX:1]                     line_flip_q;
-  logic        [MEM_LAT_MAX:1]                     line_alt_q;
-  logic        [MEM_LAT_MAX:1][    MEM_ADDR_W-1:0] line_addr_q;
-  logic        [MEM_LAT_MAX:1][   MARCH_IDX_W-1:0] line_elem_q;
-  logic        [MEM_LAT_MAX:1][MARCH_OP_IDX_W-1:0] line_op_q;
-  background_e [MEM_LAT_MAX:1]                     line_bg_q;
+  // A read enters the line one stage above its latency and moves down one
+  // stage a cycle. It passes stage 2 as its data reaches the port and stage 1
+  // as the data sits in the input register, so the compare reads a fixed
+  // stage. The latency must not change while reads are in the line.
+  logic        [LINE_LEN:1]                     line_valid_q;
+  logic        [LINE_LEN:1]                     line_flip_q;
+  logic        [LINE_LEN:1]                     line_alt_q;
+  logic        [LINE_LEN:1][    MEM_ADDR_W-1:0] line_addr_q;
+  logic        [LINE_LEN:1][   MARCH_IDX_W-1:0] line_elem_q;
+  logic        [LINE_LEN:1][MARCH_OP_IDX_W-1:0] line_op_q;
+  background_e [LINE_LEN:1]                     line_bg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,9 +83,9 @@ module lhs_mbist_cmp
       line_addr_q  <= '0;
       line_elem_q  <= '0;
       line_op_q    <= '0;
-      line_bg_q    <= {MEM_LAT_MAX{BG_SOLID}};
+      line_bg_q    <= {LINE_LEN{BG_SOLID}};
     end else begin
-      for (int k = 1; k < MEM_LAT_MAX; k++) begin
+      for (int k = 1; k < LINE_LEN; k++) begin
         if (enter[k]) begin
           line_valid_q[k] <= rd_i && !flush_i;
           line_flip_q[k]  <= rd_flip_i;
@@ -100,13 +104,28 @@ module lhs_mbist_cmp
           line_bg_q[k]    <= line_bg_q[k+1];
         end
       end
-      line_valid_q[MEM_LAT_MAX] <= enter[MEM_LAT_MAX] && rd_i && !flush_i;
-      line_flip_q[MEM_LAT_MAX]  <= rd_flip_i;
-      line_alt_q[MEM_LAT_MAX]   <= rd_alt_i;
-      line_addr_q[MEM_LAT_MAX]  <= rd_addr_i;
-      line_elem_q[MEM_LAT_MAX]  <= rd_elem_i;
-      line_op_q[MEM_LAT_MAX]    <= rd_op_i;
-      line_bg_q[MEM_LAT_MAX]    <= rd_bg_i;
+      line_valid_q[LINE_LEN] <= enter[LINE_LEN] && rd_i && !flush_i;
+      line_flip_q[LINE_LEN]  <= rd_flip_i;
+      line_alt_q[LINE_LEN]   <= rd_alt_i;
+      line_addr_q[LINE_LEN]  <= rd_addr_i;
+      line_elem_q[LINE_LEN]  <= rd_elem_i;
+      line_op_q[LINE_LEN]    <= rd_op_i;
+      line_bg_q[LINE_LEN]    <= rd_bg_i;
+    end
+  end
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  // Read data is taken only in the cycle that a read's data is at the port
+  logic [MEM_DATA_W-1:0] rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (line_valid_q[2]) begin
+      rdata_q <= mem_rdata_i;
     end
   end
 
@@ -114,15 +133,13 @@ module lhs_mbist_cmp
   // Compare
   // ===========================================================================
 
-  // The read data is compared as it is captured, so a read is done in the
-  // cycle its data arrives and a rate point can follow at once
   logic                  arrive;
   logic [MEM_DATA_W-1:0] expected;
   logic [MEM_DATA_W-1:0] diff;
 
   assign arrive   = line_valid_q[1];
   assign expected = {MEM_DATA_W{line_flip_q[1]}} ^ ({MEM_DATA_W{line_alt_q[1]}} & ODD_BITS);
-  assign diff     = (mem_rdata_i ^ expected) & width_mask_i;
+  assign diff     = (rdata_q ^ expected) & width_mask_i;
 
   logic                             fail_q;
   logic        [    MEM_ADDR_W-1:0] addr_q;
@@ -173,7 +190,8 @@ module lhs_mbist_cmp
   `LHS_ASSERT_I(a_tap_range, (tap >= MEM_LAT_W'(1)) && (tap <= MEM_LAT_W'(MEM_LAT_MAX)), clk_i,
                 rst_ni)
   `LHS_ASSERT(a_latency_held, (|line_valid_q) |-> $stable(latency_i), clk_i, rst_ni)
-  `LHS_ASSERT(a_read_reaches_compare, rd_i && !flush_i |-> ##[1:MEM_LAT_MAX] arrive || flush_i,
-              clk_i, rst_ni)
+  `LHS_ASSERT(a_read_reaches_compare, rd_i && !flush_i |-> ##[2:LINE_LEN] arrive || flush_i, clk_i,
+              rst_ni)
+  `LHS_ASSERT_I(a_no_entry_at_compare, !enter[1], clk_i, rst_ni)
 
 endmodule

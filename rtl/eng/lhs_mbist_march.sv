@@ -13,14 +13,14 @@ module lhs_mbist_march
 
   // Algorithm, stable during a pass
   input march_elem_t [      MARCH_MAX-1:0] elem_i,
-  input logic        [                3:0] elements_i,
+  input logic        [  MARCH_COUNT_W-1:0] elements_i,
   input logic        [NUM_BACKGROUNDS-1:0] backgrounds_i,
   input addr_order_e                       order_i,
 
   // Geometry of the memory under test, stable during a pass
-  input logic [MEM_ADDR_W-1:0] addr_mask_i,
-  input logic [           1:0] col_mux_log2_i,
-  input logic [MEM_DATA_W-1:0] width_mask_i,
+  input logic [    MEM_ADDR_W-1:0] addr_mask_i,
+  input logic [MEM_COL_LOG2_W-1:0] col_mux_log2_i,
+  input logic [    MEM_DATA_W-1:0] width_mask_i,
 
   // Control
   input  logic                 start_i,
@@ -252,8 +252,8 @@ module lhs_mbist_march
       gen_elem_d      = '0;
       gen_march_d     = elem_i[0];
       gen_addr_d      = elem_i[0].down ? addr_mask_i : '0;
-      gen_last_elem_d = (elements_i <= 4'd1);
-      nxt_idx_d       = (elements_i <= 4'd1) ? '0 : MARCH_IDX_W'(1);
+      gen_last_elem_d = (elements_i <= MARCH_COUNT_W'(1));
+      nxt_idx_d       = (elements_i <= MARCH_COUNT_W'(1)) ? '0 : MARCH_IDX_W'(1);
       nxt_march_d     = elem_i[nxt_idx_d];
       gen_bg_d        = bg_first;
     end else begin

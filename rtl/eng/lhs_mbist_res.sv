@@ -15,37 +15,34 @@ module lhs_mbist_res
   input logic [MEM_COUNT_W-1:0] results_i,
 
   // Result credit
-  input logic       credit_i,
-  input logic [7:0] credit_count_i,
+  input logic                    credit_i,
+  input logic [MEM_CREDIT_W-1:0] credit_count_i,
 
   // Seed memory reads, data in the cycle after the grant
   output logic                   rd_req_o,
   output logic [SEED_ADDR_W-1:0] rd_addr_o,
   input  logic                   rd_gnt_i,
-  input  logic [           63:0] rd_data_i,
+  input  logic [     SEED_W-1:0] rd_data_i,
 
   // MEM_RESULT words
-  output logic        res_valid_o,
-  output logic [63:0] res_data_o,
-  input  logic        res_ready_i,
-  output logic        res_pending_o
+  output logic                 res_valid_o,
+  output logic [PAYLOAD_W-1:0] res_data_o,
+  input  logic                 res_ready_i,
+  output logic                 res_pending_o
 );
 
-  localparam int unsigned CREDIT_W = 8;
-  localparam int unsigned WORD_W = 2;
+  logic [  MEM_COUNT_W-1:0] index_q;
+  logic [RESULT_WORD_W-1:0] word_q;
+  logic [ MEM_CREDIT_W-1:0] credit_q;
+  logic                     pending_q;
+  logic                     valid_q;
+  logic [       SEED_W-1:0] data_q;
 
-  logic [MEM_COUNT_W-1:0] index_q;
-  logic [     WORD_W-1:0] word_q;
-  logic [   CREDIT_W-1:0] credit_q;
-  logic                   pending_q;
-  logic                   valid_q;
-  logic [           63:0] data_q;
-
-  logic                   queued;
-  logic                   taken;
-  logic                   spend;
-  logic [     CREDIT_W:0] credit_sum;
-  logic [     CREDIT_W:0] credit_next;
+  logic                     queued;
+  logic                     taken;
+  logic                     spend;
+  logic [   MEM_CREDIT_W:0] credit_sum;
+  logic [   MEM_CREDIT_W:0] credit_d;
 
   assign queued = (index_q != results_i);
   assign rd_req_o = queued && !valid_q && !pending_q && ((word_q != '0) || (credit_q != '0));
@@ -59,7 +56,7 @@ module lhs_mbist_res
 
   // Credit, saturating at the top
   assign credit_sum = {1'b0, credit_q} + (credit_i ? {1'b0, credit_count_i} : '0);
-  assign credit_next = credit_sum - (spend ? (CREDIT_W + 1)'(1) : '0);
+  assign credit_d = credit_sum - (spend ? (MEM_CREDIT_W + 1)'(1) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,13 +69,13 @@ module lhs_mbist_res
     end else if (load_i) begin
       index_q   <= '0;
       word_q    <= '0;
-      credit_q  <= CREDIT_W'(1);
+      credit_q  <= MEM_CREDIT_W'(1);
       pending_q <= 1'b0;
       valid_q   <= 1'b0;
       data_q    <= '0;
     end else begin
       pending_q <= rd_req_o && rd_gnt_i;
-      credit_q  <= credit_next[CREDIT_W] ? '1 : credit_next[CREDIT_W-1:0];
+      credit_q  <= credit_d[MEM_CREDIT_W] ? '1 : credit_d[MEM_CREDIT_W-1:0];
 
       if (pending_q) begin
         valid_q <= 1'b1;
@@ -89,7 +86,7 @@ module lhs_mbist_res
 
       if (taken) begin
         word_q <= word_q + 1'b1;
-        if (word_q == WORD_W'(RESULT_WORDS - 1)) begin
+        if (word_q == RESULT_WORD_W'(RESULT_WORDS - 1)) begin
           index_q <= index_q + 1'b1;
         end
       end
