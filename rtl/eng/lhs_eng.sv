@@ -84,6 +84,20 @@ module lhs_eng
     .rst_no   (trst_n)
   );
 
+  // Copy of the engine reset that asserts and releases at clock edges, for
+  // the repair path, which must never see the reset between edges
+  logic rep_rst_n;
+
+  lhs_sync #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b0)
+  ) u_rep_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(por_n),
+    .d_i   (rst_ni),
+    .q_o   (rep_rst_n)
+  );
+
   // ===========================================================================
   // Internal signals
   // ===========================================================================
@@ -135,6 +149,7 @@ module lhs_eng
   logic                          apply;
   logic                          op_valid;
   logic                          op_capture;
+  logic                          op_launch;
   logic                          take;
   logic                          period_end;
   logic                          occ_busy;
@@ -220,6 +235,7 @@ module lhs_eng
   logic     [ISO_VIEW_W-1:0] iso_view;
   logic                      iso_por_n;
   iso_msg_t                  iso_status;
+  logic                      unverified;
 
   lhs_sync #(
     .WIDTH(ISO_VIEW_W)
@@ -252,6 +268,7 @@ module lhs_eng
 
   always_comb begin
     iso_status              = '0;
+    iso_status.unverified   = unverified;
     iso_status.live         = iso_view[7];
     iso_status.held         = iso_view[6];
     iso_status.timeout      = iso_view[5];
@@ -262,8 +279,6 @@ module lhs_eng
   // ===========================================================================
   // Memory session signals
   // ===========================================================================
-
-  localparam int unsigned MBIST_DBG_W = 48;
 
   lhs_mbist_cfg_t                    mbist_cfg;
   sess_kind_e                        cfg_kind;
@@ -281,6 +296,8 @@ module lhs_eng
   logic           [MEM_CREDIT_W-1:0] mem_credit_count;
   logic                              mem_run;
   logic                              mem_stop;
+  logic                              mem_start;
+  logic                              ctrl_abort;
   logic                              mem_done;
   logic           [ MEM_COUNT_W-1:0] mem_results;
   rate_t                             mbist_rate;
@@ -288,11 +305,14 @@ module lhs_eng
   logic                              rep_msg_valid;
   logic           [            63:0] rep_msg;
   logic                              rep_msg_ready;
+  logic                              rep_msg_freed;
   logic                              res_valid;
   logic           [            63:0] res_data;
   logic                              res_ready;
   logic                              res_pending;
   logic           [ MBIST_DBG_W-1:0] mbist_dbg;
+  logic                              mbist_rep_new;
+  logic                              mbist_rep_verified;
 
   // ===========================================================================
   // Link end
@@ -345,6 +365,7 @@ module lhs_eng
     .rep_msg_valid_i    (rep_msg_valid),
     .rep_msg_i          (rep_msg),
     .rep_msg_ready_o    (rep_msg_ready),
+    .rep_msg_freed_o    (rep_msg_freed),
     .res_valid_i        (res_valid),
     .res_data_i         (res_data),
     .res_ready_o        (res_ready),
@@ -398,6 +419,7 @@ module lhs_eng
     .rate_req_o         (rate_req),
     .op_valid_o         (op_valid),
     .op_capture_o       (op_capture),
+    .op_launch_o        (op_launch),
     .take_i             (take),
     .period_end_i       (period_end),
     .occ_busy_i         (occ_busy),
@@ -408,6 +430,8 @@ module lhs_eng
     .chain_out_i        (chain_out_i),
     .mem_run_o          (mem_run),
     .mem_stop_o         (mem_stop),
+    .mem_start_o        (mem_start),
+    .abort_o            (ctrl_abort),
     .mem_done_i         (mem_done),
     .mem_results_i      (mem_results),
     .pattern_o          (pattern),
@@ -482,12 +506,14 @@ module lhs_eng
     .dead_before_i (cfg.dead_before),
     .dead_after_i  (cfg.dead_after),
     .order_i       (cfg.order),
+    .launch_i      (cfg.launch),
     .enable_i      (occ_enable),
     .rate_i        (rate_req),
     .rate_o        (occ_rate),
     .apply_o       (occ_apply),
     .op_valid_i    (op_valid),
     .op_capture_i  (op_capture),
+    .op_launch_i   (op_launch),
     .take_o        (take),
     .period_end_o  (period_end),
     .busy_o        (occ_busy),
@@ -580,6 +606,8 @@ module lhs_eng
   logic [ MEM_IDX_W-1:0] bist_rep_id;
   logic [  REPAIR_W-1:0] bist_rep_data;
 
+  logic                  rep_busy;
+
   lhs_mbist u_mbist (
     .clk_i           (dp_clk),
     .rst_ni          (rst_n),
@@ -610,9 +638,13 @@ module lhs_eng
     .rep_we_o        (bist_rep_we),
     .rep_id_o        (bist_rep_id),
     .rep_data_o      (bist_rep_data),
+    .rep_new_o       (mbist_rep_new),
+    .rep_verified_o  (mbist_rep_verified),
     .rep_msg_valid_o (rep_msg_valid),
     .rep_msg_o       (rep_msg),
     .rep_msg_ready_i (rep_msg_ready),
+    .rep_msg_freed_i (rep_msg_freed),
+    .rep_busy_i      (rep_busy),
     .credit_i        (mem_credit),
     .credit_count_i  (mem_credit_count),
     .res_valid_o     (res_valid),
@@ -623,29 +655,36 @@ module lhs_eng
   );
 
   lhs_mem_port u_mem_port (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .por_ni     (por_n),
-    .gate_i     (iso_gate),
-    .stop_i     (mem_stop),
-    .mem_en_i   (bist_mem_en),
-    .mem_id_i   (bist_mem_id),
-    .mem_addr_i (bist_mem_addr),
-    .mem_we_i   (bist_mem_we),
-    .mem_re_i   (bist_mem_re),
-    .mem_wdata_i(bist_mem_wdata),
-    .rep_we_i   (bist_rep_we),
-    .rep_id_i   (bist_rep_id),
-    .rep_data_i (bist_rep_data),
-    .mem_en_o   (mem_en_o),
-    .mem_id_o   (mem_id_o),
-    .mem_addr_o (mem_addr_o),
-    .mem_we_o   (mem_we_o),
-    .mem_re_o   (mem_re_o),
-    .mem_wdata_o(mem_wdata_o),
-    .rep_we_o   (rep_we_o),
-    .rep_id_o   (rep_id_o),
-    .rep_data_o (rep_data_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .por_ni        (por_n),
+    .rep_rst_ni    (rep_rst_n),
+    .gate_i        (iso_gate),
+    .stop_i        (mem_stop),
+    .abort_i       (ctrl_abort),
+    .mem_start_i   (mem_start),
+    .mem_en_i      (bist_mem_en),
+    .mem_id_i      (bist_mem_id),
+    .mem_addr_i    (bist_mem_addr),
+    .mem_we_i      (bist_mem_we),
+    .mem_re_i      (bist_mem_re),
+    .mem_wdata_i   (bist_mem_wdata),
+    .rep_we_i      (bist_rep_we),
+    .rep_id_i      (bist_rep_id),
+    .rep_data_i    (bist_rep_data),
+    .rep_new_i     (mbist_rep_new),
+    .rep_verified_i(mbist_rep_verified),
+    .mem_en_o      (mem_en_o),
+    .mem_id_o      (mem_id_o),
+    .mem_addr_o    (mem_addr_o),
+    .mem_we_o      (mem_we_o),
+    .mem_re_o      (mem_re_o),
+    .mem_wdata_o   (mem_wdata_o),
+    .rep_we_o      (rep_we_o),
+    .rep_id_o      (rep_id_o),
+    .rep_data_o    (rep_data_o),
+    .rep_busy_o    (rep_busy),
+    .unverified_o  (unverified)
   );
 
   // ===========================================================================
@@ -662,7 +701,8 @@ module lhs_eng
     stim_prpg,
     11'd0,
     pattern_count,
-    2'd0,
+    1'b0,
+    cfg.launch,
     iso_status.engine_reset,
     iso_status.timeout,
     iso_status.held,
@@ -701,6 +741,11 @@ module lhs_eng
   `LHS_ASSERT(a_scan_not_in_reset, scan_active |-> !part_reset_o, clk_i, por_n)
   `LHS_ASSERT(a_mem_isolated, mem_active |-> clamp_o && iso_ack_seen && quiesce_req_o, clk_i, por_n)
   `LHS_ASSERT(a_mem_not_in_reset, mem_active |-> !part_reset_o, clk_i, por_n)
+
+  // A new repair word is requested only once the central side has read its
+  // REPAIR, and a verify pass ends only in a memory session
+  `LHS_ASSERT(a_new_word_after_read, bist_rep_we && mbist_rep_new |-> rep_msg_freed, clk_i, rst_n)
+  `LHS_ASSERT(a_verified_in_memory, mbist_rep_verified |-> kind == KIND_MEMORY, clk_i, rst_n)
 
   // A session uses the scan ports or the memory port, never both
   `LHS_ASSERT(a_one_port_kind, !(scan_active && mem_active), clk_i, por_n)

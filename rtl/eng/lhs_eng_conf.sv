@@ -47,7 +47,6 @@ module lhs_eng_conf
   // ===========================================================================
 
   localparam int unsigned WORD_W = 7;
-  localparam int unsigned START_KIND_BIT = 7;
   localparam logic [WORD_W-1:0] MEM_FIRST_ENTRY = WORD_W'(MDESC_HEADER_WORDS);
   localparam logic [WORD_W-1:0] MEM_WORDS_MAX = WORD_W'(MDESC_MAX_WORDS);
 
@@ -64,8 +63,10 @@ module lhs_eng_conf
   logic                    mem_word0;
   logic       [WORD_W-1:0] mem_length;
   mdesc_w0_t               mem_w0;
+  start_msg_t              start_msg;
 
   assign mem_w0 = mdesc_w0_t'(payload_i);
+  assign start_msg = start_msg_t'(payload_i);
   assign mem_word0 = (mem_w0.magic == MDESC_MAGIC);
   assign mem_length = MEM_FIRST_ENTRY + WORD_W'({mem_w0.count, 1'b0});
 
@@ -116,6 +117,7 @@ module lhs_eng_conf
 
   lhs_eng_cfg_t cfg_q;
   logic         logic_word;
+  logic         los_refused;
   desc_w0_t     word0;
   desc_w1_t     word1;
   desc_w3_t     word3;
@@ -150,9 +152,13 @@ module lhs_eng_conf
         endcase
       end
 
-      // The toggle mode comes with START
+      // The toggle mode and the launch kind come with START. A memory START
+      // leaves the launch kind at LOC, whatever its payload.
       if (start_i && start_ok_o && (kind_q == KIND_LOGIC)) begin
-        cfg_q.mode <= toggle_mode_e'(payload_i[1:0]);
+        cfg_q.mode <= start_msg.mode;
+      end
+      if (start_i && start_ok_o) begin
+        cfg_q.launch <= (kind_q == KIND_LOGIC) ? start_msg.launch : LAUNCH_LOC;
       end
     end
   end
@@ -219,8 +225,12 @@ module lhs_eng_conf
   assign done_o = done;
   assign renew_o = write && renew;
 
+  // A LOS START for a HALF_FULL configuration is refused like a mismatch
+  assign los_refused = (start_msg.launch == LAUNCH_LOS) && (kind_q == KIND_LOGIC)
+                    && (cfg_q.order == CAPTURE_HALF_FULL);
+
   assign start_ok_o       = active_q && done && (tag_i == tag_q) && !live_i
-                         && (sess_kind_e'(payload_i[START_KIND_BIT]) == kind_q);
+                         && (start_msg.kind == kind_q) && !los_refused;
 
   assign mbist_load_o = mbist_load_q;
   assign entry_wr_valid_o = mem_word && (words_q >= MEM_FIRST_ENTRY) && (words_q < MEM_WORDS_MAX);
@@ -231,7 +241,8 @@ module lhs_eng_conf
   logic unused_fields;
 
   assign unused_fields = ^{word0.magic, word1.reserved, word3.reserved, mem_w0.reserved,
-                           mem_w0.reserved_b, mem_w0.reserved_c};
+                           mem_w0.reserved_b, mem_w0.reserved_c, start_msg.reserved,
+                           start_msg.target_div};
 
   // ===========================================================================
   // Assertions
@@ -243,5 +254,6 @@ module lhs_eng_conf
   `LHS_ASSERT(a_entry_after_load, entry_wr_valid_o |-> mbist_open_q && !mbist_load_q, clk_i, rst_ni)
   `LHS_ASSERT(a_open_after_load, $rose(mbist_open_q) |-> $past(mbist_load_q), clk_i, rst_ni)
   `LHS_ASSERT(a_start_kind, start_i && start_ok_o |-> active_q && done, clk_i, rst_ni)
+  `LHS_ASSERT(a_launch_stable, live_i && $past(live_i) |-> $stable(cfg_q.launch), clk_i, rst_ni)
 
 endmodule

@@ -47,6 +47,7 @@ module lhs_eng_ctrl
   output rate_t                  rate_req_o,
   output logic                   op_valid_o,
   output logic                   op_capture_o,
+  output logic                   op_launch_o,
   input  logic                   take_i,
   input  logic                   period_end_i,
   input  logic                   occ_busy_i,
@@ -59,6 +60,8 @@ module lhs_eng_ctrl
   // Memory BIST unit
   output logic                   mem_run_o,
   output logic                   mem_stop_o,
+  output logic                   mem_start_o,
+  output logic                   abort_o,
   input  logic                   mem_done_i,
   input  logic [MEM_COUNT_W-1:0] mem_results_i,
 
@@ -632,6 +635,9 @@ module lhs_eng_ctrl
   assign op_valid_o = op_valid_q;
   assign op_capture_o = op_capture_q;
 
+  // In a LOS session the last shift period of a load is its launch period
+  assign op_launch_o = (cfg_i.launch == LAUNCH_LOS) && blk_load_q && last_shift_q;
+
   assign pattern_o = arm_go && !arm_final;
   assign stim_step_o = take_i && !op_capture_q && blk_load_q;
   assign flush_active_o = blk_flush_q;
@@ -647,6 +653,11 @@ module lhs_eng_ctrl
   // effect never stops the unit, whose configuration may still start.
   assign mem_run_o = mem_run_q;
   assign mem_stop_o = (kind_q == KIND_MEMORY) && (abort_now || (state_q == C_ABORT));
+
+  // Events for the unverified-repair flag. The engine's own reset is no
+  // abort here, because it clears the sequencer instead.
+  assign mem_start_o = (state_q == C_IDLE) && start_i && start_ok_i && (start_kind_i == KIND_MEMORY);
+  assign abort_o = abort_now;
 
   assign loaded_o = (state_q == C_CAPT) && take_i && (pattern_q == '0);
   assign stall_o = self_pause;
@@ -705,5 +716,18 @@ module lhs_eng_ctrl
   `LHS_ASSERT(a_mem_run_decode, mem_run_q == (state_q == C_MEM), clk_i, rst_ni)
   `LHS_ASSERT(a_mem_no_stall, kind_q == KIND_MEMORY |-> !self_pause && !loaded_o, clk_i, rst_ni)
   `LHS_ASSERT(a_mem_stop_ends, mem_stop_o |=> !mem_run_q, clk_i, rst_ni)
+
+  // Launch-off-shift. The capture is queued when the launch edge comes, and
+  // every stall and self-pause waits at the pattern boundary, where the
+  // clock controller has ended the window.
+  `LHS_ASSERT(
+      a_launch_capture_ready,
+      (cfg_i.launch == LAUNCH_LOS) && block_end && blk_load_q && running_q |-> op_valid_q && op_capture_q && take_i,
+      clk_i, rst_ni)
+  `LHS_ASSERT(a_boundary_outside_window, (state_q == C_ARM) |-> !occ_busy_i, clk_i, rst_ni)
+  `LHS_ASSERT(a_stall_at_boundary,
+              self_pause || (arm_blocked && (state_q == C_ARM)) |-> !occ_busy_i && !op_valid_q,
+              clk_i, rst_ni)
+  `LHS_ASSERT(a_launch_logic, op_launch_o |-> kind_q == KIND_LOGIC, clk_i, rst_ni)
 
 endmodule

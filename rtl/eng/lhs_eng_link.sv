@@ -68,6 +68,7 @@ module lhs_eng_link
   input  logic                    rep_msg_valid_i,
   input  logic [            63:0] rep_msg_i,
   output logic                    rep_msg_ready_o,
+  output logic                    rep_msg_freed_o,
   input  logic                    res_valid_i,
   input  logic [            63:0] res_data_i,
   output logic                    res_ready_o,
@@ -86,6 +87,15 @@ module lhs_eng_link
   input  logic        [MEM_COUNT_W-1:0] results_i,
   output logic                          report_done_o
 );
+
+  function automatic logic [LINK_PTR_W-1:0] gray_to_bin(input logic [LINK_PTR_W-1:0] gray);
+    logic [LINK_PTR_W-1:0] bin;
+    bin[LINK_PTR_W-1] = gray[LINK_PTR_W-1];
+    for (int i = LINK_PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
 
   // ===========================================================================
   // Link halves
@@ -363,6 +373,7 @@ module lhs_eng_link
   localparam int unsigned ISO_PTR_W = 2;
 
   typedef struct packed {
+    logic       unverified;
     logic       live;
     logic       held;
     logic       timeout;
@@ -381,6 +392,7 @@ module lhs_eng_link
   logic                       iso_full;
 
   assign iso_now = '{
+          unverified: iso_status_i.unverified,
           live: iso_status_i.live,
           held: iso_status_i.held,
           timeout: iso_status_i.timeout,
@@ -512,6 +524,7 @@ module lhs_eng_link
 
   always_comb begin
     iso_payload              = '0;
+    iso_payload.unverified   = iso_head.unverified;
     iso_payload.live         = iso_head.live;
     iso_payload.held         = iso_head.held;
     iso_payload.timeout      = iso_head.timeout;
@@ -618,7 +631,56 @@ module lhs_eng_link
   end
 
   assign rep_msg_ready_o = rep_pop && link_up;
-  assign res_ready_o = res_pop && link_up;
+  assign res_ready_o     = res_pop && link_up;
+
+  // ===========================================================================
+  // REPAIR entry in the up FIFO
+  // ===========================================================================
+
+  // A new repair word may be loaded only once the central side has read its
+  // REPAIR message. The slot of the message is kept from its write, and the
+  // entry is freed once the synchronized read pointer has passed it. The read
+  // pointer gets a synchronizer of its own here, which is safe because it is
+  // Gray coded and only this check reads the copy. A link that falls first
+  // never frees the entry, because the pointers restart with the link.
+  logic [LINK_PTR_W-1:0] rptr_gray_sync;
+  logic [LINK_PTR_W-1:0] rep_slot_q;
+  logic [LINK_PTR_W-1:0] rep_ahead;
+  logic                  rep_wait_q;
+  logic                  rep_lost_q;
+  logic                  rep_passed;
+
+  lhs_sync #(
+    .WIDTH      (LINK_PTR_W),
+    .RESET_VALUE('0)
+  ) u_rptr_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (up_bwd_i.rptr_gray),
+    .q_o   (rptr_gray_sync)
+  );
+
+  // The slot is 0 to 3 entries ahead of the read pointer until it is read
+  assign rep_ahead  = rep_slot_q - gray_to_bin(rptr_gray_sync);
+  assign rep_passed = (rep_ahead >= LINK_PTR_W'(LINK_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_slot_q <= '0;
+      rep_wait_q <= 1'b0;
+      rep_lost_q <= 1'b0;
+    end else if (rep_msg_ready_o) begin
+      rep_slot_q <= gray_to_bin(up_fwd_o.wptr_gray);
+      rep_wait_q <= 1'b1;
+      rep_lost_q <= 1'b0;
+    end else if (!link_up) begin
+      rep_lost_q <= rep_wait_q;
+    end else if (rep_passed && !rep_lost_q) begin
+      rep_wait_q <= 1'b0;
+    end
+  end
+
+  assign rep_msg_freed_o = !rep_wait_q;
 
   // A report that cannot be sent because the link is down is dropped
   assign report_done_o = aborted_sent || done_sent || (!link_up && (aborted_req_i || report_req_i));
@@ -643,6 +705,9 @@ module lhs_eng_link
   `LHS_ASSERT(a_results_final, report_req_i |=> !report_req_i || $stable(results_i), clk_i, rst_ni)
   `LHS_ASSERT(a_res_held, res_valid_i && !res_ready_o && !mbist_load_o |=> res_valid_i, clk_i,
               rst_ni)
+  `LHS_ASSERT(a_rep_freed_falls, rep_msg_ready_o |=> !rep_msg_freed_o, clk_i, rst_ni)
+  `LHS_ASSERT_I(a_rep_one_in_fifo, !rep_msg_ready_o || !rep_wait_q || rep_lost_q, clk_i, rst_ni)
+  `LHS_ASSERT(a_rep_not_freed_down, !link_up && rep_wait_q |=> rep_wait_q, clk_i, rst_ni)
   `LHS_ASSERT(a_no_stream_in_memory,
               cfg_kind == KIND_MEMORY |-> !seed_wr_valid_o && !mask_wr_valid_o && !exp_wr_valid_o,
               clk_i, rst_ni)

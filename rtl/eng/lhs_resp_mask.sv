@@ -189,7 +189,7 @@ module lhs_resp_mask
 
   assign unused_cfg = ^{cfg_i.weight_seed, cfg_i.prpg_seed, cfg_i.dead_after, cfg_i.dead_before,
                         cfg_i.order, cfg_i.flush, cfg_i.window_exp, cfg_i.pattern_count,
-                        cfg_i.chain_len, cfg_i.mode};
+                        cfg_i.chain_len, cfg_i.mode, cfg_i.launch};
 
   // ===========================================================================
   // Assertions

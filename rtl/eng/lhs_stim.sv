@@ -191,7 +191,7 @@ module lhs_stim
 
   assign unused_cfg = ^{cfg_i.mask_seed, cfg_i.dead_after, cfg_i.dead_before, cfg_i.order,
                         cfg_i.mask_count, cfg_i.flush, cfg_i.window_exp, cfg_i.pattern_count,
-                        cfg_i.chain_len};
+                        cfg_i.chain_len, cfg_i.launch};
 
   // ===========================================================================
   // Assertions
