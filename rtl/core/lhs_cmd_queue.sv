@@ -214,16 +214,18 @@ module lhs_cmd_queue
     trig_cmd.part = trig_part_q;
   end
 
-  // A trigger merges only with a command of its own partition and kind
+  // A trigger merges only with a command of its own partition, kind and launch
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       staying_match[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q) &&
-                         (cmd_q[i].kind == trig_cmd.kind);
+                         (cmd_q[i].kind == trig_cmd.kind) &&
+                         (cmd_q[i].launch == trig_cmd.launch);
     end
   end
 
   assign push_match  = push_i && (push_cmd_i.part == trig_part_q) &&
-                       (push_cmd_i.kind == trig_cmd.kind);
+                       (push_cmd_i.kind == trig_cmd.kind) &&
+                       (push_cmd_i.launch == trig_cmd.launch);
   assign trig_merge = trig_valid_q && ((|staying_match) || push_match);
   assign trig_insert = trig_valid_q && !trig_merge && any_free && !(push_i && (low_free == high_free));
   assign trig_drop = trig_valid_q && !trig_merge && !trig_insert;
@@ -351,18 +353,29 @@ module lhs_cmd_queue
   `LHS_COVER(c_cancel_blocked, cancel_conflict_o && (cancel_match != '0), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // A trigger that finds only a command of the other kind for its partition
+  // A trigger that finds only a command of the other kind or launch for its partition
   logic [QUEUE_DEPTH-1:0] other_kind;
+  logic [QUEUE_DEPTH-1:0] other_launch;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       other_kind[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q) &&
                       (cmd_q[i].kind != trig_cmd.kind);
+      other_launch[i] = valid_q[i] && !leaving[i] && (cmd_q[i].part == trig_part_q) &&
+                        (cmd_q[i].kind == trig_cmd.kind) && (cmd_q[i].launch != trig_cmd.launch);
     end
   end
 
   `LHS_COVER(c_trigger_other_kind, trig_insert && (other_kind != '0), clk_i, rst_ni)
+  `LHS_COVER(c_trigger_other_launch, trig_insert && (other_launch != '0), clk_i, rst_ni)
 `endif
+
+  // Memory commands hold LAUNCH 0
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_memory_launch
+    `LHS_ASSERT(a_memory_launch_loc,
+                !valid_q[i] || (cmd_q[i].kind != KIND_MEMORY) || (cmd_q[i].launch == LAUNCH_LOC),
+                clk_i, rst_ni)
+  end
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_age_check
     for (genvar j = i + 1; j < QUEUE_DEPTH; j++) begin : g_pair

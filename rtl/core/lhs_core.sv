@@ -142,6 +142,7 @@ module lhs_core
   logic                                                    sw_release;
   logic             [         PART_W-1:0]                  sw_release_part;
   lhs_part_status_t [       NUM_PART-1:0]                  part_status;
+  logic             [       NUM_PART-1:0]                  unverified;
   lhs_pwr_status_t                                         pwr_status;
   logic             [               15:0]                  ring_head;
   lhs_events_t                                             events;
@@ -283,6 +284,7 @@ module lhs_core
     .sw_release_o     (sw_release),
     .sw_release_part_o(sw_release_part),
     .part_status_i    (part_status),
+    .unverified_i     (unverified),
     .pwr_status_i     (pwr_status),
     .part_tokens_i    (held_tokens),
     .ring_head_i      (ring_head),
@@ -411,6 +413,7 @@ module lhs_core
     .sw_release_i       (sw_release),
     .sw_release_part_i  (sw_release_part),
     .part_status_o      (part_status),
+    .unverified_o       (unverified),
     .events_o           (sess_events),
     .desc_req_o         (desc_req),
     .desc_req_part_o    (desc_req_part),

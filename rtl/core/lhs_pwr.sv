@@ -88,6 +88,7 @@ module lhs_pwr
   logic            [NUM_SESS-1:0]               waited;
   sess_kind_e      [NUM_SESS-1:0]               sess_kind;
   toggle_mode_e    [NUM_SESS-1:0]               mode;
+  launch_e         [NUM_SESS-1:0]               launch;
   logic            [NUM_SESS-1:0]               loaded;
   logic            [NUM_SESS-1:0][   DIV_W-1:0] div;
   logic            [NUM_SESS-1:0][  COST_W-1:0] held;
@@ -158,6 +159,7 @@ module lhs_pwr
     .admit_i         (admit_hot),
     .admit_kind_i    (offer_cmd_i.kind),
     .admit_mode_i    (offer_cmd_i.mode),
+    .admit_launch_i  (offer_cmd_i.launch),
     .admit_target_i  (offer_cmd_i.target_div),
     .admit_cost_i    (offer_cost_i),
     .solve_current_i (solve_current),
@@ -181,6 +183,7 @@ module lhs_pwr
     .waited_o        (waited),
     .sess_kind_o     (sess_kind),
     .mode_o          (mode),
+    .launch_o        (launch),
     .loaded_o        (loaded),
     .div_o           (div),
     .held_o          (held),
@@ -210,6 +213,7 @@ module lhs_pwr
     .live_i       (live),
     .kind_i       (sess_kind),
     .mode_i       (mode),
+    .launch_i     (launch),
     .loaded_i     (loaded),
     .div_i        (div),
     .load_i       (commit_apply),
@@ -238,6 +242,7 @@ module lhs_pwr
     .live_i       (live),
     .kind_i       (sess_kind),
     .mode_i       (mode),
+    .launch_i     (launch),
     .loaded_i     (loaded),
     .div_i        (div),
     .load_i       (1'b0),
@@ -446,10 +451,19 @@ module lhs_pwr
   // ===========================================================================
 
   logic [ TOTAL_W-1:0]             solve_target;
+  logic [   TOTAL_W:0]             reserve_left;
+  logic                            reserve_fits;
   logic [NUM_SESS-1:0][COST_W-1:0] solve_now;
   logic [NUM_SESS-1:0][COST_W-1:0] solve_low;
   logic                            solve_valid;
   logic [  MODE_W-1:0]             solve_mode_out;
+
+  // The reserved cost was checked against the budget of the cycle before. A
+  // commit or a cut can lower the budget since, so the subtraction is taken
+  // one bit wider and a reservation whose cost no longer fits throttles
+  // nothing in that cycle rather than solving for a wrapped target.
+  assign reserve_left = {1'b0, TOTAL_W'(budget_in_force)} - {1'b0, TOTAL_W'(reserve_cost_q)};
+  assign reserve_fits = !reserve_left[TOTAL_W];
 
   always_comb begin
     solve_mode   = SOLVE_NONE;
@@ -460,9 +474,9 @@ module lhs_pwr
     end else if (commit_pending_i) begin
       solve_mode   = SOLVE_COMMIT;
       solve_target = TOTAL_W'(shadow_budget);
-    end else if (reserve_any_q) begin
+    end else if (reserve_any_q && reserve_fits) begin
       solve_mode   = SOLVE_RESERVE;
-      solve_target = TOTAL_W'(budget_in_force) - TOTAL_W'(reserve_cost_q);
+      solve_target = reserve_left[TOTAL_W-1:0];
     end
 
     // Running sessions are priced at divider 16, the others at their holding.
@@ -617,6 +631,11 @@ module lhs_pwr
   `LHS_ASSERT_I(a_draw_within_ramp, draw_amount == '0 || (!ramp_busy && $signed
                 ({2'b00, draw_amount}) <= ramp_left), clk_i, rst_ni)
   `LHS_ASSERT_I(a_no_grant_in_cut, !cut || (grant_amount == '0 && draw_amount == '0), clk_i, rst_ni)
+
+  // A reservation never solves for more than the budget in force
+  `LHS_ASSERT_I(a_reserve_target_fits,
+                solve_mode != SOLVE_RESERVE || solve_target <= TOTAL_W'(budget_in_force), clk_i,
+                rst_ni)
 
   // A cut is acknowledged only once the held total fits the new budget
   `LHS_ASSERT_I(a_cut_ack_fits, !(answer && cut) || held_exact <= TOTAL_W'(budget_in_force), clk_i,

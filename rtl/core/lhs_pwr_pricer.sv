@@ -14,25 +14,26 @@ module lhs_pwr_pricer
   input logic rst_ni,
 
   // Tables to price with
-  input logic [ NUM_PART-1:0][  BASE_W-1:0] base_i,
-  input logic [ NUM_PART-1:0][  BASE_W-1:0] mbase_i,
-  input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor_i,
+  input logic [  NUM_PART-1:0][   BASE_W-1:0]               base_i,
+  input logic [  NUM_PART-1:0][   BASE_W-1:0]               mbase_i,
+  input logic [NUM_LAUNCH-1:0][NUM_MODES-1:0][FACTOR_W-1:0] factor_i,
 
   // Session keys
   input logic         [NUM_SESS-1:0]            live_i,
   input sess_kind_e   [NUM_SESS-1:0]            kind_i,
   input toggle_mode_e [NUM_SESS-1:0]            mode_i,
+  input launch_e      [NUM_SESS-1:0]            launch_i,
   input logic         [NUM_SESS-1:0]            loaded_i,
   input logic         [NUM_SESS-1:0][DIV_W-1:0] div_i,
 
   // Copy of another pricer's results, taken with the tables it used
-  input logic                                             load_i,
-  input logic               [ NUM_PART-1:0][  BASE_W-1:0] load_base_i,
-  input logic               [ NUM_PART-1:0][  BASE_W-1:0] load_mbase_i,
-  input logic               [NUM_MODES-1:0][FACTOR_W-1:0] load_factor_i,
-  input lhs_pwr_prices_t    [ NUM_SESS-1:0]               load_prices_i,
-  input lhs_pwr_price_key_t [ NUM_SESS-1:0]               load_keys_i,
-  input logic               [ NUM_SESS-1:0]               load_ok_i,
+  input logic                                                             load_i,
+  input logic               [  NUM_PART-1:0][   BASE_W-1:0]               load_base_i,
+  input logic               [  NUM_PART-1:0][   BASE_W-1:0]               load_mbase_i,
+  input logic               [NUM_LAUNCH-1:0][NUM_MODES-1:0][FACTOR_W-1:0] load_factor_i,
+  input lhs_pwr_prices_t    [  NUM_SESS-1:0]                              load_prices_i,
+  input lhs_pwr_price_key_t [  NUM_SESS-1:0]                              load_keys_i,
+  input logic               [  NUM_SESS-1:0]                              load_ok_i,
 
   output lhs_pwr_prices_t    [NUM_SESS-1:0] prices_o,
   output lhs_pwr_price_key_t [NUM_SESS-1:0] keys_o,
@@ -48,30 +49,31 @@ module lhs_pwr_pricer
   localparam logic [DIV_W-1:0] DIV_FAST = DIV_W'(DIV_MIN);
 
   // Until the first load is complete a logic session is priced at no less
-  // than plain. A memory session has its own base and a fixed factor.
+  // than LOC plain, the factor of the flush. A memory session has its own
+  // base and a fixed factor. The row is that of the session's launch kind.
   function automatic logic [FACTOR_W-1:0] factor_of(
-      input logic [NUM_MODES-1:0][FACTOR_W-1:0] factor, input sess_kind_e kind,
-      input toggle_mode_e mode, input logic loaded);
+      input logic [NUM_MODES-1:0][FACTOR_W-1:0] row, input logic [FACTOR_W-1:0] flush,
+      input sess_kind_e kind, input toggle_mode_e mode, input logic loaded);
     if (kind == KIND_MEMORY) begin
       return MEM_FACTOR;
     end
-    return (loaded || factor[mode] >= factor[TOGGLE_PLAIN]) ? factor[mode] : factor[TOGGLE_PLAIN];
+    return (loaded || row[mode] >= flush) ? row[mode] : flush;
   endfunction
 
   // ===========================================================================
   // Validity
   // ===========================================================================
 
-  lhs_pwr_price_key_t [ NUM_SESS-1:0]               key;
-  lhs_pwr_price_key_t [ NUM_SESS-1:0]               done_key_q;
-  lhs_pwr_prices_t    [ NUM_SESS-1:0]               prices_q;
-  logic               [ NUM_SESS-1:0]               table_ok_q;
-  logic               [ NUM_PART-1:0][  BASE_W-1:0] base_last_q;
-  logic               [ NUM_PART-1:0][  BASE_W-1:0] mbase_last_q;
-  logic               [NUM_MODES-1:0][FACTOR_W-1:0] factor_last_q;
-  logic                                             table_change;
-  logic               [ NUM_SESS-1:0]               slow_valid;
-  logic               [ NUM_SESS-1:0]               rate_valid;
+  lhs_pwr_price_key_t [  NUM_SESS-1:0]                              key;
+  lhs_pwr_price_key_t [  NUM_SESS-1:0]                              done_key_q;
+  lhs_pwr_prices_t    [  NUM_SESS-1:0]                              prices_q;
+  logic               [  NUM_SESS-1:0]                              table_ok_q;
+  logic               [  NUM_PART-1:0][   BASE_W-1:0]               base_last_q;
+  logic               [  NUM_PART-1:0][   BASE_W-1:0]               mbase_last_q;
+  logic               [NUM_LAUNCH-1:0][NUM_MODES-1:0][FACTOR_W-1:0] factor_last_q;
+  logic                                                             table_change;
+  logic               [  NUM_SESS-1:0]                              slow_valid;
+  logic               [  NUM_SESS-1:0]                              rate_valid;
 
   assign table_change = (base_i != base_last_q) || (mbase_i != mbase_last_q) ||
                         (factor_i != factor_last_q);
@@ -80,11 +82,13 @@ module lhs_pwr_pricer
     for (int s = 0; s < NUM_SESS; s++) begin
       key[s].kind = kind_i[s];
       key[s].mode = mode_i[s];
+      key[s].launch = launch_i[s];
       key[s].loaded = loaded_i[s];
       key[s].div = div_i[s];
       slow_valid[s] = live_i[s] && table_ok_q[s] && !table_change &&
                       (done_key_q[s].kind == key[s].kind) &&
                       (done_key_q[s].mode == key[s].mode) &&
+                      (done_key_q[s].launch == key[s].launch) &&
                       (done_key_q[s].loaded == key[s].loaded);
       rate_valid[s] = slow_valid[s] && (done_key_q[s].div == key[s].div);
     end
@@ -135,26 +139,32 @@ module lhs_pwr_pricer
   end
 
   // Stage 0: the picked session's inputs
-  logic                              issue_q;
-  logic                              issue_stale_q;
-  logic               [  SESS_W-1:0] issue_sess_q;
-  lhs_pwr_price_key_t                issue_key_q;
-  logic               [  BASE_W-1:0] issue_base_q;
-  logic               [FACTOR_W-1:0] issue_factor;
-  logic               [   DIV_W-1:0] issue_div;
-  logic               [  SESS_W-1:0] pick_index;
-  lhs_pwr_price_key_t                pick_key;
-  logic               [  BASE_W-1:0] pick_base;
+  logic                                             issue_q;
+  logic                                             issue_stale_q;
+  logic               [   SESS_W-1:0]               issue_sess_q;
+  lhs_pwr_price_key_t                               issue_key_q;
+  logic               [   BASE_W-1:0]               issue_base_q;
+  logic               [NUM_MODES-1:0][FACTOR_W-1:0] issue_row_q;
+  logic               [ FACTOR_W-1:0]               issue_factor;
+  logic               [    DIV_W-1:0]               issue_div;
+  logic               [   SESS_W-1:0]               pick_index;
+  lhs_pwr_price_key_t                               pick_key;
+  logic               [   BASE_W-1:0]               pick_base;
+  logic               [NUM_MODES-1:0][FACTOR_W-1:0] pick_row;
 
+  // The factor row is chosen here, with the session's registered launch kind
+  // and beside the base, so the issue stage keeps its single mode select.
   always_comb begin
     pick_index = '0;
     pick_key   = '0;
     pick_base  = '0;
+    pick_row   = '0;
     for (int s = 0; s < NUM_SESS; s++) begin
       if (pick[s]) begin
         pick_index = SESS_W'(s);
         pick_key   = key[s];
         pick_base  = (kind_i[s] == KIND_MEMORY) ? mbase_i[s] : base_i[s];
+        pick_row   = factor_i[launch_i[s]];
       end
     end
   end
@@ -169,6 +179,7 @@ module lhs_pwr_pricer
       issue_sess_q  <= '0;
       issue_key_q   <= '0;
       issue_base_q  <= '0;
+      issue_row_q   <= '0;
     end else begin
       slow_valid_q <= slow_valid;
       rate_valid_q <= rate_valid;
@@ -180,11 +191,18 @@ module lhs_pwr_pricer
       issue_sess_q  <= pick_index;
       issue_key_q   <= pick_key;
       issue_base_q  <= pick_base;
+      issue_row_q   <= pick_row;
     end
   end
 
   // A table change while the factor is looked up here marks the entry stale
-  assign issue_factor = factor_of(factor_i, issue_key_q.kind, issue_key_q.mode, issue_key_q.loaded);
+  assign issue_factor = factor_of(
+      issue_row_q,
+      factor_i[LAUNCH_LOC][TOGGLE_PLAIN],
+      issue_key_q.kind,
+      issue_key_q.mode,
+      issue_key_q.loaded
+  );
   assign issue_div = issue_key_q.div;
 
   // ===========================================================================

@@ -38,6 +38,7 @@ module lhs_pwr_sess
   input  logic         [NUM_SESS-1:0]             admit_i,
   input  sess_kind_e                              admit_kind_i,
   input  toggle_mode_e                            admit_mode_i,
+  input  launch_e                                 admit_launch_i,
   input  logic         [   DIV_W-1:0]             admit_target_i,
   input  logic         [  COST_W-1:0]             admit_cost_i,
 
@@ -67,6 +68,7 @@ module lhs_pwr_sess
   output logic         [NUM_SESS-1:0]               waited_o,
   output sess_kind_e   [NUM_SESS-1:0]               sess_kind_o,
   output toggle_mode_e [NUM_SESS-1:0]               mode_o,
+  output launch_e      [NUM_SESS-1:0]               launch_o,
   output logic         [NUM_SESS-1:0]               loaded_o,
   output logic         [NUM_SESS-1:0][   DIV_W-1:0] div_o,
   output logic         [NUM_SESS-1:0][  COST_W-1:0] held_o,
@@ -102,6 +104,7 @@ module lhs_pwr_sess
   logic [NUM_SESS-1:0][SEQ_W-1:0] epoch_d, epoch_q;
   sess_kind_e [NUM_SESS-1:0] sess_kind_d, sess_kind_q;
   toggle_mode_e [NUM_SESS-1:0] mode_d, mode_q;
+  launch_e [NUM_SESS-1:0] launch_d, launch_q;
   logic [NUM_SESS-1:0][DIV_W-1:0] target_d, target_q;
   logic [NUM_SESS-1:0][DIV_W-1:0] div_d, div_q;
   logic [NUM_SESS-1:0][COST_W-1:0] held_d, held_q;
@@ -237,6 +240,7 @@ module lhs_pwr_sess
       epoch_d[s] = epoch_q[s];
       sess_kind_d[s] = sess_kind_q[s];
       mode_d[s] = mode_q[s];
+      launch_d[s] = launch_q[s];
       target_d[s] = target_q[s];
       div_d[s] = div_q[s];
       held_d[s] = held_q[s];
@@ -269,6 +273,7 @@ module lhs_pwr_sess
         epoch_d[s] = '0;
         sess_kind_d[s] = admit_kind_i;
         mode_d[s] = admit_mode_i;
+        launch_d[s] = (admit_kind_i == KIND_MEMORY) ? LAUNCH_LOC : admit_launch_i;
         target_d[s]      = (admit_target_i < DIV_FAST) ? DIV_FAST :
                            (admit_target_i > DIV_SLOW) ? DIV_SLOW : admit_target_i;
         div_d[s] = DIV_SLOW;
@@ -425,6 +430,7 @@ module lhs_pwr_sess
       epoch_q       <= '0;
       sess_kind_q   <= {NUM_SESS{KIND_LOGIC}};
       mode_q        <= {NUM_SESS{TOGGLE_PLAIN}};
+      launch_q      <= {NUM_SESS{LAUNCH_LOC}};
       target_q      <= '0;
       div_q         <= {NUM_SESS{DIV_SLOW}};
       held_q        <= '0;
@@ -445,6 +451,7 @@ module lhs_pwr_sess
       epoch_q       <= epoch_d;
       sess_kind_q   <= sess_kind_d;
       mode_q        <= mode_d;
+      launch_q      <= launch_d;
       target_q      <= target_d;
       div_q         <= div_d;
       held_q        <= held_d;
@@ -461,6 +468,7 @@ module lhs_pwr_sess
   assign waited_o      = waited_q;
   assign sess_kind_o   = sess_kind_q;
   assign mode_o        = mode_q;
+  assign launch_o      = launch_q;
   assign loaded_o      = loaded_q;
   assign div_o         = div_q;
   assign held_o        = held_q;

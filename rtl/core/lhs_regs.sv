@@ -58,6 +58,7 @@ module lhs_regs
 
   // Status inputs
   input lhs_part_status_t [NUM_PART-1:0]             part_status_i,
+  input logic             [NUM_PART-1:0]             unverified_i,
   input lhs_pwr_status_t                             pwr_status_i,
   input logic             [NUM_PART-1:0][COST_W-1:0] part_tokens_i,
   input logic             [        15:0]             ring_head_i,
@@ -170,6 +171,7 @@ module lhs_regs
   logic     [     IRQ_W-1:0]       irq_enable;
   logic     [   FAULT_W-1:0]       fault_status;
   logic     [   FAULT_W-1:0]       fault_enable;
+  logic     [  NUM_PART-1:0]       unverified_q;
 
   // ===========================================================================
   // Queue
@@ -287,8 +289,8 @@ module lhs_regs
         };
         rd_writable = 1'b0;
       end
-      ADDR_IRQ_STATUS: rd_value = {23'd0, irq_status};
-      ADDR_IRQ_ENABLE: rd_value = {23'd0, irq_enable};
+      ADDR_IRQ_STATUS: rd_value = 32'(irq_status);
+      ADDR_IRQ_ENABLE: rd_value = 32'(irq_enable);
       ADDR_FAULT_STATUS: rd_value = {28'd0, fault_status};
       ADDR_FAULT_ENABLE: rd_value = {28'd0, fault_enable};
       ADDR_CMD_ADDR: rd_value = {cmd_addr_q, 6'd0};
@@ -337,6 +339,7 @@ module lhs_regs
         rd_writable = 1'b0;
       end
       ADDR_RING_TAIL: rd_value = {16'd0, cfg_q.ring_tail};
+      ADDR_UNVERIFIED: rd_value = 32'(unverified_q);
       default: begin
         if (shadow_read[32]) begin
           rd_value = shadow_read[31:0];
@@ -426,6 +429,7 @@ module lhs_regs
 
   always_comb begin
     push_cmd.kind       = sess_kind_e'(acc_wbits[12]);
+    push_cmd.launch     = launch_e'(acc_wbits[13] && !acc_wbits[12]);
     push_cmd.desc_addr  = {cmd_addr_q, 6'd0};
     push_cmd.target_div = push_div;
     push_cmd.mode       = toggle_mode_e'(acc_wbits[9:8]);
@@ -449,6 +453,7 @@ module lhs_regs
   assign commit_write = wr_ok && (acc_addr == ADDR_COMMIT) && acc_wbits[0];
 
   assign irq_set = {
+    |unverified_i,
     events_i.record_written,
     trig_drop,
     push_refused,
@@ -497,6 +502,19 @@ module lhs_regs
       if (wr_ok && (acc_addr == ADDR_CMD_ADDR)) begin
         cmd_addr_q <= 26'(lane_merge({cmd_addr_q, 6'd0}, acc_wdata, acc_mask) >> 6);
       end
+    end
+  end
+
+  // Unverified repairs, sticky per partition
+  logic [NUM_PART-1:0] unverified_clear;
+
+  assign unverified_clear = (wr_ok && (acc_addr == ADDR_UNVERIFIED)) ? acc_wbits[NUM_PART-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unverified_q <= '0;
+    end else begin
+      unverified_q <= (unverified_q & ~unverified_clear) | unverified_i;
     end
   end
 
@@ -647,13 +665,15 @@ module lhs_regs
   `LHS_ASSERT(a_pready_pulse, !pready_q || !$past(pready_q), clk_i, rst_ni)
   `LHS_ASSERT(a_one_access, !(tap_exec && apb_exec), clk_i, rst_ni)
   `LHS_COVER(c_tap_waits, tap_pend_q && apb_exec, clk_i, rst_ni)
+  `LHS_ASSERT(a_unverified_sticky, ($past(unverified_i) & ~unverified_q) == '0, clk_i, rst_ni)
+  `LHS_COVER(c_unverified_set_clear, |(unverified_i & unverified_clear), clk_i, rst_ni)
   `LHS_ASSERT(a_sw_abort_part, !sw_abort_q || (sw_abort_part_q < PART_W'(NUM_PART)), clk_i, rst_ni)
   `LHS_ASSERT(a_sw_release_part, !sw_release_q || (sw_release_part_q < PART_W'(NUM_PART)), clk_i,
               rst_ni)
 
   // Unused inputs and bits
   logic unused_bits;
-  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:13], acc_wbits[11:10],
-                         acc_wbits[7:5], ctrl_merged[31:1]};
+  assign unused_bits = ^{pprot_i, paddr_i[1:0], tap_addr_q[1:0], acc_wbits[31:21], acc_wbits[15:14],
+                         acc_wbits[11:10], acc_wbits[7:5], ctrl_merged[31:1]};
 
 endmodule

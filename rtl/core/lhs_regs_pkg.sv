@@ -43,9 +43,10 @@ package lhs_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_SIZE = 12'h124;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_HEAD = 12'h128;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_TAIL = 12'h12C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNVERIFIED = 12'h130;
   localparam logic [APB_ADDR_W-1:0] ADDR_MEM_BASE_COST = 12'h140;
 
-  // Shadow tables at 0x050..0x0EF and 0x140..0x19F, in-force views at the same
+  // Shadow tables at 0x050..0x0FF and 0x140..0x19F, in-force views at the same
   // offsets + 0x600
   localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_OFFSET = 12'h600;
 
@@ -68,7 +69,7 @@ package lhs_regs_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4C48_5342;
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd2;
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // ===========================================================================
@@ -82,7 +83,7 @@ package lhs_regs_pkg;
   localparam logic [DIV_W-1:0] TEMPLATE_DIV_RESET = 5'd16;
   localparam logic [3:0] FAULT_EN_RESET = 4'hF;
 
-  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned IRQ_W = 10;
   localparam int unsigned FAULT_W = 4;
 
   function automatic lhs_tables_t tables_reset();
@@ -91,10 +92,12 @@ package lhs_regs_pkg;
       t.base[p]  = BASE_RESET;
       t.mbase[p] = MEM_BASE_RESET;
     end
-    t.factor[TOGGLE_PLAIN] = 4'd8;
-    t.factor[TOGGLE_HALF]  = 4'd4;
-    t.factor[TOGGLE_QUART] = 4'd2;
-    t.factor[TOGGLE_EIGHT] = 4'd1;
+    for (int k = 0; k < NUM_LAUNCH; k++) begin
+      t.factor[k][TOGGLE_PLAIN] = 4'd8;
+      t.factor[k][TOGGLE_HALF]  = 4'd4;
+      t.factor[k][TOGGLE_QUART] = 4'd2;
+      t.factor[k][TOGGLE_EIGHT] = 4'd1;
+    end
     for (int l = 0; l < NUM_LEVELS; l++) begin
       t.level_budget[l] = BUDGET_RESET;
     end
@@ -131,8 +134,8 @@ package lhs_regs_pkg;
           result = {1'b1, 22'd0, t.base[p]};
         end
       end
-    end else if (word[9:2] == WORD_MODE_FACTOR[9:2]) begin
-      result = {1'b1, 28'd0, t.factor[word[1:0]]};
+    end else if (word[9:3] == WORD_MODE_FACTOR[9:3]) begin
+      result = {1'b1, 28'd0, t.factor[word[2]][word[1:0]]};
     end else if (mem_base_hit(word)) begin
       for (int p = 0; p < NUM_PART; p++) begin
         if (word == WORD_MEM_BASE_COST + 10'(p)) begin
@@ -148,7 +151,7 @@ package lhs_regs_pkg;
     return (word == WORD_RAMP_STEP) || (word == WORD_BUDGET_CAP)
            || (word[9:3] == WORD_LEVEL_BUDGET[9:3])
            || ((word[9:5] == BLOCK_BASE_COST) && (word[4:0] < 5'(NUM_PART)))
-           || (word[9:2] == WORD_MODE_FACTOR[9:2]) || mem_base_hit(word);
+           || (word[9:3] == WORD_MODE_FACTOR[9:3]) || mem_base_hit(word);
   endfunction
 
   // Hit and writable flags of an address, as the read decode gives them
@@ -166,7 +169,7 @@ package lhs_regs_pkg;
       flags = 2'b10;
       ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_FAULT_STATUS, ADDR_FAULT_ENABLE,
       ADDR_CMD_ADDR, ADDR_CMD_PUSH, ADDR_CMD_CANCEL, ADDR_ABORT, ADDR_RELEASE, ADDR_COMMIT,
-      ADDR_WAIT_BOUND, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_TAIL:
+      ADDR_WAIT_BOUND, ADDR_RING_BASE, ADDR_RING_SIZE, ADDR_RING_TAIL, ADDR_UNVERIFIED:
       flags = 2'b11;
       default: begin
         if (table_hit(word)) begin

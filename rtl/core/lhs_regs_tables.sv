@@ -61,9 +61,12 @@ module lhs_regs_tables
           shadow_d.base[p] = BASE_W'(lane_merge(32'(shadow_q.base[p]), wr_data_i, wr_mask_i));
         end
       end
-      for (int m = 0; m < NUM_MODES; m++) begin
-        if (wr_word_i == WORD_MODE_FACTOR + 10'(m)) begin
-          shadow_d.factor[m] = FACTOR_W'(lane_merge(32'(shadow_q.factor[m]), wr_data_i, wr_mask_i));
+      for (int k = 0; k < NUM_LAUNCH; k++) begin
+        for (int m = 0; m < NUM_MODES; m++) begin
+          if (wr_word_i == WORD_MODE_FACTOR + 10'(k * NUM_MODES + m)) begin
+            shadow_d.factor[k][m] =
+                FACTOR_W'(lane_merge(32'(shadow_q.factor[k][m]), wr_data_i, wr_mask_i));
+          end
         end
       end
       for (int p = 0; p < NUM_PART; p++) begin

@@ -36,6 +36,7 @@ module lhs_regs_tmpl
   // ===========================================================================
 
   logic [NUM_PART-1:0]            tmpl_kind_q;
+  logic [NUM_PART-1:0]            tmpl_launch_q;
   logic [NUM_PART-1:0][      1:0] tmpl_mode_q;
   logic [NUM_PART-1:0][DIV_W-1:0] tmpl_div_q;
   logic [NUM_PART-1:0][     31:6] tmpl_addr_q;
@@ -46,6 +47,7 @@ module lhs_regs_tmpl
 
   for (genvar p = 0; p < NUM_PART; p++) begin : g_template
     assign template_cmd_o[p].kind       = sess_kind_e'(tmpl_kind_q[p]);
+    assign template_cmd_o[p].launch     = launch_e'(tmpl_launch_q[p]);
     assign template_cmd_o[p].desc_addr  = {tmpl_addr_q[p], 6'd0};
     assign template_cmd_o[p].target_div = tmpl_div_q[p];
     assign template_cmd_o[p].mode       = toggle_mode_e'(tmpl_mode_q[p]);
@@ -56,9 +58,9 @@ module lhs_regs_tmpl
   // Per-partition selects
   // ===========================================================================
 
-  function automatic logic [31:0] template_word(input logic kind, input logic [1:0] mode,
-                                                input logic [DIV_W-1:0] div);
-    return {11'd0, div, 3'd0, kind, 2'd0, mode, 8'd0};
+  function automatic logic [31:0] template_word(
+      input logic kind, input logic launch, input logic [1:0] mode, input logic [DIV_W-1:0] div);
+    return {11'd0, div, 2'd0, launch, kind, 2'd0, mode, 8'd0};
   endfunction
 
   // Written out so no index passes entry 23, at the live index for reads and
@@ -76,14 +78,16 @@ module lhs_regs_tmpl
     wr_period            = '0;
     for (int p = 0; p < NUM_PART; p++) begin
       if (rd_part_i == 5'(p)) begin
-        template_cmd_read_o  = template_word(tmpl_kind_q[p], tmpl_mode_q[p], tmpl_div_q[p]);
+        template_cmd_read_o =
+            template_word(tmpl_kind_q[p], tmpl_launch_q[p], tmpl_mode_q[p], tmpl_div_q[p]);
         template_addr_read_o = {tmpl_addr_q[p], 6'd0};
-        period_read_o        = period_q[p];
+        period_read_o = period_q[p];
       end
       if (wr_part == 5'(p)) begin
-        wr_template_cmd  = template_word(tmpl_kind_q[p], tmpl_mode_q[p], tmpl_div_q[p]);
+        wr_template_cmd =
+            template_word(tmpl_kind_q[p], tmpl_launch_q[p], tmpl_mode_q[p], tmpl_div_q[p]);
         wr_template_addr = {tmpl_addr_q[p], 6'd0};
-        wr_period        = period_q[p];
+        wr_period = period_q[p];
       end
     end
   end
@@ -109,18 +113,21 @@ module lhs_regs_tmpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tmpl_kind_q <= '0;
-      tmpl_mode_q <= '0;
-      tmpl_div_q  <= {NUM_PART{TEMPLATE_DIV_RESET}};
-      tmpl_addr_q <= '0;
-      period_q    <= '0;
+      tmpl_kind_q   <= '0;
+      tmpl_launch_q <= '0;
+      tmpl_mode_q   <= '0;
+      tmpl_div_q    <= {NUM_PART{TEMPLATE_DIV_RESET}};
+      tmpl_addr_q   <= '0;
+      period_q      <= '0;
     end else if (wr_i) begin
       for (int p = 0; p < NUM_PART; p++) begin
         if (wr_part == 5'(p)) begin
           if (wr_word_i[9:5] == BLOCK_TEMPLATE_CMD) begin
-            tmpl_kind_q[p] <= template_merged[12];
-            tmpl_mode_q[p] <= template_merged[9:8];
-            tmpl_div_q[p]  <= template_div;
+            // A memory template keeps LAUNCH at 0 so that it merges with memory commands
+            tmpl_kind_q[p]   <= template_merged[12];
+            tmpl_launch_q[p] <= template_merged[13] && !template_merged[12];
+            tmpl_mode_q[p]   <= template_merged[9:8];
+            tmpl_div_q[p]    <= template_div;
           end
           if (wr_word_i[9:5] == BLOCK_TEMPLATE_ADDR) begin
             tmpl_addr_q[p] <= template_addr_merged[31:6];
@@ -144,7 +151,7 @@ module lhs_regs_tmpl
 
   // Unused bits
   logic unused_bits;
-  assign unused_bits = ^{template_merged[31:21], template_merged[15:13], template_merged[11:10],
+  assign unused_bits = ^{template_merged[31:21], template_merged[15:14], template_merged[11:10],
                          template_merged[7:0],
                          template_addr_merged[5:0]};
 

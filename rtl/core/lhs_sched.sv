@@ -123,16 +123,17 @@ module lhs_sched
   // Start cost at divider 16
   // ===========================================================================
 
-  localparam int unsigned COST_KEY_W = PART_W + 3;
+  localparam int unsigned COST_KEY_W = PART_W + 4;
 
   logic [QUEUE_DEPTH-1:0][    COST_W-1:0] cost;
   logic [QUEUE_DEPTH-1:0][COST_KEY_W-1:0] cost_key;
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_cost
-    logic [  BASE_W-1:0] base;
-    logic [FACTOR_W-1:0] own;
-    logic [FACTOR_W-1:0] plain;
-    logic [FACTOR_W-1:0] factor;
+    logic [   BASE_W-1:0]               base;
+    logic [NUM_MODES-1:0][FACTOR_W-1:0] launch_factor;
+    logic [ FACTOR_W-1:0]               own;
+    logic [ FACTOR_W-1:0]               plain;
+    logic [ FACTOR_W-1:0]               factor;
 
     // A memory command is priced from its memory base cost at factor 8, and a
     // logic command with the plain factor when that is higher, for the flush
@@ -143,9 +144,13 @@ module lhs_sched
       end
     end
 
-    assign own    = tables_i.factor[mode[e]];
-    assign plain  = tables_i.factor[TOGGLE_PLAIN];
-    assign factor = kind[e] ? MEM_FACTOR : (own >= plain) ? own : plain;
+    // The launch bit selects the factor row straight from the queue entry flop,
+    // beside the test-mode scrambling of the mode, so the row select adds no
+    // level ahead of the multiply.
+    assign launch_factor = tables_i.factor[q_cmd_i[e].launch];
+    assign own           = launch_factor[mode[e]];
+    assign plain         = tables_i.factor[LAUNCH_LOC][TOGGLE_PLAIN];
+    assign factor        = kind[e] ? MEM_FACTOR : (own >= plain) ? own : plain;
 
     lhs_pwr_price #(
       .KEY_W(COST_KEY_W)
@@ -155,7 +160,7 @@ module lhs_sched
       .base_i  (base),
       .factor_i(factor),
       .div_i   (DIV_SLOW),
-      .key_i   ({q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind}),
+      .key_i   ({q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind, q_cmd_i[e].launch}),
       .cost_o  (cost[e]),
       .key_o   (cost_key[e])
     );
@@ -624,7 +629,8 @@ module lhs_sched
   // Price freshness and command stability
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
     `LHS_ASSERT(a_cost_fresh,
-                ready[e] |-> (cost_key[e] == {q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind}),
+                ready[e] |-> (cost_key[e] == {q_cmd_i[e].part, q_cmd_i[e].mode, q_cmd_i[e].kind,
+                                              q_cmd_i[e].launch}),
                 clk_i, rst_ni)
     `LHS_ASSERT(a_cmd_held, q_valid_i[e] && !q_alloc_i[e] |-> $stable(q_cmd_i[e]), clk_i, rst_ni)
   end

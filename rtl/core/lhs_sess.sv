@@ -43,6 +43,7 @@ module lhs_sess
   input  logic                            sw_release_i,
   input  logic             [  PART_W-1:0] sw_release_part_i,
   output lhs_part_status_t [NUM_PART-1:0] part_status_o,
+  output logic             [NUM_PART-1:0] unverified_o,
   output lhs_events_t                     events_o,
 
   // Descriptor reads
@@ -102,6 +103,7 @@ module lhs_sess
   logic         [NUM_PART-1:0]                 fetch_req;
   logic         [NUM_PART-1:0][AXI_ADDR_W-1:0] fetch_addr;
   toggle_mode_e [NUM_PART-1:0]                 row_mode;
+  launch_e      [NUM_PART-1:0]                 row_launch;
   sess_kind_e   [NUM_PART-1:0]                 row_kind;
   logic         [NUM_PART-1:0][     TAG_W-1:0] row_tag;
   logic         [NUM_PART-1:0]                 row_admitted;
@@ -158,9 +160,11 @@ module lhs_sess
       .sw_abort_i       (sw_abort_i && (sw_abort_part_i == PART_W'(p))),
       .sw_release_i     (sw_release_i && (sw_release_part_i == PART_W'(p))),
       .part_status_o    (part_status_o[p]),
+      .unverified_o     (unverified_o[p]),
       .fetch_req_o      (fetch_req[p]),
       .fetch_addr_o     (fetch_addr[p]),
       .mode_o           (row_mode[p]),
+      .launch_o         (row_launch[p]),
       .kind_o           (row_kind[p]),
       .tag_o            (row_tag[p]),
       .admitted_o       (row_admitted[p]),
@@ -225,6 +229,7 @@ module lhs_sess
     .fetch_req_i        (fetch_req),
     .fetch_addr_i       (fetch_addr),
     .mode_i             (row_mode),
+    .launch_i           (row_launch),
     .kind_i             (row_kind),
     .tag_i              (row_tag),
     .row_admitted_i     (row_admitted),
@@ -388,6 +393,7 @@ module lhs_sess
 
   // Layout of the record offered by the winning row
   sess_rec_t            rec_src;
+  lhs_record_t          rec_words;
   lhs_record_t          rec_logic;
   lhs_mem_record_t      rec_mem;
   lhs_mem_sess_record_t rec_sess;
@@ -405,13 +411,15 @@ module lhs_sess
   end
 
   always_comb begin
+    rec_words = lhs_record_t'(rec_src.words);
     rec_logic = '0;
     if (rec_src.status == STATUS_PASS || rec_src.status == STATUS_FAIL) begin
-      rec_logic = lhs_record_t'(rec_src.words);
+      rec_logic = rec_words;
     end
     rec_logic.status = rec_src.status;
     rec_logic.tag    = rec_src.tag;
     rec_logic.part   = rec_idx;
+    rec_logic.launch = rec_words.launch;
 
     rec_mem          = lhs_mem_record_t'({64'd0, rec_src.words[2:0]});
     rec_mem.kind     = KIND_MEMORY;

@@ -18,6 +18,7 @@ module lhs_sess_check
   input  logic         [NUM_PART-1:0]                 fetch_req_i,
   input  logic         [NUM_PART-1:0][AXI_ADDR_W-1:0] fetch_addr_i,
   input  toggle_mode_e [NUM_PART-1:0]                 mode_i,
+  input  launch_e      [NUM_PART-1:0]                 launch_i,
   input  sess_kind_e   [NUM_PART-1:0]                 kind_i,
   input  logic         [NUM_PART-1:0][     TAG_W-1:0] tag_i,
   input  logic         [NUM_PART-1:0]                 row_admitted_i,
@@ -100,6 +101,7 @@ module lhs_sess_check
   // partition. A read of the ports themselves would be unknown there.
   logic         [PART_SPAN-1:0][AXI_ADDR_W-1:0] fetch_addr;
   toggle_mode_e [PART_SPAN-1:0]                 mode;
+  launch_e      [PART_SPAN-1:0]                 launch;
   sess_kind_e   [PART_SPAN-1:0]                 kind;
   logic         [PART_SPAN-1:0][     TAG_W-1:0] tag;
   logic         [PART_SPAN-1:0]                 row_admitted;
@@ -112,6 +114,8 @@ module lhs_sess_check
     fetch_addr[NUM_PART-1:0]   = fetch_addr_i;
     mode                       = '{default: TOGGLE_PLAIN};
     mode[NUM_PART-1:0]         = mode_i;
+    launch                     = '{default: LAUNCH_LOC};
+    launch[NUM_PART-1:0]       = launch_i;
     kind                       = '{default: KIND_LOGIC};
     kind[NUM_PART-1:0]         = kind_i;
     tag                        = '0;
@@ -137,6 +141,7 @@ module lhs_sess_check
   logic         [NUM_SLOTS-1:0]                         slot_received_q;
   logic         [NUM_SLOTS-1:0][      PART_W-1:0]       slot_part_q;
   toggle_mode_e [NUM_SLOTS-1:0]                         slot_mode_q;
+  launch_e      [NUM_SLOTS-1:0]                         slot_launch_q;
   logic         [NUM_SLOTS-1:0][CONFIG_WORDS-1:0][63:0] slot_word_q;
   logic         [NUM_SLOTS-1:0]                         slot_bad_q;
   logic         [NUM_SLOTS-1:0]                         slot_err_q;
@@ -338,6 +343,7 @@ module lhs_sess_check
     .word_i      (desc_word_i),
     .index_i     (desc_index_i),
     .mode_i      (slot_mode_q[beat_slot]),
+    .launch_i    (slot_launch_q[beat_slot]),
     .word0_i     (slot_word_q[beat_slot][0]),
     .elements_i  (slot_elements_q[beat_slot]),
     .spare_rows_i(slot_spare_rows_q[beat_slot]),
@@ -545,6 +551,7 @@ module lhs_sess_check
       slot_received_q   <= '0;
       slot_part_q       <= '0;
       slot_mode_q       <= '{default: TOGGLE_PLAIN};
+      slot_launch_q     <= '{default: LAUNCH_LOC};
       slot_bad_q        <= '0;
       slot_err_q        <= '0;
       slot_push_idx_q   <= '0;
@@ -580,6 +587,7 @@ module lhs_sess_check
               slot_received_q[s]   <= 1'b0;
               slot_part_q[s]       <= fetch_idx;
               slot_mode_q[s]       <= mode[fetch_idx];
+              slot_launch_q[s]     <= launch[fetch_idx];
               slot_bad_q[s]        <= 1'b0;
               slot_err_q[s]        <= 1'b0;
               slot_push_idx_q[s]   <= '0;

@@ -15,6 +15,7 @@ module lhs_sess_rec
   // Session
   input logic                   clear_i,
   input sess_kind_e             kind_i,
+  input launch_e                launch_i,
   input logic       [TAG_W-1:0] tag_i,
   input status_e                status_i,
   input logic                   record_i,
@@ -50,9 +51,9 @@ module lhs_sess_rec
   // Kept fields
   // ===========================================================================
 
-  // The row fills the tag, partition and kind of a record itself, and the
-  // reserved fields are 0, so only the other fields of the engine's words are
-  // kept.
+  // The row fills the tag, partition, kind and launch kind of a record
+  // itself, and the reserved fields are 0, so only the other fields of the
+  // engine's words are kept.
   localparam lhs_record_t LOGIC_KEEP = '{
       signature: '1,
       flush_chain: '1,
@@ -62,6 +63,7 @@ module lhs_sess_rec
       throttles: '1,
       cycles: '1,
       patterns: '1,
+      launch: LAUNCH_LOC,
       flush_run: 1'b1,
       flush_pass: 1'b1,
       pass: 1'b1,
@@ -311,7 +313,13 @@ module lhs_sess_rec
   assign rec_pend_o = !loaded_q && !accepted_q
                    && (full_q || (record_i && (!memory || results_done)));
 
+  // The command's launch kind goes into beat 0 of a logic record whatever its
+  // status, so the session table reads it from there for every record.
+  lhs_record_t logic_words;
+
   always_comb begin
+    logic_words            = lhs_record_t'(words_q);
+    logic_words.launch     = launch_i;
     rec_o                  = '0;
     rec_o.kind             = kind_i;
     rec_o.session          = !full_q;
@@ -324,7 +332,7 @@ module lhs_sess_rec
     rec_o.not_pass_valid   = not_pass_valid_q;
     rec_o.first_not_pass   = first_not_pass_q;
     rec_o.unverified_valid = unverified_valid_q;
-    rec_o.words            = words_q;
+    rec_o.words            = memory ? words_q : logic_words;
     if (unverified_valid_q) begin
       rec_o.unverified_index = unverified_index_q;
       rec_o.unverified       = unverified_q;

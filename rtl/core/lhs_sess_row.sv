@@ -32,11 +32,13 @@ module lhs_sess_row
   input  logic             sw_abort_i,
   input  logic             sw_release_i,
   output lhs_part_status_t part_status_o,
+  output logic             unverified_o,
 
   // Descriptor check
   output logic                          fetch_req_o,
   output logic         [AXI_ADDR_W-1:0] fetch_addr_o,
   output toggle_mode_e                  mode_o,
+  output launch_e                       launch_o,
   output sess_kind_e                    kind_o,
   output logic         [     TAG_W-1:0] tag_o,
   output logic                          admitted_o,
@@ -113,28 +115,38 @@ module lhs_sess_row
   logic [8:0] mask_beats_q, mask_beats_d;
   status_e status_q, status_d;
   logic stop_pend_q, stop_pend_d;
-  logic            link_up_q;
+  logic              link_up_q;
 
   // ===========================================================================
   // Link
   // ===========================================================================
 
-  logic            link_up;
-  logic            up_valid;
-  lhs_msg_t        up_msg;
-  logic            abort_wr;
-  logic            rate_wr;
-  logic            start_wr;
-  logic            release_wr;
-  logic            mem_cred_wr;
-  logic            mem_cred_pend;
-  logic            link_cfg_ready;
-  logic            link_room;
-  logic            data_wr;
-  logic     [63:0] start_payload;
-  logic     [63:0] abort_payload;
+  logic              link_up;
+  logic              up_valid;
+  lhs_msg_t          up_msg;
+  logic              abort_wr;
+  logic              rate_wr;
+  logic              start_wr;
+  logic              release_wr;
+  logic              mem_cred_wr;
+  logic              mem_cred_pend;
+  logic              link_cfg_ready;
+  logic              link_room;
+  logic              data_wr;
+  launch_e           launch;
+  start_msg_t        start_msg;
+  logic       [63:0] start_payload;
+  logic       [63:0] abort_payload;
 
-  assign start_payload = {56'd0, cmd_q.kind, cmd_q.target_div, cmd_q.mode};
+  always_comb begin
+    start_msg            = '0;
+    start_msg.mode       = cmd_q.mode;
+    start_msg.target_div = cmd_q.target_div;
+    start_msg.kind       = cmd_q.kind;
+    start_msg.launch     = launch;
+  end
+
+  assign start_payload = start_msg;
   assign abort_payload = {60'd0, abort_status_q};
 
   lhs_sess_link u_link (
@@ -185,6 +197,7 @@ module lhs_sess_row
   assign active        = (state_q == ROW_ADMITTED) || (state_q == ROW_STARTING)
                       || (state_q == ROW_RUNNING)  || (state_q == ROW_ENDING);
   assign memory = (cmd_q.kind == KIND_MEMORY);
+  assign launch = memory ? LAUNCH_LOC : cmd_q.launch;
   assign start_done = start_sent_q || start_wr;
   assign cfg_complete = cfg_done_q;
   assign mask_complete = memory || ((mask_cnt_q == mask_beats_q) && mask_done_i);
@@ -343,6 +356,7 @@ module lhs_sess_row
     .rst_ni           (rst_ni),
     .clear_i          ((state_q == ROW_IDLE) && admit_i),
     .kind_i           (cmd_q.kind),
+    .launch_i         (launch),
     .tag_i            (tag_q),
     .status_i         (status_q),
     .record_i         (state_q == ROW_RECORD),
@@ -569,7 +583,7 @@ module lhs_sess_row
   end
 
   // ===========================================================================
-  // Outputs towards the token manager
+  // Outputs towards the token manager and registers
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,6 +601,7 @@ module lhs_sess_row
       ev_link_down_o    <= 1'b0;
       ev_timeout_o      <= 1'b0;
       ev_invalid_o      <= 1'b0;
+      unverified_o      <= 1'b0;
     end else begin
       iso_ready_o       <= up_iso_ready && !end_now;
       rate_done_o       <= (up_rate_done && !end_now) || rate_local;
@@ -601,6 +616,7 @@ module lhs_sess_row
       ev_link_down_o    <= link_up_q && !link_up;
       ev_timeout_o      <= end_now && (end_status == STATUS_QUIESCE_TIMEOUT);
       ev_invalid_o      <= end_now && (end_status == STATUS_INVALID_STATE);
+      unverified_o      <= up_iso && iso_msg.unverified;
     end
   end
 
@@ -615,6 +631,7 @@ module lhs_sess_row
   assign fetch_req_o  = (state_q == ROW_ADMITTED) && !fetch_issued_q && !bad_addr_q;
   assign fetch_addr_o = cmd_q.desc_addr;
   assign mode_o       = cmd_q.mode;
+  assign launch_o     = launch;
   assign kind_o       = cmd_q.kind;
   assign tag_o        = tag_q;
   // A check that ends in the cycle of an abort or a link fall starts nothing.

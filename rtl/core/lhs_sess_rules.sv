@@ -17,8 +17,9 @@ module lhs_sess_rules
   input logic [          63:0] word_i,
   input logic [DESC_IDX_W-1:0] index_i,
 
-  // Logic descriptor: the session's toggle mode and its word 0
+  // Logic descriptor: the session's toggle mode, launch kind and its word 0
   input toggle_mode_e        mode_i,
+  input launch_e             launch_i,
   input logic         [63:0] word0_i,
 
   // Memory descriptor: ELEMENTS, and the entry word 0 in force
@@ -81,7 +82,10 @@ module lhs_sess_rules
                        && ((beat_w0.mask_count == '0)
                            || (beat_w0.mask_count > MASK_COUNT_W'(MASK_DEPTH))));
       end
-      3'd1:    logic_bad_o = (beat_w1.reserved != '0);
+      3'd1: begin
+        logic_bad_o = (beat_w1.reserved != '0)
+                   || ((launch_i == LAUNCH_LOS) && (beat_w1.order == CAPTURE_HALF_FULL));
+      end
       3'd2:    logic_bad_o = (word_i == '0);
       3'd3: begin
         logic_bad_o = (beat_w3.reserved != '0)
@@ -193,6 +197,20 @@ module lhs_sess_rules
           end
         end else if (mem_prior.io[n].bit_index != '0) begin
           mem_bad_o = 1'b1;
+        end
+      end
+
+      // Two valid entries on one row or one bit
+      for (int n = 0; n < MEM_SPARES_MAX; n++) begin
+        for (int m = n + 1; m < MEM_SPARES_MAX; m++) begin
+          if (mem_prior.row[n].valid && mem_prior.row[m].valid
+              && (mem_prior.row[n].row == mem_prior.row[m].row)) begin
+            mem_bad_o = 1'b1;
+          end
+          if (mem_prior.io[n].valid && mem_prior.io[m].valid
+              && (mem_prior.io[n].bit_index == mem_prior.io[m].bit_index)) begin
+            mem_bad_o = 1'b1;
+          end
         end
       end
     end
