@@ -55,6 +55,9 @@ set_input_delay  -clock clk -min [expr {$in_min_share  * $clk_period}] $in_ports
 set_output_delay -clock clk -max [expr {$out_max_share * $clk_period}] $out_ports
 set_output_delay -clock clk -min [expr {$out_min_share * $clk_period}] $out_ports
 
+# mem_rdata_i ends at the input register of the memory BIST compare, behind
+# only its load enable, so it keeps the default budget above.
+
 # Debug segment
 set tck_in  [get_ports {dbg_req_i[*] trst_ni}]
 set tck_out [get_ports dbg_tdo_o]
