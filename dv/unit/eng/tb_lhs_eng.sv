@@ -206,6 +206,7 @@ module tb_lhs_eng;
   bit              mem_expected;
   bit              mem_port_seen;
   logic [63:0]     mem_done_payload;
+  longint unsigned rate_applied_at[$];
 
   always @(posedge cclk) begin
     if (up_valid) begin
@@ -220,6 +221,9 @@ module tb_lhs_eng;
           rate_done_count[int'(m.seq)]++;
           rate_done_msg[int'(m.seq)] = m;
           rate_done_tag[int'(m.seq)] = up_data.tag;
+          if (!m.no_effect) begin
+            rate_applied_at.push_back(cycle);
+          end
           if (!m.no_effect && m.rate.pause) begin
             paused_seen = 1'b1;
           end
@@ -297,6 +301,7 @@ module tb_lhs_eng;
     aborted_count = 0;
     order_errors  = 0;
     paused_seen   = 1'b0;
+    rate_applied_at.delete();
     clear_mem_model();
   endfunction
 
@@ -338,22 +343,24 @@ module tb_lhs_eng;
     end
   end
 
-  // Scan chains: a group shifts on the edge where its enable is high
+  // Scan chains: a group shifts on the edge where its enable is high. In
+  // LOC the second pulse of a pair captures, in LOS every pulse does.
   bit launch_pending;
+  bit model_los;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (shift_en[c / 16]) begin
         chains[c] <= {chains[c][MAX_LEN-2:0], chain_in[c]};
-      end else if ((capture_full || capture_half) && launch_pending) begin
+      end else if ((capture_full || capture_half) && (launch_pending || model_los)) begin
         // Capture mixes in a neighbour chain so that the compactor sees
         // unrelated values
         chains[c] <= {chains[c][MAX_LEN-2:0], chains[c][MAX_LEN-1]}
                    ^ chains[(c * 37 + 11) % NUM_CHAINS] ^ MAX_LEN'(c * 2654435761);
       end
     end
-    if (capture_full || capture_half) begin
+    if ((capture_full || capture_half) && !model_los) begin
       launch_pending <= !launch_pending;
     end
   end
@@ -400,6 +407,19 @@ module tb_lhs_eng;
   longint unsigned   clamp_fall_cycle;
   longint unsigned   req_fall_cycle;
   longint unsigned   reset_rise_cycle;
+
+  // Launch-off-shift: launch edges, their window pulses and the launch
+  // period lengths, checked once the session has ended against the rates
+  // applied meanwhile
+  longint unsigned   period_first;
+  longint unsigned   last_launch_cycle;
+  int unsigned       launches;
+  longint unsigned   launch_at[$];
+  int unsigned       launch_len[$];
+  bit [DIV_MAX:0]    launch_divs[$];
+  rate_t             rate_seen_q;
+  longint unsigned   rate_restart_cycle;
+  int unsigned       launch_restarts;
 
   // MISR of the response model: a 64-stage ring, stage i taking stage i + 1
   // and, at the injection stages, also its source stage; the compacted
@@ -543,6 +563,105 @@ module tb_lhs_eng;
     end
   endfunction
 
+  // LOS window: single pulses in its first and second cycles. No pause can
+  // move them, so only the tail after the last pulse may grow.
+  function automatic string expected_los(input capture_order_e o);
+    unique case (o)
+      CAPTURE_FULL: return "F";
+      CAPTURE_HALF: return ".H";
+      default:      return "FH";
+    endcase
+  endfunction
+
+  function automatic void check_los_window(input string s);
+    string core;
+    int    last;
+    core = expected_los(order);
+    last = -1;
+    for (int i = 0; i < s.len(); i++) begin
+      if (s[i] != ".") last = i;
+    end
+    check(s.len() >= core.len() && s.substr(0, core.len() - 1) == core,
+          $sformatf("LOS window '%s', expected pulses '%s'", s, core));
+    check(last == core.len() - 1, $sformatf("pulses after the LOS pulses in '%s'", s));
+    check(s.len() - 1 - last >= int'(dead_after) + 4,
+          $sformatf("%0d cycles after the LOS pulses in '%s'", s.len() - 1 - last, s));
+    if (s.len() - 1 - last > int'(dead_after) + 4) windows_held++;
+    if (window_this_exact && window_tail_exact) begin
+      check(s.len() - 1 - last == int'(dead_after) + 4,
+            $sformatf("%0d idle cycles after the LOS pulses in '%s'", s.len() - 1 - last, s));
+    end
+  endfunction
+
+  // A launch edge: the last shift of a load, all groups at once
+  function automatic void launch_edge();
+    int unsigned want;
+    int unsigned length;
+    check_chain_in();
+    if (in_period) fail("launch edge before the previous period closed");
+    want = (first_load && expect_flush) ? 2 * chain_len + 4 : chain_len;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (shifts[g] + 1 != want) begin
+        fail($sformatf("launch edge after %0d shifts of group %0d, expected %0d", shifts[g], g,
+                       want - 1));
+      end
+      shifts[g]++;
+    end
+    period_out = chain_out;
+    length     = int'(cycle - period_first + 1);
+    // A session whose first load is a launch period alone starts shifting
+    // at the first cycle of that period
+    if (first_shift_cycle == cycle) first_shift_cycle = period_first;
+    // A new divider or a resume inside the launch period starts it again,
+    // and it then ends d + dead_before cycles after the restart
+    if (rate_restart_cycle >= period_first) begin
+      launch_restarts++;
+      check(cycle == rate_restart_cycle + rate_seen_q.div + dead_before - 1,
+            $sformatf("launch edge %0d cycles after a rate change, divider %0d",
+                      cycle - rate_restart_cycle + 1, rate_seen_q.div));
+    end
+    check(length >= DIV_MIN + dead_before, $sformatf("launch period of %0d cycles", length));
+    if (!pause_hold && !paused_since_end) begin
+      launch_at.push_back(cycle);
+      launch_len.push_back(length);
+      launch_divs.push_back(div_ok);
+    end
+    periods++;
+    launches++;
+    last_period_end   = cycle;
+    last_launch_cycle = cycle;
+    paused_since_end  = 1'b0;
+    if (loads_checked != 0) begin
+      model_misr = misr_step(model_misr, compact(period_out));
+    end
+  endfunction
+
+  // Launch period lengths: d + dead_before at a divider allowed then, unless
+  // a rate was applied during the period, which may restart it
+  function automatic void check_launches(input int unsigned patterns);
+    int unsigned exact;
+    check(launches == (model_los ? patterns : 0), $sformatf("%0d launch edges", launches));
+    exact = 0;
+    foreach (launch_at[i]) begin
+      bit near_rate;
+      near_rate = 1'b0;
+      foreach (rate_applied_at[r]) begin
+        if (rate_applied_at[r] + launch_len[i] + 2 >= launch_at[i]
+            && rate_applied_at[r] <= launch_at[i] + 40) begin
+          near_rate = 1'b1;
+        end
+      end
+      if (!near_rate) begin
+        exact++;
+        check(launch_len[i] >= dead_before && launch_len[i] - dead_before <= DIV_MAX
+              && launch_divs[i][launch_len[i] - dead_before],
+              $sformatf("launch period of %0d cycles at %0d, dividers %b", launch_len[i],
+                        launch_at[i], launch_divs[i]));
+      end
+    end
+    check(!model_los || exact != 0, "a launch period without a rate change measured");
+  endfunction
+
   // Memory and repair ports: quiet in a logic session, and isolated always
   always @(posedge clk) begin
     if (por_n) begin
@@ -594,62 +713,100 @@ module tb_lhs_eng;
       clamp_q <= clamp;
       req_q   <= quiesce_req;
 
+      // The bench times the launch-period restart from the rate in force,
+      // which is not seen at the ports
+      if (u_dut.rate_in_force !== rate_seen_q) begin
+        if (!u_dut.rate_in_force.pause
+            && (rate_seen_q.pause || u_dut.rate_in_force.div != rate_seen_q.div)) begin
+          rate_restart_cycle = cycle;
+        end
+        rate_seen_q = u_dut.rate_in_force;
+      end
+
       // Shift stagger: group 0 opens a period, group 15 closes it
       if (|shift_en) begin
         last_shift_cycle = cycle;
         if (first_shift_cycle == 0) first_shift_cycle = cycle;
       end
-      if (shift_en[0]) begin
-        // A pause at the end of the flush lengthens the gap by its own length
-        if (expect_flush && model_period == chain_len + 4 && !pause_hold && !window_paused &&
-            !paused_since_end) begin
-          check(cycle == last_period_end + 4, $sformatf("%0d idle cycles after the flush",
-                                                        cycle - last_period_end - 1));
-        end
-        check_chain_in();
-        if (in_period) fail("period started before the previous one closed");
-        in_period    = 1'b1;
-        period_start = int'(cycle);
-        period_in    = chain_in;
-        fired        = '0;
-      end else if ((|shift_en) && in_period && chain_in !== period_in) begin
-        fail($sformatf("chain inputs changed within a shift period at offset %0d",
-                       int'(cycle) - period_start));
-      end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (shift_en[g]) begin
-          if (!in_period) fail($sformatf("group %0d shifts outside a period", g));
-          if (fired[g]) fail($sformatf("group %0d shifts twice in a period", g));
-          fired[g]   = 1'b1;
-          fire_at[g] = int'(cycle) - period_start;
-          shifts[g]++;
-          period_out[g*16 +: 16] = chain_out[g*16 +: 16];
-        end
-      end
-      if (shift_en[NUM_GROUPS-1] && in_period) begin
-        int unsigned d;
-        d = fire_at[NUM_GROUPS-1] + 1;
-        checks++;
-        if (fired != '1) fail("period closed with groups missing");
-        if (d > DIV_MAX || !div_ok[d]) begin
-          fail($sformatf("period of divider %0d, allowed %b", d, div_ok));
+      if (model_los && (&shift_en)) begin
+        launch_edge();
+      end else begin
+        if (shift_en[0]) begin
+          // A pause at the end of the flush lengthens the gap by its own length
+          if (expect_flush && model_period == chain_len + 4 && !pause_hold && !window_paused &&
+              !paused_since_end) begin
+            check(cycle == last_period_end + 4, $sformatf("%0d idle cycles after the flush",
+                                                          cycle - last_period_end - 1));
+          end
+          check_chain_in();
+          if (in_period) fail("period started before the previous one closed");
+          in_period    = 1'b1;
+          period_start = int'(cycle);
+          period_in    = chain_in;
+          fired        = '0;
+        end else if ((|shift_en) && in_period && chain_in !== period_in) begin
+          fail($sformatf("chain inputs changed within a shift period at offset %0d",
+                         int'(cycle) - period_start));
         end
         for (int g = 0; g < NUM_GROUPS; g++) begin
-          if (fire_at[g] != (g * d) / NUM_GROUPS) begin
-            fail($sformatf("group %0d at offset %0d with divider %0d", g, fire_at[g], d));
+          if (shift_en[g]) begin
+            if (!in_period) fail($sformatf("group %0d shifts outside a period", g));
+            if (fired[g]) fail($sformatf("group %0d shifts twice in a period", g));
+            fired[g]   = 1'b1;
+            fire_at[g] = int'(cycle) - period_start;
+            shifts[g]++;
+            period_out[g*16 +: 16] = chain_out[g*16 +: 16];
           end
         end
-        if (!period_divs.exists(int'(d))) period_divs[int'(d)] = 0;
-        period_divs[int'(d)]++;
-        periods++;
-        in_period        = 1'b0;
-        last_period_end  = cycle;
-        paused_since_end = 1'b0;
-        // Every period after the first capture unloads, the flush never does
-        if (loads_checked != 0) begin
-          model_misr = misr_step(model_misr, compact(period_out));
+        if (shift_en[NUM_GROUPS-1] && in_period) begin
+          int unsigned d;
+          d = fire_at[NUM_GROUPS-1] + 1;
+          checks++;
+          if (fired != '1) fail("period closed with groups missing");
+          if (d > DIV_MAX || !div_ok[d]) begin
+            fail($sformatf("period of divider %0d, allowed %b", d, div_ok));
+          end
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            if (fire_at[g] != (g * d) / NUM_GROUPS) begin
+              fail($sformatf("group %0d at offset %0d with divider %0d", g, fire_at[g], d));
+            end
+          end
+          if (!period_divs.exists(int'(d))) period_divs[int'(d)] = 0;
+          period_divs[int'(d)]++;
+          periods++;
+          in_period        = 1'b0;
+          last_period_end  = cycle;
+          period_first     = cycle + 1;
+          if (expect_flush && model_period == chain_len + 4) period_first = cycle + 4;
+          paused_since_end = 1'b0;
+          // Every period after the first capture unloads, the flush never does
+          if (loads_checked != 0) begin
+            model_misr = misr_step(model_misr, compact(period_out));
+          end
         end
       end
+
+      // At-speed relation of LOS: full one cycle after the launch edge, half
+      // two, scan enable low in between, and no pulse at any other time
+      if (model_los) begin
+        if (capture_full) begin
+          check(cycle == last_launch_cycle + 1 && order != CAPTURE_HALF,
+                $sformatf("full pulse %0d cycles after the launch edge", cycle - last_launch_cycle));
+        end
+        if (capture_half) begin
+          check(cycle == last_launch_cycle + 2 && order != CAPTURE_FULL,
+                $sformatf("half pulse %0d cycles after the launch edge", cycle - last_launch_cycle));
+        end
+        if (last_launch_cycle != 0 && cycle == last_launch_cycle + 1) begin
+          check(!scan_en && (capture_full == (order != CAPTURE_HALF)),
+                "first cycle after the launch edge");
+        end
+        if (last_launch_cycle != 0 && cycle == last_launch_cycle + 2) begin
+          check(!scan_en && (capture_half == (order != CAPTURE_FULL)),
+                "second cycle after the launch edge");
+        end
+      end
+      if (!scan_en_q && scan_en) period_first = cycle;
 
       // Capture windows run from scan enable falling to its rise
       if (scan_en_q && !scan_en && clamp) begin
@@ -684,7 +841,11 @@ module tb_lhs_eng;
           string s;
           s = window_str.substr(0, window_str.len() - 2);
           window_this_exact = window_exact && !window_paused;
-          check_window(s);
+          if (model_los) begin
+            check_los_window(s);
+          end else begin
+            check_window(s);
+          end
           windows_seen++;
           in_window = 1'b0;
         end
@@ -719,6 +880,14 @@ module tb_lhs_eng;
     first_load        = 1'b1;
     first_shift_cycle = 0;
     last_shift_cycle  = 0;
+    period_first      = 0;
+    last_launch_cycle = 0;
+    launches          = 0;
+    launch_restarts   = 0;
+    rate_restart_cycle = 0;
+    launch_at.delete();
+    launch_len.delete();
+    launch_divs.delete();
     foreach (shifts[g]) shifts[g] = 0;
   endfunction
 
@@ -728,6 +897,7 @@ module tb_lhs_eng;
 
   int unsigned seq_next;
   logic [3:0]  tag;
+  launch_e     sess_launch;
   logic [7:0]  epoch;
 
   task automatic eng_cycles(input int unsigned n);
@@ -770,6 +940,8 @@ module tb_lhs_eng;
     w1               = '0;
     w1.dead_before   = 3'(db);
     w1.dead_after    = 3'(da);
+    // LOS runs of the LOC tests take FULL_HALF where these use HALF_FULL
+    if (sess_launch == LAUNCH_LOS && ord == CAPTURE_HALF_FULL) ord = CAPTURE_FULL_HALF;
     w1.order         = ord;
     w3               = '0;
     w3.weight_seed   = 32'h1357_9BDF;
@@ -951,6 +1123,7 @@ module tb_lhs_eng;
   // START, wait for READY, start grant at divider 16
   task automatic start_session(input session_t s, input toggle_mode_e mode);
     int unsigned seq;
+    start_msg_t  start;
     model_plain    = (mode == TOGGLE_PLAIN);
     model_reseed   = s.reseed;
     model_patterns = s.patterns;
@@ -962,7 +1135,12 @@ module tb_lhs_eng;
     window_tail_exact = !s.reseed;
     seq_next     = 0;
     epoch        = '0;
-    send(DN_START, tag, 64'(mode));
+    model_los    = (sess_launch == LAUNCH_LOS);
+    start        = '0;
+    start.mode   = mode;
+    start.kind   = KIND_LOGIC;
+    start.launch = sess_launch;
+    send(DN_START, tag, start);
     wait_iso(ISO_READY, 400);
     seq = send_rate(DIV_MAX, 1'b0, 1'b1, epoch);
     wait_rate_done(seq, 400);
@@ -1006,6 +1184,7 @@ module tb_lhs_eng;
     check(reset_fall_cycle > last_shift_cycle && clamp_fall_cycle == reset_fall_cycle + 4
           && req_fall_cycle == clamp_fall_cycle + 4, "release order after the test");
     check(!clamp && !quiesce_req && !part_reset, "partition returned");
+    check_launches(s.patterns);
   endfunction
 
   // ===========================================================================
@@ -1069,6 +1248,7 @@ module tb_lhs_eng;
     check(dbg[3:0] == 4'd0, $sformatf("debug engine state %0d", dbg[3:0]));
     check(dbg[7:4] == 4'(ISO_IDLE), "debug partition state");
     check(dbg[8] == 1'b0, "debug live flag");
+    check(dbg[14] == model_los, "debug launch kind");
     check(dbg[16 +: PATTERN_W] == PATTERN_W'(s.patterns), "debug pattern counter");
     check(dbg[48 +: PRPG_W] == model_prpg, $sformatf("debug PRPG %h, model %h",
                                                       dbg[48 +: PRPG_W], model_prpg));
@@ -1221,6 +1401,8 @@ module tb_lhs_eng;
     wait_end(400000);
     check_record(s, throttles, 1'b0);
     check_confirmations(0, seq_next - 1);
+    check(!model_los || launch_restarts > 0,
+          $sformatf("%0d launch periods restarted by a rate", launch_restarts));
   endtask
 
   // Pauses landing anywhere in short capture windows
@@ -1258,6 +1440,8 @@ module tb_lhs_eng;
     check_record(s, throttles, 1'b0);
     check_confirmations(0, seq_next - 1);
     check(windows_held > 0, $sformatf("%0d windows held by a pause", windows_held));
+    check(!model_los || launch_restarts > 0,
+          $sformatf("%0d launch periods restarted by a pause", launch_restarts));
   endtask
 
   // Capture orders and dead cycles
@@ -1656,6 +1840,120 @@ module tb_lhs_eng;
     check(period_divs.exists(DIV_MAX) && !period_divs.exists(4), "no period at divider 4");
   endtask
 
+  // A LOS START for a HALF_FULL configuration is refused with no effect and
+  // leaves the partition alone. The answer ends the configuration as for any
+  // refused START, so it is sent again and then runs as LOC.
+  task automatic test_los_refuse();
+    session_t         s;
+    start_msg_t       start;
+    logic [DBG_W-1:0] dbg;
+    int unsigned      n;
+    bit               touched;
+    s = '{len: 4, patterns: 3, flush: 0, reseed: 0, window_exp: 1,
+          ord: CAPTURE_HALF_FULL, db: 1, da: 1};
+    tag         = 4'd7;
+    sess_launch = LAUNCH_LOC;
+    load_session(s);
+    clear_model();
+    start        = '0;
+    start.mode   = TOGGLE_PLAIN;
+    start.kind   = KIND_LOGIC;
+    start.launch = LAUNCH_LOS;
+    send(DN_START, tag, start);
+    touched = 1'b0;
+    n       = 0;
+    while (n < 600) begin
+      @(posedge clk);
+      if (quiesce_req || clamp || part_reset || scan_en) touched = 1'b1;
+      n++;
+    end
+    check(aborted_count == 1, $sformatf("%0d ABORTED for the LOS START", aborted_count));
+    if (aborted_count != 0) begin
+      check(status_e'(aborted_payload[0][3:0]) == STATUS_INVALID_STATE && aborted_payload[0][4]
+            && aborted_tag[0] == tag, "ABORTED with INVALID_STATE and no effect");
+    end
+    check(!touched && iso_hist.size() == 0, "partition untouched by the refused START");
+    check(done_count == 0 && loaded_count == 0, "no session ran");
+    eng_cycles(200);
+    read_debug(dbg);
+    check(dbg[14] == 1'b0 && dbg[8] == 1'b0, "debug launch kind after the refused START");
+
+    load_session(s);
+    start_session(s, TOGGLE_PLAIN);
+    wait_end(100000);
+    check_record(s, 0, 1'b0);
+    check_iso_sequence();
+  endtask
+
+  // Divider 4, FULL_HALF, a window every pattern, expected signatures held
+  // back until the buffer is full and seeds held back after that. Every
+  // stall waits after the window, so each capture stays at speed.
+  task automatic test_los_stall();
+    session_t    s;
+    int unsigned seq;
+    int unsigned n;
+    int unsigned seeds_first;
+    s = '{len: 3, patterns: 44, flush: 0, reseed: 1, window_exp: 0,
+          ord: CAPTURE_FULL_HALF, db: 0, da: 0};
+    seeds_first = 38;
+    tag = 4'd8;
+    send_config(s.len, s.patterns, s.flush, s.reseed, s.window_exp, s.ord, s.db, s.da);
+    for (int unsigned i = 0; i < seeds_first; i++) begin
+      send(DN_SEED, tag, seed_of(i));
+    end
+    start_session(s, TOGGLE_PLAIN);
+    div_ok[4] = 1'b1;
+    seq = send_rate(4, 1'b0, 1'b0, epoch);
+    wait_rate_done(seq, 2000);
+    settle_div(4);
+
+    for (int unsigned k = 1; k <= 2; k++) begin
+      n = 0;
+      while (stall_count < k && done_count == 0 && n < 40000) begin
+        @(posedge cclk);
+        n++;
+      end
+      check(stall_count == k, $sformatf("stall %0d reported", k));
+      // The window ends with the half pulse; the boundary follows two
+      // cycles later and the pause d + 2 cycles after that
+      check(stall_cycle >= last_capture_cycle + s.da + 2 + 4 + 2
+            && stall_cycle <= last_capture_cycle + s.da + 2 + 4 + 2 + 12,
+            $sformatf("UP_STALL %0d cycles after the last capture pulse",
+                      stall_cycle - last_capture_cycle));
+      if (k == 1) begin
+        check(windows_seen == SIG_DEPTH, $sformatf("%0d windows before the buffer stall",
+                                                   windows_seen));
+      end else begin
+        check(loads_checked == seeds_first, $sformatf("%0d loads before the seed stall",
+                                                      loads_checked));
+      end
+      pause_hold = 1'b1;
+      eng_cycles(40);
+      if (k == 1) begin
+        for (int unsigned i = 0; i < s.patterns; i++) begin
+          send(DN_EXPECTED, tag, 64'(i));
+        end
+      end else begin
+        for (int unsigned i = seeds_first; i < s.patterns; i++) begin
+          send(DN_SEED, tag, seed_of(i));
+        end
+      end
+      epoch      = stall_epoch;
+      pause_hold = 1'b0;
+      settle_div(DIV_MAX);
+      seq = send_rate(DIV_MAX, 1'b0, 1'b0, epoch);
+      wait_rate_done(seq, 2000);
+      div_ok[4] = 1'b1;
+      seq = send_rate(4, 1'b0, 1'b0, epoch);
+      wait_rate_done(seq, 2000);
+      settle_div(4);
+    end
+    wait_end(200000);
+    check_record(s, 0, 1'b1);
+    check(stall_count == 2, $sformatf("%0d UP_STALL messages", stall_count));
+    check_confirmations(0, seq_next - 1);
+  endtask
+
   // Engine reset mid-shift: partition stays held; a new session then runs
   task automatic test_engine_reset();
     session_t    s;
@@ -1991,6 +2289,7 @@ module tb_lhs_eng;
   // ===========================================================================
 
 `include "tb_lhs_eng_mem.svh"
+`include "tb_lhs_eng_rep.svh"
 
   // ===========================================================================
   // Main
@@ -2001,6 +2300,8 @@ module tb_lhs_eng;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "basic";
     end
+    sess_launch = $test$plusargs("launch=los") ? LAUNCH_LOS : LAUNCH_LOC;
+    model_los   = 1'b0;
     errors        = 0;
     checks        = 0;
     mem_expected  = 1'b0;
@@ -2034,6 +2335,8 @@ module tb_lhs_eng;
       "stall":         test_stall();
       "stall_window":  test_stall_window();
       "stall_raise":   test_stall_raise();
+      "los_refuse":    test_los_refuse();
+      "los_stall":     test_los_stall();
       "engine_reset":  test_engine_reset();
       "central_reset": test_central_reset();
       "flush_fault":   test_flush_fault();
@@ -2045,6 +2348,8 @@ module tb_lhs_eng;
       "mem_abort":     test_mem_abort();
       "mem_reset":     test_mem_reset();
       "mem_link":      test_mem_link();
+      "rep_reset":     test_rep_reset();
+      "unverified":    test_unverified();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -233,6 +233,7 @@
 
   logic        [63:0] mem_words          [$];
   repair_msg_t        repair_msgs        [$];
+  longint unsigned    repair_msg_cycle   [$];
   int unsigned        mem_results_started;
   int unsigned        mem_credits_sent;
   int unsigned        mem_credit_errors;
@@ -255,6 +256,7 @@
   function automatic void mem_repair_msg(input logic [3:0] t, input logic [63:0] w);
     if (!mem_expected || t != tag || done_count != 0) order_errors++;
     repair_msgs.push_back(repair_msg_t'(w));
+    repair_msg_cycle.push_back(cycle);
   endfunction
 
   // The session row gives one credit back each time the log takes a result
@@ -275,6 +277,7 @@
   function automatic void clear_mem_model();
     mem_words.delete();
     repair_msgs.delete();
+    repair_msg_cycle.delete();
     rep_writes.delete();
     mem_results_started = 0;
     mem_credits_sent    = 0;
@@ -384,8 +387,9 @@
     int unsigned msgs_of  [int unsigned];
     int unsigned group;
     int unsigned last_id;
-    lhs_repair_t last_word[int unsigned];
-    repair_msg_t pending  [$];
+    lhs_repair_t     last_word[int unsigned];
+    repair_msg_t     pending  [$];
+    longint unsigned pending_cycle[$];
 
     check(mem_credit_errors == 0, $sformatf("%0d results started without a credit",
                                             mem_credit_errors));
@@ -393,8 +397,10 @@
     for (int unsigned i = 0; i < d.count; i++) index_of[d.entry[i].id] = i;
 
     // Repair writes: memories in descriptor order, PRIOR first, and every
-    // other word announced by REPAIR with the memory's index
-    pending = repair_msgs;
+    // other word announced by REPAIR with the memory's index and written only
+    // after the central side has read that REPAIR
+    pending       = repair_msgs;
+    pending_cycle = repair_msg_cycle;
     group   = 0;
     last_id = MEM_MAX;
     foreach (rep_writes[w]) begin
@@ -419,7 +425,13 @@
         end
         check(found >= 0, $sformatf("repair word %h of memory %0d never sent in REPAIR", r.word,
                                     r.id));
-        if (found >= 0) pending.delete(found);
+        if (found >= 0) begin
+          check(pending_cycle[found] < r.cycle,
+                $sformatf("repair word %h of memory %0d written in cycle %0d, its REPAIR read in %0d",
+                          r.word, r.id, r.cycle, pending_cycle[found]));
+          pending.delete(found);
+          pending_cycle.delete(found);
+        end
       end
       last_word[r.id] = r.word;
     end
@@ -463,7 +475,7 @@
   // memories whose operations all issued before mem_en_o fell. lo counts
   // those whose last operation came 32 cycles or more before the fall, or
   // whose successor's PRIOR load did, time enough for the last read to
-  // return (4 cycles, MBS-2), be compared (12, MBS-15) and its result to be
+  // return (4 cycles, MBS-2), be compared (13, MBS-15) and its result to be
   // queued.
   function automatic void abort_result_bounds(input mem_desc_tb_t d, output int unsigned lo,
                                               output int unsigned hi);
@@ -534,6 +546,10 @@
   // Results held back until DONE, then released in one credit message
   task automatic test_mem();
     mem_desc_tb_t d;
+    if ($test$plusargs("repair_hold")) begin
+      test_mem_repair_hold();
+      return;
+    end
     d   = random_mem_desc($urandom_range(2, 4), $urandom_range(0, 1));
     tag = 4'd3;
     send_mem_config(d);
@@ -712,6 +728,88 @@
     wait_mem_words(4 * d.count, 20000);
     check_mem_done(d, 0, 1'b1);
     check_mem_results(d, d.count);
+  endtask
+
+  // Stretches the central clock once REPAIR is raised, so that the central
+  // side reads the message thousands of engine cycles after its send, and
+  // waits for the send. Gives the number of repair writes seen by then.
+  task automatic hold_repair_read(output int unsigned writes);
+    int unsigned k;
+    k = 0;
+    while (!u_dut.rep_msg_valid && done_count == 0 && k < 400000) begin
+      @(posedge clk);
+      k++;
+    end
+    check(u_dut.rep_msg_valid === 1'b1, "REPAIR raised");
+    central_half = 5000.0;
+    k = 0;
+    while (u_dut.rep_msg_ready !== 1'b1 && k < 20000) begin
+      @(posedge clk);
+      k++;
+    end
+    check(u_dut.rep_msg_ready === 1'b1, "REPAIR written into the up FIFO");
+    writes = rep_writes.size();
+  endtask
+
+  // A new repair word waits for the central read of its REPAIR, and an
+  // engine reset between the send and the read leaves it unloaded
+  task automatic test_mem_repair_hold();
+    mem_desc_tb_t d;
+    realtime      central_normal;
+    int unsigned  writes;
+    int unsigned  k;
+
+    central_normal = central_half;
+    d   = random_mem_desc(2, $urandom_range(0, 1));
+    tag = 4'd4;
+    send_mem_config(d);
+    start_mem_session(1'b0);
+    hold_repair_read(writes);
+    eng_cycles($urandom_range(2000, 4000));
+    check(repair_msgs.size() == 0, "REPAIR still unread while the central clock is held");
+    check(rep_writes.size() == writes, $sformatf("%0d repair writes before the REPAIR was read",
+                                                 rep_writes.size() - writes));
+    central_half = central_normal;
+    wait_end(400000);
+    wait_mem_words(4 * d.count, 20000);
+    check(repair_msgs.size() != 0 && rep_writes.size() > writes,
+          "new word written after the REPAIR was read");
+    check_mem_done(d, 0, 1'b1);
+    check_mem_results(d, d.count);
+    report_mem_session(d);
+    eng_cycles(200);
+
+    // Engine reset while the REPAIR waits in the up FIFO
+    d   = random_mem_desc(2, $urandom_range(0, 1));
+    tag = 4'd5;
+    send_mem_config(d);
+    start_mem_session(1'b0);
+    hold_repair_read(writes);
+    eng_cycles($urandom_range(4, 3000));
+    check(repair_msgs.size() == 0 && rep_writes.size() == writes,
+          "REPAIR unread and its word unloaded before the engine reset");
+    eng_rst_n <= 1'b0;
+    eng_cycles(40);
+    central_half = central_normal;
+    eng_cycles(6000);
+    check(rep_writes.size() == writes,
+          $sformatf("%0d repair writes after an engine reset with REPAIR unread",
+                    rep_writes.size() - writes));
+    check(clamp && part_reset && quiesce_req && !mem_en, "held during the engine reset");
+    clear_model();
+    eng_rst_n <= 1'b1;
+    wait_link(4000);
+    k = 0;
+    while (iso_hist.size() == 0 && k < 400) begin
+      @(posedge cclk);
+      k++;
+    end
+    check(iso_hist.size() != 0 && iso_hist[0].held && iso_hist[0].engine_reset,
+          "held state reported after the engine reset");
+    send(DN_RELEASE, tag, '0);
+    wait_iso(ISO_IDLE, 400);
+    eng_cycles(400);
+    check(rep_writes.size() == 0, "no repair write after the reset ends");
   endtask
 
   // A central reset drops the results still queued after DONE

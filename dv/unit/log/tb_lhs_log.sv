@@ -313,6 +313,8 @@ module tb_lhs_log;
   int unsigned fails_expected;
   int unsigned sessions_expected;
   int unsigned memory_sent;
+  int unsigned launch_read[2];
+  bit          clean_records;
   int unsigned written_seen;
   int unsigned done_seen;
   int unsigned fail_seen;
@@ -345,6 +347,17 @@ module tb_lhs_log;
     r.tag      = 4'(rng.next());
     r.status   = rng.chance(pass_pct) ? STATUS_PASS : status_e'(rng.range(1, 8));
     r.patterns = PATTERN_W'(serial);
+
+    // A logic record as the session table lays it out: reserved fields 0,
+    // LAUNCH in beat 0 bit 19
+    if (clean_records) begin
+      r.reserved0  = '0;
+      r.reserved0b = '0;
+      r.reserved0c = '0;
+      r.reserved2  = '0;
+      r.reserved2b = '0;
+      r[19]        = rng.chance(50);
+    end
     return r;
   endfunction
 
@@ -473,6 +486,9 @@ module tb_lhs_log;
               if (word != e.rec[64*b +: 64]) begin
                 fail($sformatf("slot %0d beat %0d: %h, expected %h", e.slot, b, word, e.rec[64*b +: 64]));
               end
+              if (b == 0 && !e.memory && word[19] == e.rec[19]) begin
+                launch_read[e.rec[19]]++;
+              end
             end
           end
           records_read++;
@@ -560,6 +576,8 @@ module tb_lhs_log;
     sw_pause_pct  = 0;
     rec_pct       = 30;
     mem_pct       = 0;
+    clean_records = 1'b0;
+    launch_read   = '{0, 0};
     case (test_name)
       "basic": ;
       "full": begin
@@ -573,6 +591,11 @@ module tb_lhs_log;
         rec_pct  = 60;
       end
       "reset": ;
+      "launch": begin
+        clean_records = 1'b1;
+        pass_pct      = 50;
+        rec_pct       = 60;
+      end
       "memory": begin
         pass_pct = 40;
         rec_pct  = 60;
@@ -678,6 +701,9 @@ module tb_lhs_log;
     end
     if ((test_name == "memory") && ((memory_sent < 50) || (sessions_expected < 50))) begin
       fail($sformatf("%0d memory records and %0d session records", memory_sent, sessions_expected));
+    end
+    if ((test_name == "launch") && ((launch_read[0] < 20) || (launch_read[1] < 20))) begin
+      fail($sformatf("%0d LOC and %0d LOS records read back", launch_read[0], launch_read[1]));
     end
     if (ras_stall_cycles < 100) begin
       fail("RAS back-pressure never held a report");

@@ -6,6 +6,7 @@
 ../../../rtl/eng/lhs_mbist_cmp.sv
 ../../../rtl/eng/lhs_mbist_march.sv
 ../../../rtl/eng/lhs_mbist_res.sv
+../../../rtl/eng/lhs_mbist_rep.sv
 ../../../rtl/eng/lhs_mbist.sv
 ../../top/lhs_tb_log_pkg.sv
 -F ../../common/mbist/files.f

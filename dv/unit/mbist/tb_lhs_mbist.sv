@@ -13,7 +13,7 @@ module tb_lhs_mbist;
   import lhs_tb_log_pkg::*;
   import lhs_mbist_tb_pkg::*;
 
-  localparam int unsigned RATE_POINT_MAX = 12;
+  localparam int unsigned RATE_POINT_MAX = 13;
   localparam int unsigned WATCHDOG       = 20000;
   localparam int unsigned RESULT_WORDS   = 4;
   localparam int unsigned DBG_W          = 48;
@@ -60,9 +60,13 @@ module tb_lhs_mbist;
   logic                  rep_we;
   logic [MEM_IDX_W-1:0]  rep_id;
   logic [REPAIR_W-1:0]   rep_data;
+  logic                  rep_new;
+  logic                  rep_verified;
   logic                  rep_msg_valid;
   logic [63:0]           rep_msg;
   logic                  rep_msg_ready;
+  logic                  rep_msg_freed;
+  logic                  rep_busy;
   logic                  credit;
   logic [7:0]            credit_count;
   logic                  res_valid;
@@ -101,9 +105,13 @@ module tb_lhs_mbist;
       .rep_we_o        (rep_we),
       .rep_id_o        (rep_id),
       .rep_data_o      (rep_data),
+      .rep_new_o       (rep_new),
+      .rep_verified_o  (rep_verified),
       .rep_msg_valid_o (rep_msg_valid),
       .rep_msg_o       (rep_msg),
       .rep_msg_ready_i (rep_msg_ready),
+      .rep_msg_freed_i (rep_msg_freed),
+      .rep_busy_i      (rep_busy),
       .credit_i        (credit),
       .credit_count_i  (credit_count),
       .res_valid_o     (res_valid),
@@ -112,6 +120,24 @@ module tb_lhs_mbist;
       .res_pending_o   (res_pending),
       .dbg_o           (dbg)
   );
+
+  // ===========================================================================
+  // Repair port
+  // ===========================================================================
+
+  // The engine's port holds a word for three edges before it writes it, and
+  // the unit must not go on until the port is idle again
+  int unsigned port_wait = 0;
+
+  always_ff @(posedge clk) begin
+    if (rep_we) begin
+      port_wait <= 4;
+    end else if (port_wait != 0) begin
+      port_wait <= port_wait - 1;
+    end
+  end
+
+  assign rep_busy = (port_wait != 0);
 
   // ===========================================================================
   // Collar
@@ -179,6 +205,8 @@ module tb_lhs_mbist;
   int unsigned     result_pos;
   lhs_repair_t     prior_of[MEM_MAX];
   int unsigned     memory_end[MEM_MAX];
+  bit              verified_seen[MEM_MAX];
+  int unsigned     verified_pulses;
 
   // Fails of each memory's first pass up to each event, -1 outside it
   int              fails_upto[$];
@@ -204,6 +232,7 @@ module tb_lhs_mbist;
   // Responder settings
   int unsigned     res_ready_pct  = 70;
   int unsigned     msg_ready_pct  = 60;
+  int unsigned     freed_long_pct = 10;
   bit              credit_slot    = 1'b1;
   int unsigned     credit_delay   = 20;
   int unsigned     credit_wait    = 1;
@@ -236,6 +265,7 @@ module tb_lhs_mbist;
   bit              msg_valid_q;
   bit              msg_ready_q;
   logic [63:0]     msg_q;
+  bit              freed_q;
   bit              rate_known;
 
   // Rate arrival and steps
@@ -253,6 +283,8 @@ module tb_lhs_mbist;
   int unsigned     apply_waits;
   int unsigned     max_apply_wait;
   int unsigned     pauses_taken;
+  int unsigned     new_words;
+  longint unsigned longest_freed;
 
   function automatic void check(bit ok, string text);
     tb_check(ok, $sformatf("cycle %0d: %s", cycle, text));
@@ -269,6 +301,7 @@ module tb_lhs_mbist;
     res_ready_q    = 1'b0;
     msg_valid_q    = 1'b0;
     msg_ready_q    = 1'b0;
+    freed_q        = 1'b1;
     have_op        = 1'b0;
     window_rate    = 1'b0;
     window_pause   = 1'b0;
@@ -340,7 +373,9 @@ module tb_lhs_mbist;
     end
 
     // Port events against the model's trace
+    if (rep_we !== 1'b1) check(rep_new !== 1'b1, "rep_new_o without a repair write");
     if (rep_we === 1'b1) take_repair_write();
+    if (rep_verified === 1'b1) take_verified();
     if (op) take_operation();
     if (rate_wait || (apply && rate_wait && rate_req != rate_now)) window_rate = 1'b1;
     if (rate_now.pause) window_pause = 1'b1;
@@ -370,6 +405,7 @@ module tb_lhs_mbist;
     msg_valid_q = rep_msg_valid;
     msg_ready_q = rep_msg_ready;
     msg_q       = rep_msg;
+    freed_q     = rep_msg_freed;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -448,6 +484,10 @@ module tb_lhs_mbist;
           $sformatf("repair write %0d:%012h, model %s %0d:%012h (memory %0d)", rep_id, rep_data,
                     want.kind.name(), want.id, want.data[REPAIR_W-1:0], want.index));
 
+    check(rep_new == (rep_data != prior_of[want.index]),
+          $sformatf("rep_new_o %0d with repair %012h of memory %0d, PRIOR %012h", rep_new, rep_data,
+                    want.index, prior_of[want.index]));
+
     // MBS-19: a word other than PRIOR goes up as REPAIR before its load
     if (want.kind == MOP_REPAIR && rep_data != prior_of[want.index]) begin
       if (accepted.size() == 0) begin
@@ -458,6 +498,12 @@ module tb_lhs_mbist;
               && accepted_at[0] < cycle,
               $sformatf("MBS-19: repair %012h of memory %0d loaded after REPAIR %0d:%012h",
                         rep_data, want.index, accepted[0].index, accepted[0].word));
+
+        // The write request was made while the message's entry was freed
+        check(freed_q, $sformatf("MBS-19: repair %012h of memory %0d loaded before its REPAIR was read",
+                                 rep_data, want.index));
+        new_words++;
+        if (cycle - accepted_at[0] > longest_freed) longest_freed = cycle - accepted_at[0];
         void'(accepted.pop_front());
         void'(accepted_at.pop_front());
       end
@@ -466,6 +512,25 @@ module tb_lhs_mbist;
     last_event   = want;
     window_rate  = 1'b0;
     window_pause = 1'b0;
+  endfunction
+
+  // The verify pass of the last memory whose operations have all issued ended
+  // with no fail, so the model must call that memory REPAIRED
+  function automatic void take_verified();
+    int unsigned m;
+    if (!active || memories_done == 0) begin
+      check(1'b0, "rep_verified_o before any memory has finished its operations");
+      return;
+    end
+    m = memories_done - 1;
+    check(event_pos == memory_end[m] && last_event.verify,
+          $sformatf("rep_verified_o for memory %0d away from the end of its verify pass", m));
+    check(reference.result[m].record.outcome == MEM_REPAIRED,
+          $sformatf("rep_verified_o for memory %0d, which the model calls %s", m,
+                    reference.result[m].record.outcome.name()));
+    check(!verified_seen[m], $sformatf("rep_verified_o twice for memory %0d", m));
+    verified_seen[m] = 1'b1;
+    verified_pulses++;
   endfunction
 
   // Next trace event, counting the memories whose events are all seen
@@ -552,6 +617,11 @@ module tb_lhs_mbist;
       check(results == desc.count, $sformatf("done_o with %0d of %0d results", results, desc.count));
       check(event_pos == events.size(), $sformatf("done_o after %0d of %0d port events", event_pos,
                                                  events.size()));
+      for (int unsigned i = 0; i < desc.count; i++) begin
+        check(verified_seen[i] == (reference.result[i].record.outcome == MEM_REPAIRED),
+              $sformatf("memory %0d ends %s with rep_verified_o %0sseen", i,
+                        reference.result[i].record.outcome.name(), verified_seen[i] ? "" : "not "));
+      end
     end
     if (active && results > results_taken + 1) check(res_pending, "res_pending_o low with results queued");
   endfunction
@@ -622,11 +692,26 @@ module tb_lhs_mbist;
   // Responders: REPAIR and result handshakes, credits
   // ===========================================================================
 
+  // A taken REPAIR stays in the link until the central side reads it, which
+  // is seen here as rep_msg_freed_i low from the take for a random time
   task automatic responder();
-    int unsigned stall_res = 0;
-    int unsigned stall_msg = 0;
+    int unsigned     stall_res = 0;
+    int unsigned     stall_msg = 0;
+    bit              freed_wait = 1'b0;
+    longint unsigned freed_due;
     forever begin
       @(posedge clk);
+      if (rst_n !== 1'b1) begin
+        freed_wait = 1'b0;
+        rep_msg_freed <= 1'b1;
+      end else if (rep_msg_valid === 1'b1 && rep_msg_ready === 1'b1) begin
+        freed_wait = 1'b1;
+        freed_due  = cycle + (tb_chance(freed_long_pct) ? tb_range(100, 600) : tb_range(2, 30));
+        rep_msg_freed <= 1'b0;
+      end else if (freed_wait && cycle >= freed_due) begin
+        freed_wait = 1'b0;
+        rep_msg_freed <= 1'b1;
+      end
       if (stall_res > 0) stall_res--;
       else if (tb_chance(1)) stall_res = tb_range(10, 200);
       if (stall_msg > 0) stall_msg--;
@@ -661,6 +746,7 @@ module tb_lhs_mbist;
     rate_wait     = 1'b0;
     res_ready     = 1'b0;
     rep_msg_ready = 1'b0;
+    rep_msg_freed = 1'b1;
     credit        = 1'b0;
     credit_count  = '0;
   endfunction
@@ -705,6 +791,7 @@ module tb_lhs_mbist;
     result_pos       = 0;
     results_taken    = 0;
     memories_done    = 0;
+    foreach (verified_seen[i]) verified_seen[i] = 1'b0;
     entries_checked  = 1'b0;
     accepted.delete();
     accepted_at.delete();
@@ -1387,6 +1474,8 @@ module tb_lhs_mbist;
     endcase
 
     repeat (10) @(posedge clk);
+    tb_info($sformatf("%0d new repair words, longest %0d cycles from REPAIR taken to the write, %0d verified",
+                      new_words, longest_freed, verified_pulses));
     if (tb_errors == 0 && tb_checks > 20) begin
       $display("%0d checks", tb_checks);
       $display("TEST PASSED");

@@ -526,7 +526,14 @@ module tb_mbist_model;
     tb_check(collar.errors > errors_before, "repair write with mem_en_o low from the cycle start flagged");
     errors_before = collar.errors;
     repair_under_reset(1'b1, 1'b1);
-    tb_check(collar.errors > errors_before, "repair write under an engine reset already asserted flagged");
+    tb_check(collar.errors == errors_before,
+             "repair write made whole at the second edge of an engine reset accepted (PAR-8a)");
+    errors_before = collar.errors;
+    repair_in_reset(5, 1);
+    tb_check(collar.errors > errors_before, "repair write from the fourth edge of an engine reset flagged");
+    errors_before = collar.errors;
+    repair_in_reset(1, 2);
+    tb_check(collar.errors > errors_before, "second repair write in an engine reset flagged");
 
     // mem_id_o leaves memory 2 between two of its operations
     other = new(3, 2, 8, 0, 0, 0, 1, 64'h31);
@@ -631,6 +638,31 @@ module tb_mbist_model;
     repeat (2) @(posedge clk);
   endtask
 
+  // Single-cycle repair writes, the first sampled at edge edges_before + 1 of
+  // an engine reset asserted between two edges, the next two edges later
+  task automatic repair_in_reset(int unsigned edges_before, int unsigned writes);
+    @(negedge clk);
+    mem_if.part_rst_ni = 1'b0;
+    mem_if.mem_en_o    = 1'b0;
+    mem_if.mem_id_o    = '0;
+    repeat (edges_before) @(posedge clk);
+    for (int unsigned w = 0; w < writes; w++) begin
+      if (w != 0) @(posedge clk);
+      mem_if.rep_we_o   <= 1'b1;
+      mem_if.rep_id_o   <= 4'd2;
+      mem_if.rep_data_o <= row_word(0, 5);
+      @(posedge clk);
+      mem_if.rep_we_o   <= 1'b0;
+      mem_if.rep_id_o   <= '0;
+      mem_if.rep_data_o <= '0;
+    end
+    repeat (6) @(posedge clk);
+    mem_if.part_rst_ni <= 1'b1;
+    mem_if.mem_en_o    <= 1'b1;
+    mem_if.mem_id_o    <= 4'd2;
+    repeat (2) @(posedge clk);
+  endtask
+
   task automatic expect_collar_error(string label, port_case_t port);
     int unsigned errors_before = collar.errors;
     drive_op(port.we, port.re, port.addr, port.data, port.rep, port.ready, port.en);
@@ -680,6 +712,9 @@ module tb_mbist_model;
         if (prior.io[n].valid && (n >= fields.spare_ios || prior.io[n].bit_index >= fields.width)) return 1'b0;
         if (!prior.io[n].valid && prior.io[n] != 0) return 1'b0;
       end
+      if (prior.row[0].valid && prior.row[1].valid && prior.row[0].row == prior.row[1].row) return 1'b0;
+      if (prior.io[0].valid && prior.io[1].valid && prior.io[0].bit_index == prior.io[1].bit_index)
+        return 1'b0;
     end
     return 1'b1;
   endfunction

@@ -115,12 +115,20 @@ module tb_pwr;
     return (b * f * rate + 127) / 128;
   endfunction
 
-  function automatic int factor_eff(lhs_tables_t t, int mode, bit is_loaded);
+  // TOK-2: factor(l, m), and before the first load no less than
+  // factor(LOC, PLAIN)
+  function automatic int factor_eff(lhs_tables_t t, int launch, int mode, bit is_loaded);
     int own;
     int plain;
-    own   = int'(t.factor[mode]);
-    plain = int'(t.factor[TOGGLE_PLAIN]);
+    own   = int'(t.factor[launch][mode]);
+    plain = int'(t.factor[LAUNCH_LOC][TOGGLE_PLAIN]);
     return (is_loaded || own >= plain) ? own : plain;
+  endfunction
+
+  // Both launch kinds with one row of factors, as after reset
+  function automatic logic [NUM_LAUNCH-1:0][NUM_MODES-1:0][FACTOR_W-1:0] both_rows(
+      logic [NUM_MODES-1:0][FACTOR_W-1:0] row);
+    return {row, row};
   endfunction
 
   // A memory session costs ceil(mbase x rate(d) / 16) at divider d (MBS-8)
@@ -141,6 +149,7 @@ module tb_pwr;
   int       order     [NUM_PART];
   bit       sess_kind [NUM_PART];
   int       mode      [NUM_PART];
+  int       sess_launch [NUM_PART];
   int       target    [NUM_PART];
   bit       is_loaded [NUM_PART];
   int       cov_div   [NUM_PART];
@@ -186,7 +195,7 @@ module tb_pwr;
     if (sess_kind[p]) begin
       return mem_price(int'(t.mbase[p]), d);
     end
-    return price(int'(t.base[p]), factor_eff(t, mode[p], is_loaded[p]), d);
+    return price(int'(t.base[p]), factor_eff(t, sess_launch[p], mode[p], is_loaded[p]), d);
   endfunction
 
   function automatic int sess_price(int p, int d);
@@ -194,11 +203,11 @@ module tb_pwr;
   endfunction
 
   // TOK-3 for a logic command, the memory base cost for a memory command
-  function automatic int start_cost(lhs_tables_t t, int p, int m, bit k = 1'b0);
+  function automatic int start_cost(lhs_tables_t t, int p, int m, bit k = 1'b0, int l = 0);
     if (k) begin
       return int'(t.mbase[p]);
     end
-    return price(int'(t.base[p]), factor_eff(t, m, 1'b0), DIV_MAX);
+    return price(int'(t.base[p]), factor_eff(t, l, m, 1'b0), DIV_MAX);
   endfunction
 
   // ===========================================================================
@@ -218,6 +227,8 @@ module tb_pwr;
   int          forced_part;
   bit          forced_kind;
   int          forced_mode;
+  int          forced_launch;
+  int unsigned p_los;
   int          forced_target;
 
   // ===========================================================================
@@ -621,6 +632,7 @@ module tb_pwr;
         admissions++;
         sess_kind[p]    = offer_cmd.kind == KIND_MEMORY;
         mode[p]         = int'(offer_cmd.mode);
+        sess_launch[p]  = int'(offer_cmd.launch);
         target[p]       = (offer_cmd.target_div < DIV_MIN) ? DIV_MIN :
                           (offer_cmd.target_div > DIV_MAX) ? DIV_MAX : int'(offer_cmd.target_div);
         is_loaded[p]    = 1'b0;
@@ -963,10 +975,12 @@ module tb_pwr;
           c.part       = PART_W'(forced_part);
           c.kind       = sess_kind_e'(forced_kind);
           c.mode       = toggle_mode_e'(forced_mode);
+          c.launch     = launch_e'(forced_launch);
           c.target_div = DIV_W'(forced_target);
           offer_valid <= 1'b1;
           offer_cmd   <= c;
-          offer_cost  <= COST_W'(start_cost(tables, forced_part, forced_mode, forced_kind));
+          offer_cost  <= COST_W'(start_cost(tables, forced_part, forced_mode, forced_kind,
+                                            forced_launch));
           offer_reserved <= reserve_valid;
         end
       end else if (random_traffic && !offer_valid && !commit_apply &&
@@ -977,10 +991,11 @@ module tb_pwr;
           c.part       = PART_W'(p);
           c.kind       = sess_kind_e'($urandom_range(0, 99) < p_memory);
           c.mode       = toggle_mode_e'($urandom_range(0, 3));
+          c.launch     = launch_e'($urandom_range(0, 99) < p_los);
           c.target_div = DIV_W'($urandom_range(DIV_MIN, DIV_MAX));
           offer_valid <= 1'b1;
           offer_cmd   <= c;
-          offer_cost  <= COST_W'(start_cost(tables, p, int'(c.mode), c.kind));
+          offer_cost  <= COST_W'(start_cost(tables, p, int'(c.mode), c.kind, int'(c.launch)));
         end
       end
     end
@@ -1018,10 +1033,15 @@ module tb_pwr;
       t.base[p]  = BASE_W'($urandom_range(8, base_max));
       t.mbase[p] = BASE_W'($urandom_range(8, base_max));
     end
-    t.factor[TOGGLE_PLAIN] = 4'd8;
-    t.factor[TOGGLE_HALF]  = FACTOR_W'($urandom_range(3, 10));
-    t.factor[TOGGLE_QUART] = FACTOR_W'($urandom_range(2, 8));
-    t.factor[TOGGLE_EIGHT] = FACTOR_W'($urandom_range(1, 6));
+    t.factor[LAUNCH_LOC][TOGGLE_PLAIN] = 4'd8;
+    t.factor[LAUNCH_LOC][TOGGLE_HALF]  = FACTOR_W'($urandom_range(3, 10));
+    t.factor[LAUNCH_LOC][TOGGLE_QUART] = FACTOR_W'($urandom_range(2, 8));
+    t.factor[LAUNCH_LOC][TOGGLE_EIGHT] = FACTOR_W'($urandom_range(1, 6));
+
+    // LOS factors above and below their LOC entries and the flush floor
+    for (int m = 0; m < NUM_MODES; m++) begin
+      t.factor[LAUNCH_LOS][m] = FACTOR_W'($urandom_range(1, 12));
+    end
     t.level_budget[0] = 10'd1023;
     for (int l = 1; l < NUM_LEVELS; l++) begin
       t.level_budget[l] = BUDGET_W'($urandom_range(0, 1023));
@@ -1131,7 +1151,11 @@ module tb_pwr;
             next.ramp_step = BUDGET_W'($urandom_range(step_min, 1023));
           end
           if ($urandom_range(0, 3) == 0) begin
-            next.factor[TOGGLE_HALF] = FACTOR_W'($urandom_range(3, 12));
+            next.factor[LAUNCH_LOC][TOGGLE_HALF] = FACTOR_W'($urandom_range(3, 12));
+          end
+          if ($urandom_range(0, 2) == 0) begin
+            next.factor[LAUNCH_LOS][$urandom_range(0, NUM_MODES - 1)] =
+                FACTOR_W'($urandom_range(1, 12));
           end
           if (!quiet) begin
             commit(next);
@@ -1149,7 +1173,7 @@ module tb_pwr;
       tables.base[p] = 10'd400;
     end
     tables.base[1]         = 10'd1023;
-    tables.factor          = '{4'd15, 4'd15, 4'd15, 4'd8};
+    tables.factor          = both_rows('{4'd15, 4'd15, 4'd15, 4'd8});
     tables.level_budget    = '{default: 10'd1023};
     tables.cap             = 10'd1023;
     tables.ramp_step       = 10'd1023;
@@ -1193,7 +1217,7 @@ module tb_pwr;
     for (int i = 0; i < 4; i++) begin
       tables.base[parts[i]] = BASE_W'(bases[i]);
     end
-    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor       = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget[0] = 10'd1023;
     tables.level_budget[1] = 10'd200;
     tables.level_budget[2] = 10'd40;
@@ -1289,7 +1313,7 @@ module tb_pwr;
     for (int i = 0; i < 6; i++) begin
       tables.base[i] = BASE_W'(costs[i]);
     end
-    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor       = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget = '{default: 10'd1023};
     tables.cap          = 10'd1023;
     tables.ramp_step    = 10'd100;
@@ -1339,7 +1363,7 @@ module tb_pwr;
     for (int p = 0; p < NUM_PART; p++) begin
       tables.base[p] = 10'd60;
     end
-    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor       = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget = '{default: 10'd700};
     tables.cap          = 10'd1023;
     tables.ramp_step    = 10'd1023;
@@ -1408,7 +1432,7 @@ module tb_pwr;
     for (int p = 0; p < NUM_PART; p++) begin
       tables.base[p] = 10'd100;
     end
-    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor          = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget    = '{default: 10'd1023};
     tables.level_budget[1] = 10'd40;
     tables.cap             = 10'd1023;
@@ -1504,7 +1528,7 @@ module tb_pwr;
     for (int p = 0; p < NUM_PART; p++) begin
       tables.base[p] = 10'd60;
     end
-    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor          = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget    = '{default: 10'd1023};
     tables.level_budget[1] = 10'd300;
     tables.cap             = 10'd1023;
@@ -1549,7 +1573,7 @@ module tb_pwr;
     for (int p = 0; p < NUM_PART; p++) begin
       tables.base[p] = 10'd60;
     end
-    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor       = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget = '{default: 10'd1023};
     tables.cap          = 10'd1023;
     tables.ramp_step    = 10'd1023;
@@ -1595,7 +1619,7 @@ module tb_pwr;
     for (int p = 0; p < NUM_PART; p++) begin
       tables.base[p] = 10'd60;
     end
-    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor          = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget    = '{default: 10'd1023};
     tables.level_budget[1] = 10'd600;
     tables.cap             = 10'd1023;
@@ -1655,7 +1679,7 @@ module tb_pwr;
     end
     tables.base[0]         = 10'd100;
     tables.base[1]         = 10'd8;
-    tables.factor          = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor          = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget    = '{default: 10'd1023};
     tables.level_budget[1] = 10'd200;
     tables.level_budget[2] = 10'd104;
@@ -1754,6 +1778,8 @@ module tb_pwr;
   `include "tb_pwr_paused_age.svh"
   `include "tb_pwr_memory.svh"
   `include "tb_pwr_zero_cost.svh"
+  `include "tb_pwr_reserve_lower.svh"
+  `include "tb_pwr_los.svh"
 
   // ===========================================================================
   // Main
@@ -1777,6 +1803,7 @@ module tb_pwr;
     forced_part       = -1;
     forced_kind       = 1'b0;
     forced_mode       = 0;
+    forced_launch     = 0;
     forced_target     = 16;
     random_traffic    = 1'b0;
     max_cut_latency   = 0;
@@ -1812,6 +1839,7 @@ module tb_pwr;
     end
     p_offer          = 20;
     p_memory         = 30;
+    p_los            = 40;
     p_ready          = 90;
     iso_delay_max    = 60;
     p_stall          = 8;
@@ -1855,6 +1883,11 @@ module tb_pwr;
         p_abort = 0;
         run_reserve();
       end
+      "reserve_lower": begin
+        p_stall = 0;
+        p_abort = 0;
+        run_reserve_lower();
+      end
       "confirm": begin
         p_stall = 0;
         p_abort = 0;
@@ -1892,6 +1925,12 @@ module tb_pwr;
         p_abort = 0;
         run_memory();
       end
+      "los": begin
+        p_stall = 0;
+        p_abort = 0;
+        p_ready = 100;
+        run_los();
+      end
       "zero_cost": begin
         p_stall = 0;
         p_abort = 0;
@@ -1924,7 +1963,7 @@ module tb_pwr;
     if (scenario == "cut" && (n_pause == 0 || n_throttle == 0 || n_resume == 0)) begin
       fail("cut scenario saw no pause, throttle or resume");
     end
-    if (scenario == "reserve" && n_throttle == 0) begin
+    if ((scenario == "reserve" || scenario == "reserve_lower") && n_throttle == 0) begin
       fail("reservation throttled nothing");
     end
 

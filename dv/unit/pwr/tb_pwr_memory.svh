@@ -27,7 +27,7 @@
     for (int i = 0; i < 6; i++) begin
       tables.mbase[parts[i]] = BASE_W'(mbases[i]);
     end
-    tables.factor          = '{4'd15, 4'd12, 4'd3, 4'd2};
+    tables.factor          = both_rows('{4'd15, 4'd12, 4'd3, 4'd2});
     tables.level_budget    = '{default: 10'd1023};
     tables.level_budget[1] = 10'd300;
     tables.level_budget[2] = 10'd30;
@@ -96,7 +96,7 @@
       next.mbase[9]             = 10'd150;
       next.mbase[13]            = 10'd20;
       next.base[1]              = 10'd400;
-      next.factor[TOGGLE_EIGHT] = 4'd1;
+      next.factor[LAUNCH_LOC][TOGGLE_EIGHT] = 4'd1;
       commit(next);
       tick(2);
       if (n_commit != commits + 1 || int'(held[9]) != mem_price(150, 8) ||

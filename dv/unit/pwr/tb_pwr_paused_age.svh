@@ -29,7 +29,7 @@
     for (int i = 0; i < 3; i++) begin
       tables.base[parts[i]] = BASE_W'(bases[i]);
     end
-    tables.factor       = '{4'd8, 4'd8, 4'd8, 4'd8};
+    tables.factor       = both_rows('{4'd8, 4'd8, 4'd8, 4'd8});
     tables.level_budget = '{default: 10'd1023};
     tables.level_budget[1] = 10'd200;
     tables.level_budget[2] = 10'd250;

@@ -147,10 +147,10 @@
     tables.base[1]               = 10'd50;
     tables.mbase[2]              = 10'd0;
     tables.base[3]               = 10'd24;
-    tables.factor[TOGGLE_PLAIN]  = 4'd0;
-    tables.factor[TOGGLE_HALF]   = 4'd8;
-    tables.factor[TOGGLE_QUART]  = 4'd0;
-    tables.factor[TOGGLE_EIGHT]  = 4'd0;
+    tables.factor[LAUNCH_LOC][TOGGLE_PLAIN]  = 4'd0;
+    tables.factor[LAUNCH_LOC][TOGGLE_HALF]   = 4'd8;
+    tables.factor[LAUNCH_LOC][TOGGLE_QUART]  = 4'd0;
+    tables.factor[LAUNCH_LOC][TOGGLE_EIGHT]  = 4'd0;
     tables.level_budget          = '{default: 10'd1023};
     tables.cap                   = 10'd1023;
     tables.ramp_step             = 10'd1023;
@@ -192,9 +192,9 @@
     priced                      = tables;
     priced.base[0]              = 10'd40;
     priced.mbase[2]             = 10'd30;
-    priced.factor[TOGGLE_PLAIN] = 4'd8;
-    priced.factor[TOGGLE_QUART] = 4'd4;
-    priced.factor[TOGGLE_EIGHT] = 4'd4;
+    priced.factor[LAUNCH_LOC][TOGGLE_PLAIN] = 4'd8;
+    priced.factor[LAUNCH_LOC][TOGGLE_QUART] = 4'd4;
+    priced.factor[LAUNCH_LOC][TOGGLE_EIGHT] = 4'd4;
     commit(priced);
     check_repriced("pricing commit");
     for (int i = 0; i < 4; i++) begin

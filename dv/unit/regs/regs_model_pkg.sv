@@ -51,6 +51,7 @@ package regs_model_pkg;
   localparam int RING_SIZE    = 'h124;
   localparam int RING_HEAD    = 'h128;
   localparam int RING_TAIL    = 'h12C;
+  localparam int UNVERIFIED   = 'h130;
   localparam int MEM_BASE     = 'h140;
   localparam int TEMPLATE_CMD = 'h200;
   localparam int TEMPLATE_ADR = 'h280;
@@ -110,21 +111,21 @@ package regs_model_pkg;
       return (addr == RAMP_STEP) || (addr == BUDGET_CAP)
           || (addr >= LEVEL_BUDGET && addr < LEVEL_BUDGET + 4 * NUM_LEVELS)
           || (addr >= BASE_COST && addr < BASE_COST + 4 * NUM_PART)
-          || (addr >= MODE_FACTOR && addr < MODE_FACTOR + 4 * NUM_MODES)
+          || (addr >= MODE_FACTOR && addr < MODE_FACTOR + 4 * NUM_LAUNCH * NUM_MODES)
           || (addr >= MEM_BASE && addr < MEM_BASE + 4 * NUM_PART);
     endfunction
 
     function void build();
       add(ID,           ACC_RO,  32'hFFFF_FFFF, 32'h4C48_5342);
-      add(VERSION,      ACC_RO,  32'hFFFF_FFFF, 32'h0001_0001);
+      add(VERSION,      ACC_RO,  32'hFFFF_FFFF, 32'h0001_0002);
       add(CTRL,         ACC_RW,  32'h0000_0001, 32'h0);
       add(STATUS,       ACC_RO,  32'h0000_1FFF, 32'h0);
-      add(IRQ_STATUS,   ACC_W1C, 32'h0000_01FF, 32'h0);
-      add(IRQ_ENABLE,   ACC_RW,  32'h0000_01FF, 32'h0);
+      add(IRQ_STATUS,   ACC_W1C, 32'h0000_03FF, 32'h0);
+      add(IRQ_ENABLE,   ACC_RW,  32'h0000_03FF, 32'h0);
       add(FAULT_STATUS, ACC_W1C, 32'h0000_000F, 32'h0);
       add(FAULT_ENABLE, ACC_RW,  32'h0000_000F, 32'hF);
       add(CMD_ADDR,     ACC_RW,  32'hFFFF_FFC0, 32'h0);
-      add(CMD_PUSH,     ACC_WO,  32'h001F_131F, 32'h0);
+      add(CMD_PUSH,     ACC_WO,  32'h001F_331F, 32'h0);
       add(CMD_CANCEL,   ACC_WO,  32'h0000_001F, 32'h0);
       add(QUEUE_STATUS, ACC_RO,  32'h0000_031F, 32'h0);
       add(ABORT,        ACC_WO,  32'h0000_001F, 32'h0);
@@ -144,15 +145,16 @@ package regs_model_pkg;
       end
       for (int p = 0; p < NUM_PART; p++) begin
         add(BASE_COST + 4 * p,    ACC_RW, 32'h3FF, 32'd64);
-        add(TEMPLATE_CMD + 4 * p, ACC_RW, 32'h001F_1300, 32'h0010_0000);
+        add(TEMPLATE_CMD + 4 * p, ACC_RW, 32'h001F_3300, 32'h0010_0000);
         add(TEMPLATE_ADR + 4 * p, ACC_RW, 32'hFFFF_FFC0, 32'h0);
         add(PERIOD + 4 * p,       ACC_RW, 32'hFFFF_FFFF, 32'h0);
         add(PART_STATUS + 4 * p,  ACC_RO, 32'h000F_FFFF, 32'h0);
         add(PART_TOKENS + 4 * p,  ACC_RO, 32'h0000_1FFF, 32'h0);
         add(MEM_BASE + 4 * p,     ACC_RW, 32'h3FF, 32'd64);
       end
-      for (int m = 0; m < NUM_MODES; m++) begin
-        add(MODE_FACTOR + 4 * m, ACC_RW, 32'hF, 32'(8 >> m));
+      // Entry n prices launch n / 4 in mode n mod 4, both launch kinds resetting to 8, 4, 2, 1
+      for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+        add(MODE_FACTOR + 4 * n, ACC_RW, 32'hF, 32'(8 >> (n % NUM_MODES)));
       end
       for (int g = 0; g < NUM_CGROUPS; g++) begin
         add(CGROUP + 4 * g, ACC_RW, 32'h00FF_FFFF, 32'h0);
@@ -161,6 +163,7 @@ package regs_model_pkg;
       add(RING_SIZE, ACC_RW, 32'h0000_FFFF, 32'h0);
       add(RING_HEAD, ACC_RO, 32'h0000_FFFF, 32'h0);
       add(RING_TAIL, ACC_RW, 32'h0000_FFFF, 32'h0);
+      add(UNVERIFIED, ACC_W1C, 32'h00FF_FFFF, 32'h0);
       foreach (acc[a]) begin
         if (is_shadow(a)) begin
           add(a + FORCE_VIEW, ACC_RO, mask[a], rstv[a]);
@@ -319,6 +322,11 @@ package regs_model_pkg;
             if (div < DIV_MIN || div > DIV_MAX) begin
               return 1;
             end
+
+            // A memory template stores LAUNCH as 0 (LS2)
+            if (merged_value[12]) begin
+              merged_value[13] = 1'b0;
+            end
           end
           value[addr] = merged_value;
           return 0;
@@ -347,6 +355,7 @@ package regs_model_pkg;
             if (!q_valid[i]) begin
               q_valid[i]            = 1;
               q_cmd[i].kind         = sess_kind_e'(wbits[12]);
+              q_cmd[i].launch       = launch_e'(wbits[13] && !wbits[12]);
               q_cmd[i].part         = PART_W'(part);
               q_cmd[i].mode         = toggle_mode_e'(wbits[9:8]);
               q_cmd[i].target_div   = DIV_W'(div);
@@ -387,8 +396,9 @@ package regs_model_pkg;
       endcase
     endfunction
 
-    // Hardware sets, applied after the access of the same edge
-    function void hw_set(lhs_events_t ev, bit drop);
+    // Hardware sets, applied after the access of the same edge, so a set
+    // wins over a clear at that edge
+    function void hw_set(lhs_events_t ev, bit drop, bit [NUM_PART-1:0] unverified = '0);
       bit [31:0] irq;
       bit [31:0] fault;
       irq      = '0;
@@ -401,6 +411,7 @@ package regs_model_pkg;
       irq[6]   = push_refused;
       irq[7]   = drop;
       irq[8]   = ev.record_written;
+      irq[9]   = |unverified;
       fault    = '0;
       fault[0] = ev.axi_error;
       fault[1] = ev.engine_reset;
@@ -408,6 +419,7 @@ package regs_model_pkg;
       fault[3] = ev.invalid_state;
       value[IRQ_STATUS]   |= irq;
       value[FAULT_STATUS] |= fault;
+      value[UNVERIFIED]   |= 32'(unverified);
       push_refused = 0;
     endfunction
 
@@ -420,11 +432,12 @@ package regs_model_pkg;
       commit_pending = 0;
     endfunction
 
-    // A periodic trigger merges with a queued command of its partition and
-    // kind (REG-15, MBS-9)
-    function bit trigger_merges(int part, sess_kind_e kind, int except = -1);
+    // A periodic trigger merges with a queued command of its partition, kind
+    // and launch kind (REG-15, MBS-9)
+    function bit trigger_merges(int part, sess_kind_e kind, launch_e launch, int except = -1);
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
-        if (i != except && q_valid[i] && int'(q_cmd[i].part) == part && q_cmd[i].kind == kind) begin
+        if (i != except && q_valid[i] && int'(q_cmd[i].part) == part && q_cmd[i].kind == kind
+            && q_cmd[i].launch == launch) begin
           return 1;
         end
       end
@@ -457,8 +470,10 @@ package regs_model_pkg;
         t.base[p]  = BASE_W'(get(BASE_COST + 4 * p + off));
         t.mbase[p] = BASE_W'(get(MEM_BASE + 4 * p + off));
       end
-      for (int m = 0; m < NUM_MODES; m++) begin
-        t.factor[m] = FACTOR_W'(get(MODE_FACTOR + 4 * m + off));
+      for (int l = 0; l < NUM_LAUNCH; l++) begin
+        for (int m = 0; m < NUM_MODES; m++) begin
+          t.factor[l][m] = FACTOR_W'(get(MODE_FACTOR + 4 * (NUM_MODES * l + m) + off));
+        end
       end
       return t;
     endfunction

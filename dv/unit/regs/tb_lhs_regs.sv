@@ -59,6 +59,7 @@ module tb_lhs_regs;
   logic [NUM_PART-1:0][COST_W-1:0]         part_tokens = '0;
   logic [15:0]                             ring_head = '0;
   lhs_events_t                             events = '0;
+  logic [NUM_PART-1:0]                     unverified = '0;
   logic                                    irq;
   logic                                    fault;
 
@@ -102,6 +103,7 @@ module tb_lhs_regs;
     .sw_release_o      (sw_release),
     .sw_release_part_o (sw_release_part),
     .part_status_i     (part_status),
+    .unverified_i      (unverified),
     .pwr_status_i      (pwr_status),
     .part_tokens_i     (part_tokens),
     .ring_head_i       (ring_head),
@@ -188,11 +190,13 @@ module tb_lhs_regs;
         if (q_cmd[i].target_div !== DIV_W'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][20:16])
             || q_cmd[i].mode !== toggle_mode_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][9:8])
             || q_cmd[i].kind !== sess_kind_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][12])
+            || q_cmd[i].launch !== launch_e'(model.value[TEMPLATE_CMD + 4 * q_cmd[i].part][13])
             || q_cmd[i].desc_addr !== model.value[TEMPLATE_ADR + 4 * q_cmd[i].part]) begin
           fail($sformatf("trigger entry %0d does not hold the template", i));
         end
-        if (model.trigger_merges(int'(q_cmd[i].part), q_cmd[i].kind, i)) begin
-          fail($sformatf("trigger entry %0d inserted beside a queued command of its kind", i));
+        if (model.trigger_merges(int'(q_cmd[i].part), q_cmd[i].kind, q_cmd[i].launch, i)) begin
+          fail($sformatf("trigger entry %0d inserted beside a queued command of its kind and launch",
+                         i));
         end
       end
     end
@@ -267,7 +271,7 @@ module tb_lhs_regs;
     tap_pend = (tap_pend && !tap_exec) || tap_req;
 
     if (q_remove) model.remove(int'(q_remove_idx));
-    model.hw_set(events, 1'b0);
+    model.hw_set(events, 1'b0, unverified);
 
     exp_alloc = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -382,8 +386,10 @@ module tb_lhs_regs;
     rst_n = 1'b1;
   endtask
 
-  function automatic bit [31:0] push_word(int part, int mode, int div, int kind = 0);
-    return (32'(div) << 16) | (32'(kind) << 12) | (32'(mode) << 8) | 32'(part);
+  function automatic bit [31:0] push_word(int part, int mode, int div, int kind = 0,
+                                          int launch = 0);
+    return (32'(div) << 16) | (32'(launch) << 13) | (32'(kind) << 12) | (32'(mode) << 8)
+           | 32'(part);
   endfunction
 
   // ===========================================================================
@@ -403,7 +409,7 @@ module tb_lhs_regs;
     apb_read(ID, d, 0);
     if (d !== 32'h4C48_5342) fail("ID");
     apb_read(VERSION, d, 0);
-    if (d !== 32'h0001_0001) fail("VERSION");
+    if (d !== 32'h0001_0002) fail("VERSION");
   endtask
 
   task automatic test_access();
@@ -535,19 +541,166 @@ module tb_lhs_regs;
     repeat (300) begin
       fork
         begin
-          if ($urandom_range(0, 1)) apb_write(IRQ_STATUS, $urandom(), 4'($urandom()), 0);
-          else apb_write(FAULT_STATUS, $urandom(), 4'($urandom()), 0);
+          case ($urandom_range(0, 2))
+            0:       apb_write(IRQ_STATUS, $urandom(), 4'($urandom()), 0);
+            1:       apb_write(FAULT_STATUS, $urandom(), 4'($urandom()), 0);
+            default: apb_write(UNVERIFIED, $urandom(), 4'($urandom()), 0);
+          endcase
         end
         begin
           @(negedge clk);
           events = lhs_events_t'(11'($urandom() & $urandom()));
+          if ($urandom_range(0, 3) == 0) unverified = NUM_PART'(1) << $urandom_range(0, NUM_PART - 1);
           @(negedge clk);
-          events = '0;
+          events     = '0;
+          unverified = '0;
         end
       join
       if ($urandom_range(0, 3) == 0) apb_write(IRQ_ENABLE, $urandom());
       if ($urandom_range(0, 3) == 0) apb_write(FAULT_ENABLE, $urandom());
     end
+  endtask
+
+  // One-cycle set of the UNVERIFIED bits in mask, at the next falling edge
+  task automatic pulse_unverified(bit [NUM_PART-1:0] mask);
+    @(negedge clk);
+    unverified = mask;
+    @(negedge clk);
+    unverified = '0;
+  endtask
+
+  // Reset held for a few cycles, released at a falling edge
+  task automatic central_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    idle(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // The first transfer after a reset, its setup in the first cycle after
+  // the release. A set pulse can be placed on its execution edge.
+  task automatic first_access(bit write, int addr, bit [31:0] wdata,
+                              bit [NUM_PART-1:0] set_at_exec, output bit [31:0] data);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    unverified = set_at_exec;
+    @(posedge clk);
+    if (pready === 1'b1) fail("first access answered before its execution edge");
+    @(negedge clk);
+    unverified = '0;
+    while (pready !== 1'b1) @(negedge clk);
+    data = prdata;
+    if (pslverr !== 1'b0) fail($sformatf("first access to %03h after reset: PSLVERR", addr));
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_unverified();
+    bit [31:0] d;
+    bit [31:0] expected;
+
+    // Set by hardware, one partition and several at once
+    apb_write(UNVERIFIED, 32'hFFFF_FFFF, 4'hF, 0);
+    apb_write(IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, 0);
+    apb_write(IRQ_ENABLE, 32'h200, 4'hF, 0);
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 0) fail("UNVERIFIED not 0 before any set");
+    pulse_unverified(NUM_PART'(1) << 5);
+    idle(2);
+    if (irq !== 1'b1) fail("irq after an unverified set");
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 32'h0000_0020) fail($sformatf("UNVERIFIED %08h after set of 5", d));
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 32'h0000_0200) fail($sformatf("IRQ_STATUS %08h after set of 5", d));
+    pulse_unverified((NUM_PART'(1) << 23) | NUM_PART'(1));
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 32'h0080_0021) fail($sformatf("UNVERIFIED %08h after sets of 0 and 23", d));
+
+    // Write 1 to clear, per byte lane
+    apb_write(UNVERIFIED, 32'hFFFF_FFFF, 4'h6, 0);
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 32'h0000_0021) fail($sformatf("UNVERIFIED %08h after clear of lanes 1 and 2", d));
+    apb_write(UNVERIFIED, 32'h0000_0020, 4'hF, 0);
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 32'h0000_0001) fail($sformatf("UNVERIFIED %08h after clear of bit 5", d));
+
+    // The interrupt cause stays until cleared itself, and each new set
+    // raises it again, also for a partition whose bit is already set
+    apb_write(IRQ_STATUS, 32'h200, 4'hF, 0);
+    idle(2);
+    if (irq !== 1'b0) fail("irq after the cause is cleared");
+    pulse_unverified(NUM_PART'(1));
+    idle(2);
+    if (irq !== 1'b1) fail("irq after a set of a bit already set");
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 32'h0000_0200) fail($sformatf("IRQ_STATUS %08h after a repeated set", d));
+
+    // The enable masks the output but not the cause
+    apb_write(IRQ_ENABLE, 32'h1FF, 4'hF, 0);
+    idle(2);
+    if (irq !== 1'b0) fail("irq with UNVERIFIED_REPAIR disabled");
+    apb_write(IRQ_ENABLE, 32'h200, 4'h2, 0);
+    idle(2);
+    if (irq !== 1'b1) fail("irq after UNVERIFIED_REPAIR is enabled");
+    apb_write(IRQ_STATUS, 32'h200, 4'hF, 0);
+
+    // A set and a clear of one bit at the same edge: the set wins, while a
+    // bit cleared alone at that edge clears
+    fork
+      apb_write(UNVERIFIED, 32'h0000_0081, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        unverified = NUM_PART'(1) << 7;
+        @(negedge clk);
+        unverified = '0;
+      end
+    join
+    apb_read(UNVERIFIED, d, 0);
+    if (d !== 32'h0000_0080) fail($sformatf("UNVERIFIED %08h after set and clear at one edge", d));
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[9] !== 1'b1) fail("UNVERIFIED_REPAIR not set by a set at a clearing edge");
+
+    // Random sets against random clears, checked by the model every cycle
+    repeat (200) begin
+      fork
+        apb_write(UNVERIFIED, $urandom(), 4'($urandom()), 0);
+        begin
+          idle($urandom_range(0, 3));
+          pulse_unverified(NUM_PART'($urandom() & $urandom()));
+        end
+      join
+      if ($urandom_range(0, 3) == 0) apb_write(IRQ_STATUS, $urandom(), 4'($urandom()), 0);
+    end
+
+    // A central reset clears every bit. The first access after it reads 0.
+    pulse_unverified(NUM_PART'('h00F0_0F0F));
+    central_reset();
+    first_access(0, UNVERIFIED, '0, '0, d);
+    if (d !== 0) fail($sformatf("first read of UNVERIFIED after reset %08h", d));
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 0) fail($sformatf("IRQ_STATUS %08h after reset", d));
+
+    // A first access that clears, with a set of partition 3 at its edge
+    pulse_unverified(NUM_PART'('h0000_0F00));
+    central_reset();
+    first_access(1, UNVERIFIED, 32'hFFFF_FFFF, NUM_PART'(1) << 3, d);
+    apb_read(UNVERIFIED, d, 0);
+    expected = 32'h0000_0008;
+    if (d !== expected) fail($sformatf("UNVERIFIED %08h after the first access, expected %08h", d,
+                                       expected));
+    apb_read(IRQ_STATUS, d, 0);
+    if (d !== 32'h0000_0200) fail($sformatf("IRQ_STATUS %08h after the first access", d));
+    apb_write(UNVERIFIED, 32'hFFFF_FFFF, 4'hF, 0);
+    apb_write(IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, 0);
   endtask
 
   task automatic test_queue();
@@ -624,7 +777,8 @@ module tb_lhs_regs;
           if (r < 5) begin
             apb_write(CMD_ADDR, $urandom());
             apb_write(CMD_PUSH, push_word($urandom_range(0, 25), $urandom_range(0, 3),
-                                          $urandom_range(3, 17), $urandom_range(0, 1)), 4'hF);
+                                          $urandom_range(3, 17), $urandom_range(0, 1),
+                                          $urandom_range(0, 1)), 4'hF);
           end else if (r < 7) begin
             apb_write(CMD_CANCEL, $urandom_range(0, 24));
           end else if (r < 8) begin
@@ -809,7 +963,7 @@ module tb_lhs_regs;
         || q_older[3][9] !== 1'b1) begin
       fail("push and trigger in the same cycle with two entries free");
     end
-    apb_write(IRQ_STATUS, 32'h1FF);
+    apb_write(IRQ_STATUS, 32'h3FF);
     model.value[IRQ_STATUS] = '0;
     idle(3);
     triggers_on = 0;
@@ -927,6 +1081,205 @@ module tb_lhs_regs;
     triggers_on = 0;
   endtask
 
+  function automatic int queued_launch(int part, int kind, int launch);
+    int count = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (q_valid[i] && int'(q_cmd[i].part) == part && int'(q_cmd[i].kind) == kind
+          && int'(q_cmd[i].launch) == launch) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic test_launch();
+    bit [31:0] d;
+    longint    w[4];
+    longint    s[4];
+    int        e[4];
+    int        parts[4] = '{6, 7, 11, 12};
+    int        periods[4] = '{40, 25, 30, 35};
+    int        inserts;
+    inflight_tb = '0;
+    drain_queue();
+    triggers_on = 1;
+    foreach (trigger_inserts[p]) trigger_inserts[p] = 0;
+
+    // LAUNCH of a push, kept for a logic command and stored as 0 for a memory command
+    apb_write(CMD_PUSH, push_word(6, 1, 8, 0, 1), 4'hF, 0);
+    apb_write(CMD_PUSH, push_word(7, 2, 5, 0, 0), 4'hF, 0);
+    apb_write(CMD_PUSH, push_word(11, 0, 9, 1, 1), 4'hF, 0);
+    apb_write(CMD_PUSH, push_word(12, 3, 4, 1, 0), 4'hF, 0);
+    if (queued_launch(6, 0, 1) != 1 || queued_launch(7, 0, 0) != 1) fail("logic push LAUNCH");
+    if (queued_launch(11, 1, 0) != 1 || queued_launch(12, 1, 0) != 1) fail("memory push LAUNCH");
+
+    // Template LAUNCH, read back as written for logic and as 0 with KIND set
+    apb_write(TEMPLATE_CMD + 4 * 6, push_word(0, 2, 10, 0, 0), 4'hF, 0);
+    apb_write(TEMPLATE_CMD + 4 * 7, push_word(0, 1, 14, 0, 1), 4'hF, 0);
+    apb_read(TEMPLATE_CMD + 4 * 7, d, 0);
+    if (d !== push_word(0, 1, 14, 0, 1)) fail($sformatf("TEMPLATE_CMD %08h with LAUNCH", d));
+    apb_write(TEMPLATE_CMD + 4 * 11, push_word(0, 0, 16, 1, 1), 4'hF, 0);
+    apb_read(TEMPLATE_CMD + 4 * 11, d, 0);
+    if (d !== push_word(0, 0, 16, 1, 0)) begin
+      fail($sformatf("TEMPLATE_CMD %08h with KIND and LAUNCH written", d));
+    end
+    apb_write(TEMPLATE_CMD + 4 * 12, push_word(0, 0, 16, 0, 1), 4'hF, 0);
+    apb_write(TEMPLATE_CMD + 4 * 12, push_word(0, 3, 0, 1, 1), 4'h2, 0);
+    apb_read(TEMPLATE_CMD + 4 * 12, d, 0);
+    if (d !== push_word(0, 3, 16, 1, 0)) begin
+      fail($sformatf("TEMPLATE_CMD %08h after a byte-lane write of KIND and LAUNCH", d));
+    end
+    for (int k = 0; k < 4; k++) begin
+      apb_write(TEMPLATE_ADR + 4 * parts[k], 32'h4000_0000 + 32'(k) * 64, 4'hF, 0);
+    end
+
+    // A LOC template beside a queued LOS command, and the reverse, insert
+    // once and merge afterwards into their own entry. A memory template
+    // written with LAUNCH merges into the queued memory command (LS2).
+    for (int k = 0; k < 4; k++) begin
+      apb_write(PERIOD + 4 * parts[k], 32'(periods[k]), 4'hF, 0);
+      w[k] = last_exec_cycle;
+    end
+    idle(400);
+    for (int k = 0; k < 4; k++) begin
+      apb_write(PERIOD + 4 * parts[k], 32'd0, 4'hF, 0);
+      s[k] = last_exec_cycle;
+    end
+    idle(40);
+    for (int k = 0; k < 4; k++) e[k] = expiries(w[k], s[k], periods[k]);
+    if (trigger_inserts[6] != 1 || trigger_inserts[7] != 1) begin
+      fail($sformatf("trigger inserts %0d/%0d beside the other launch kind, expected 1/1",
+                     trigger_inserts[6], trigger_inserts[7]));
+    end
+    if (queued_launch(6, 0, 0) != 1 || queued_launch(6, 0, 1) != 1
+        || queued_launch(7, 0, 0) != 1 || queued_launch(7, 0, 1) != 1) begin
+      fail("partitions 6 and 7 should hold one LOC and one LOS command");
+    end
+    if (trigger_inserts[11] != 0 || trigger_inserts[12] != 0
+        || queued_launch(11, 1, 0) != 1 || queued_launch(12, 1, 0) != 1) begin
+      fail($sformatf("memory triggers inserted %0d/%0d, expected every one merged",
+                     trigger_inserts[11], trigger_inserts[12]));
+    end
+    model.merged = 16'(model.merged + (e[0] - 1) + (e[1] - 1) + e[2] + e[3]);
+    apb_read(TRIG_MERGED, d, 0);
+
+    // A push of the other launch kind at the trigger's edge stays apart and is
+    // the older entry
+    remove_part(6);
+    apb_write(PERIOD + 4 * 6, 32'd50, 4'hF, 0);
+    w[0] = last_exec_cycle;
+    inserts = trigger_inserts[6];
+    apb_at(w[0] + 51 + 2, 1, CMD_PUSH, push_word(6, 2, 10, 0, 1));
+    apb_write(PERIOD + 4 * 6, 32'd0, 4'hF, 0);
+    idle(4);
+    if (trigger_inserts[6] != inserts + 1 || queued_launch(6, 0, 0) != 1
+        || queued_launch(6, 0, 1) != 1) begin
+      fail("push and trigger of different launch kinds at the same edge");
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (q_valid[i] && q_valid[j] && q_cmd[i].part == 5'd6 && q_cmd[j].part == 5'd6
+            && q_cmd[i].launch == LAUNCH_LOS && q_cmd[j].launch == LAUNCH_LOC
+            && q_older[i][j] !== 1'b1) begin
+          fail("push not older than the trigger of the same edge");
+        end
+      end
+    end
+    apb_read(TRIG_MERGED, d, 0);
+
+    // A memory push written with LAUNCH at the edge of a memory trigger merges
+    remove_part(11);
+    apb_write(PERIOD + 4 * 11, 32'd50, 4'hF, 0);
+    w[0] = last_exec_cycle;
+    inserts = trigger_inserts[11];
+    apb_at(w[0] + 51 + 2, 1, CMD_PUSH, push_word(11, 1, 7, 1, 1));
+    apb_write(PERIOD + 4 * 11, 32'd0, 4'hF, 0);
+    idle(4);
+    if (trigger_inserts[11] != inserts || queued_launch(11, 1, 0) != 1) begin
+      fail("memory trigger not merged into a memory push at the same edge");
+    end
+    model.merged = model.merged + 1;
+    apb_read(TRIG_MERGED, d, 0);
+
+    drain_queue();
+    idle(3);
+    triggers_on = 0;
+  endtask
+
+  // Eight factor entries, launch n / 4 and mode n mod 4
+  task automatic test_factors();
+    bit [31:0]         d;
+    bit [FACTOR_W-1:0] written [NUM_LAUNCH * NUM_MODES];
+    do_reset();
+    idle(2);
+    for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+      apb_read(MODE_FACTOR + 4 * n, d, 0);
+      if (d !== 32'(8 >> (n % 4))) fail($sformatf("MODE_FACTOR %0d reset %08h", n, d));
+      apb_read(MODE_FACTOR + FORCE_VIEW + 4 * n, d, 0);
+      if (d !== 32'(8 >> (n % 4))) fail($sformatf("MODE_FACTOR_IF %0d reset %08h", n, d));
+      if (tables.factor[n / 4][n % 4] !== FACTOR_W'(8 >> (n % 4))) begin
+        fail($sformatf("factor in force [%0d][%0d] at reset", n / 4, n % 4));
+      end
+    end
+
+    // Shadow writes reach the shadow only
+    for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+      written[n] = FACTOR_W'(15 - n);
+      apb_write(MODE_FACTOR + 4 * n, 32'hFFFF_FFF0 | 32'(written[n]), 4'hF, 0);
+    end
+    apb_write(MODE_FACTOR + 4 * 6, 32'h0000_0003, 4'h2, 0);
+    for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+      apb_read(MODE_FACTOR + 4 * n, d, 0);
+      if (d !== 32'(written[n])) fail($sformatf("MODE_FACTOR %0d %08h", n, d));
+      if (shadow.factor[n / 4][n % 4] !== written[n]) begin
+        fail($sformatf("shadow factor [%0d][%0d]", n / 4, n % 4));
+      end
+      if (tables.factor[n / 4][n % 4] !== FACTOR_W'(8 >> (n % 4))) begin
+        fail($sformatf("factor [%0d][%0d] in force before the commit", n / 4, n % 4));
+      end
+    end
+    apb_write(MODE_FACTOR + FORCE_VIEW + 4 * 5, 32'd1, 4'hF, 1);
+    apb_read(CGROUP, d, 0);
+    apb_read(MODE_FACTOR + FORCE_VIEW + 4 * 8, d, 1);
+
+    // Commit
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    idle(2);
+    @(negedge clk);
+    commit_apply = 1'b1;
+    @(negedge clk);
+    commit_apply = 1'b0;
+    for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+      if (tables.factor[n / 4][n % 4] !== written[n]) begin
+        fail($sformatf("factor [%0d][%0d] in force after the commit", n / 4, n % 4));
+      end
+      apb_read(MODE_FACTOR + FORCE_VIEW + 4 * n, d, 0);
+      if (d !== 32'(written[n])) fail($sformatf("MODE_FACTOR_IF %0d %08h", n, d));
+    end
+
+    // A LOS entry written in the apply cycle goes with the next commit
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    fork
+      apb_write(MODE_FACTOR + 4 * 7, 32'd12, 4'hF, 0);
+      begin
+        wait_exec_cycle();
+        commit_apply = 1'b1;
+        @(negedge clk);
+        commit_apply = 1'b0;
+      end
+    join
+    if (tables.factor[LAUNCH_LOS][3] !== written[7] || shadow.factor[LAUNCH_LOS][3] !== 4'd12) begin
+      fail("same-cycle LOS factor write");
+    end
+    apb_write(COMMIT, 32'd1, 4'hF, 0);
+    @(negedge clk);
+    commit_apply = 1'b1;
+    @(negedge clk);
+    commit_apply = 1'b0;
+    if (tables.factor[LAUNCH_LOS][3] !== 4'd12) fail("LOS factor after the second commit");
+    idle(2);
+  endtask
+
   task automatic test_commit();
     bit [31:0]         d;
     logic [BASE_W-1:0] in_force;
@@ -947,7 +1300,8 @@ module tb_lhs_regs;
     commit_apply = 1'b1;
     @(negedge clk);
     commit_apply = 1'b0;
-    if (tables.base[7] !== 10'd300 || tables.level_budget[2] !== 10'd500 || tables.factor[1] !== 4'd5) begin
+    if (tables.base[7] !== 10'd300 || tables.level_budget[2] !== 10'd500
+        || tables.factor[LAUNCH_LOC][1] !== 4'd5) begin
       fail("commit did not apply");
     end
     if (commit_pending !== 1'b0) fail("pending after apply");
@@ -1091,7 +1445,7 @@ module tb_lhs_regs;
       if (a >= TEMPLATE_CMD && a < TEMPLATE_CMD + 4 * NUM_PART) v[20:16] = 5'($urandom_range(3, 17));
       if (a == CMD_PUSH) begin
         v = push_word($urandom_range(0, 25), $urandom_range(0, 3), $urandom_range(3, 17),
-                      $urandom_range(0, 1));
+                      $urandom_range(0, 1), $urandom_range(0, 1));
       end
       if (a >= PERIOD && a < PERIOD + 4 * NUM_PART) v = 0;
       apb(w, a, v, 4'($urandom()));
@@ -1118,6 +1472,7 @@ module tb_lhs_regs;
       psel    = 1'b0;
       penable = 1'b0;
       events  = '0;
+      unverified = '0;
       q_remove = 1'b0;
       idle($urandom_range(1, 4));
 
@@ -1150,6 +1505,7 @@ module tb_lhs_regs;
         begin
           @(negedge clk);
           events = ($urandom_range(0, 3) == 0) ? lhs_events_t'(11'($urandom())) : '0;
+          unverified = ($urandom_range(0, 7) == 0) ? NUM_PART'($urandom() & $urandom()) : '0;
           part_status[$urandom_range(0, NUM_PART - 1)] = lhs_part_status_t'(20'($urandom()));
           part_tokens[$urandom_range(0, NUM_PART - 1)] = COST_W'($urandom());
           pwr_status = lhs_pwr_status_t'(44'({$urandom(), $urandom()}));
@@ -1170,6 +1526,7 @@ module tb_lhs_regs;
           if ($urandom_range(0, 11) == 0) tap_lock = !tap_lock;
           @(negedge clk);
           events       = '0;
+          unverified   = '0;
           q_remove     = 1'b0;
           commit_apply = 1'b0;
         end
@@ -1199,8 +1556,11 @@ module tb_lhs_regs;
     if (name == "queue" || name == "all") test_queue();
     if (name == "periodic" || name == "all") test_periodic();
     if (name == "kind" || name == "all") test_kind();
+    if (name == "launch" || name == "all") test_launch();
     if (name == "commit" || name == "all") test_commit();
+    if (name == "factors" || name == "all") test_factors();
     if (name == "lock" || name == "all") test_lock();
+    if (name == "unverified" || name == "all") test_unverified();
     if (name == "reset" || name == "all") test_reset();
     if (name == "random" || name == "all") test_random();
     idle(5);

@@ -87,23 +87,24 @@ module tb_sched;
   // Reference model
   // ===========================================================================
 
-  // A logic command's start cost follows TOK-3, and a memory command's is its
-  // memory base cost, whatever its mode (MBS-8)
-  function automatic int start_cost(int p, int m, int k = 0);
+  // A logic command's start cost follows TOK-3, with the factor of its launch
+  // kind and mode but never below the LOC plain factor of the flush. A memory
+  // command's is its memory base cost, whatever its mode (MBS-8).
+  function automatic int start_cost(int p, int m, int k = 0, int l = 0);
     int own;
     int plain;
     int f;
     if (k == int'(KIND_MEMORY)) begin
       return int'(tables.mbase[p]);
     end
-    own   = int'(tables.factor[m]);
-    plain = int'(tables.factor[TOGGLE_PLAIN]);
+    own   = int'(tables.factor[l][m]);
+    plain = int'(tables.factor[LAUNCH_LOC][TOGGLE_PLAIN]);
     f     = (own >= plain) ? own : plain;
     return (int'(tables.base[p]) * f * 16 + 127) / 128;
   endfunction
 
   function automatic int cmd_cost(lhs_cmd_t c);
-    return start_cost(int'(c.part), int'(c.mode), int'(c.kind));
+    return start_cost(int'(c.part), int'(c.mode), int'(c.kind), int'(c.launch));
   endfunction
 
   function automatic bit share_group(int a, int b);
@@ -452,6 +453,7 @@ module tb_sched;
           c.part       = PART_W'($urandom_range(0, NUM_PART - 1));
           c.mode       = toggle_mode_e'($urandom_range(0, 3));
           c.kind       = sess_kind_e'($urandom_range(0, 2) == 0);
+          c.launch     = launch_e'((c.kind == KIND_LOGIC) && ($urandom_range(0, 1) == 1));
           c.target_div = DIV_W'($urandom_range(DIV_MIN, DIV_MAX));
           c.desc_addr  = $urandom;
           valid_next[e]  = 1'b1;
@@ -512,11 +514,18 @@ module tb_sched;
       tables.base[p]  = BASE_W'($urandom_range(4, base_max));
       tables.mbase[p] = BASE_W'($urandom_range(4, base_max));
     end
-    tables.factor[TOGGLE_PLAIN] = 4'd8;
-    tables.factor[TOGGLE_HALF]  = 4'd12;
-    tables.factor[TOGGLE_QUART] = 4'd4;
-    tables.factor[TOGGLE_EIGHT] = 4'd2;
-    tables.ramp_step            = BUDGET_W'(step);
+    tables.factor[LAUNCH_LOC][TOGGLE_PLAIN] = 4'd8;
+    tables.factor[LAUNCH_LOC][TOGGLE_HALF]  = 4'd12;
+    tables.factor[LAUNCH_LOC][TOGGLE_QUART] = 4'd4;
+    tables.factor[LAUNCH_LOC][TOGGLE_EIGHT] = 4'd2;
+
+    // LOS plain above LOC plain, so a LOS low-toggle command shows which
+    // plain factor its flush is priced with
+    tables.factor[LAUNCH_LOS][TOGGLE_PLAIN] = 4'd11;
+    tables.factor[LAUNCH_LOS][TOGGLE_HALF]  = 4'd5;
+    tables.factor[LAUNCH_LOS][TOGGLE_QUART] = 4'd15;
+    tables.factor[LAUNCH_LOS][TOGGLE_EIGHT] = 4'd3;
+    tables.ramp_step                        = BUDGET_W'(step);
   endfunction
 
   task automatic reset_dut();
@@ -642,7 +651,8 @@ module tb_sched;
       "memory": begin
         cfg.wait_bound = 24'd100000;
         random_tables(200, 1023);
-        tables.factor[TOGGLE_EIGHT] = 4'd15;
+        tables.factor[LAUNCH_LOC][TOGGLE_EIGHT] = 4'd15;
+        tables.factor[LAUNCH_LOS][TOGGLE_EIGHT] = 4'd15;
         tables.base[20]  = 10'd520;
         tables.base[3]   = 10'd500;
         tables.mbase[3]  = 10'd40;
@@ -681,6 +691,60 @@ module tb_sched;
         if (n_unfundable_pulses != 1) begin
           fail($sformatf("%0d unfundable pulses, expected 1 for the memory command of partition 9",
                          n_unfundable_pulses));
+        end
+      end
+
+      // LOC and LOS commands priced with their own factor rows. Partition 20
+      // takes 520 of 600 tokens, which leaves 80.
+      "launch": begin
+        cfg.wait_bound = 24'd100000;
+        random_tables(200, 1023);
+        tables.base[20] = 10'd520;
+        tables.base[2]  = 10'd60;
+        tables.base[4]  = 10'd60;
+        tables.base[6]  = 10'd16;
+        tables.base[8]  = 10'd16;
+        cfg.cgroup = '0;
+        budget = BUDGET_W'(budget_now);
+        p_push   = 0;
+        p_cancel = 0;
+        p_refuse = 0;
+        run_min  = 100000;
+        run_max  = 100000;
+        reset_dut();
+        repeat (2) @(posedge clk);
+        push(0, 20, TOGGLE_PLAIN, KIND_LOGIC, LAUNCH_LOC);
+        repeat (30) @(posedge clk);
+        if (!occupied[20]) begin
+          fail("logic command of partition 20 not admitted");
+        end
+        push(1, 2, TOGGLE_PLAIN, KIND_LOGIC, LAUNCH_LOS);
+        push(2, 4, TOGGLE_HALF, KIND_LOGIC, LAUNCH_LOS);
+        push(3, 8, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOS);
+        push(4, 6, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOC);
+        repeat (60) @(posedge clk);
+
+        // Start costs 83, 60, 30 and 16 against a room of 80: the second
+        // takes 60 and the fourth the remaining 20
+        if (start_cost(2, TOGGLE_PLAIN, KIND_LOGIC, LAUNCH_LOS) <= 80 ||
+            start_cost(4, TOGGLE_HALF, KIND_LOGIC, LAUNCH_LOS) > 80 ||
+            start_cost(8, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOS) <= 20 ||
+            start_cost(6, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOC) > 20) begin
+          fail("scenario tables do not give the intended start costs");
+        end
+        if (!occupied[4] || tokens[4] != start_cost(4, TOGGLE_HALF, KIND_LOGIC, LAUNCH_LOS)) begin
+          fail($sformatf("LOS half-weight command of partition 4 not admitted at %0d tokens (%0d)",
+                         start_cost(4, TOGGLE_HALF, KIND_LOGIC, LAUNCH_LOS), tokens[4]));
+        end
+        if (!occupied[6] || tokens[6] != start_cost(6, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOC)) begin
+          fail($sformatf("LOC command of partition 6 not admitted at %0d tokens (%0d)",
+                         start_cost(6, TOGGLE_QUART, KIND_LOGIC, LAUNCH_LOC), tokens[6]));
+        end
+        if (occupied[2] || occupied[8]) begin
+          fail("a LOS command admitted whose start cost does not fit");
+        end
+        if (n_admit != 3) begin
+          fail($sformatf("%0d admissions, expected 3", n_admit));
         end
       end
 
@@ -743,12 +807,13 @@ module tb_sched;
   end
 
   // Directed push into a given slot
-  task automatic push(int e, int p, int m, int k = 0);
+  task automatic push(int e, int p, int m, int k = 0, int l = 0);
     lhs_cmd_t c;
     c            = '0;
     c.part       = PART_W'(p);
     c.mode       = toggle_mode_e'(m);
     c.kind       = sess_kind_e'(k);
+    c.launch     = launch_e'(l);
     c.target_div = DIV_W'(DIV_MIN);
     @(negedge clk);
     q_valid[e]     = 1'b1;

@@ -90,6 +90,7 @@ module tb_lhs_sess;
   logic                            sw_release_i;
   logic             [PART_W-1:0]   sw_release_part_i;
   lhs_part_status_t [NUM_PART-1:0] part_status_o;
+  logic             [NUM_PART-1:0] unverified_o;
   lhs_events_t                     events_o;
   logic                            desc_req_o;
   logic             [PART_W-1:0]   desc_req_part_o;
@@ -159,6 +160,7 @@ module tb_lhs_sess;
     .sw_release_i        (sw_release_i),
     .sw_release_part_i   (sw_release_part_i),
     .part_status_o       (part_status_o),
+    .unverified_o        (unverified_o),
     .events_o            (events_o),
     .desc_req_o          (desc_req_o),
     .desc_req_part_o     (desc_req_part_o),
@@ -256,6 +258,8 @@ module tb_lhs_sess;
     virtual sess_eng_if vif;
     bit                 live;
     bit                 held;
+    bit                 unverified;
+    int                 unverified_sent;
     bit                 was_up;
     logic [TAG_W-1:0]   live_tag;
     lhs_msg_t           up_q[$];
@@ -289,6 +293,8 @@ module tb_lhs_sess;
       vif          = v;
       live         = 1'b0;
       held         = 1'b0;
+      unverified   = 1'b0;
+      unverified_sent = 0;
       was_up       = 1'b0;
       live_tag     = '0;
       finish_req   = 0;
@@ -339,6 +345,7 @@ module tb_lhs_sess;
       msg.state = state;
       msg.held  = held;
       msg.live  = live;
+      msg.unverified = unverified;
       push(UP_ISO_STATUS, live_tag, 64'(msg));
     endfunction
 
@@ -355,6 +362,7 @@ module tb_lhs_sess;
       rec.patterns    = PATTERN_W'($urandom_range(1, 1 << 20));
       rec.flush_run   = 1'($urandom);
       rec.flush_pass  = 1'($urandom);
+      rec.launch      = launch_e'($urandom_range(0, 1));
       rec.pass        = pass;
       rec.tag         = tag;
       rec.status      = pass ? STATUS_PASS : STATUS_FAIL;
@@ -454,8 +462,14 @@ module tb_lhs_sess;
           continue;
         end
 
+        // ISO_STATUS messages with the unverified flag, counted as they
+        // enter the up FIFO
         if (vif.up_valid && vif.up_ready) begin
-          void'(up_q.pop_front());
+          automatic lhs_msg_t sent = up_q.pop_front();
+          automatic iso_msg_t sent_iso = iso_msg_t'(sent.payload);
+          if (up_kind_e'(sent.kind) == UP_ISO_STATUS && sent_iso.unverified) begin
+            unverified_sent++;
+          end
         end
 
         if (vif.dn_up && vif.up_up) begin
@@ -546,6 +560,7 @@ module tb_lhs_sess;
   } sess_info_t;
 
   sess_info_t        cur[NUM_PART];
+  int                unverified_seen[NUM_PART];
   logic [TAG_W-1:0]  tag_ctr[NUM_PART];
   int                admits[NUM_PART];
   int                ends[NUM_PART];
@@ -623,11 +638,16 @@ module tb_lhs_sess;
   endfunction
 
   // Places a descriptor in memory and queues its command. A logic command
-  // may carry any eight words in place of a logic descriptor.
+  // may carry any eight words in place of a logic descriptor. Without a
+  // launch kind given, LOS or LOC is drawn, and LOC is kept for ORDER
+  // HALF_FULL, which LOS refuses.
   function automatic void launch(int p, lhs_desc_t desc, toggle_mode_e mode, int target_div,
-                                 bit desc_err = 1'b0, bit misalign = 1'b0);
+                                 bit desc_err = 1'b0, bit misalign = 1'b0, int launch_kind = -1);
     lhs_cmd_t cmd;
     int unsigned addr;
+    if (launch_kind < 0) begin
+      launch_kind = (desc.w1.order == CAPTURE_HALF_FULL) ? 0 : $urandom_range(0, 1);
+    end
     addr      = next_addr;
     next_addr = next_addr + DESC_BYTES;
     for (int i = 0; i < DESC_WORDS; i++) begin
@@ -639,6 +659,7 @@ module tb_lhs_sess;
     cmd.desc_addr  = misalign ? addr + 32 : addr;
     cmd.target_div = DIV_W'(target_div);
     cmd.mode       = mode;
+    cmd.launch     = launch_e'(launch_kind);
     cmd.part       = PART_W'(p);
     cur[p].desc       = desc;
     cur[p].cmd        = cmd;
@@ -1086,6 +1107,18 @@ module tb_lhs_sess;
     return n;
   endfunction
 
+  // START payload: MODE 1:0, TARGET_DIV 6:2, KIND 7, LAUNCH 8, and LAUNCH 0
+  // for a memory session
+  function automatic logic [63:0] start_payload_of(lhs_cmd_t cmd);
+    logic [63:0] payload;
+    payload      = '0;
+    payload[1:0] = cmd.mode;
+    payload[6:2] = cmd.target_div;
+    payload[7]   = (cmd.kind == KIND_MEMORY);
+    payload[8]   = (cmd.kind == KIND_LOGIC) && (cmd.launch == LAUNCH_LOS);
+    return payload;
+  endfunction
+
   // CONFIG words in order with the descriptor's words, every MASK beat ahead
   // of START, and START's payload from the command
   function automatic void check_start_order(int p);
@@ -1114,8 +1147,9 @@ module tb_lhs_sess;
           check(cfg == CONFIG_WORDS, $sformatf("partition %0d: START after %0d CONFIG words", p, cfg));
           check(mask == cur[p].mask_beats,
                 $sformatf("partition %0d: START after %0d of %0d MASK beats", p, mask, cur[p].mask_beats));
-          check(msg.payload == {57'd0, cur[p].cmd.target_div, cur[p].cmd.mode},
-                $sformatf("partition %0d: START payload", p));
+          check(msg.payload == start_payload_of(cur[p].cmd),
+                $sformatf("partition %0d: START payload %h, expected %h", p, msg.payload,
+                          start_payload_of(cur[p].cmd)));
           started = 1'b1;
         end
         DN_SET_RATE: begin
@@ -1133,8 +1167,9 @@ module tb_lhs_sess;
     for (int i = 0; i < RESULT_WORDS; i++) begin
       rec[64*i +: 64] = eng[p].result[i];
     end
-    rec.tag  = cur[p].tag;
-    rec.part = PART_W'(p);
+    rec.tag    = cur[p].tag;
+    rec.part   = PART_W'(p);
+    rec[19]    = cur[p].cmd.launch;
     return rec;
   endfunction
 
@@ -1144,16 +1179,17 @@ module tb_lhs_sess;
     rec.status = status;
     rec.tag    = cur[p].tag;
     rec.part   = PART_W'(p);
+    rec[19]    = cur[p].cmd.launch;
     return rec;
   endfunction
 
   // Runs one session that completes, with every check of the normal flow
-  task automatic run_normal(int p, lhs_desc_t desc, bit pass);
+  task automatic run_normal(int p, lhs_desc_t desc, bit pass, int launch_kind = -1);
     int recs = rec_log[p].size();
     int e    = ends[p];
     int stops;
     toggle_mode_e mode = toggle_mode_e'($urandom_range(0, 3));
-    launch(p, desc, mode, $urandom_range(DIV_MIN, DIV_MAX));
+    launch(p, desc, mode, $urandom_range(DIV_MIN, DIV_MAX), 1'b0, 1'b0, launch_kind);
     wait_until_granted(p);
     wait_data_done(p);
     stops = stream_stops[p];
@@ -1461,9 +1497,10 @@ module tb_lhs_sess;
   // Every descriptor rule, and boundary values that must pass
   task automatic test_bad_desc();
     int p = 17;
-    for (int v = 0; v < 22; v++) begin
+    for (int v = 0; v < 23; v++) begin
       automatic lhs_desc_t desc = good_desc(8);
       automatic toggle_mode_e mode = TOGGLE_PLAIN;
+      automatic int launch_kind = -1;
       automatic bit err = 1'b0;
       automatic bit misalign = 1'b0;
       automatic status_e want = STATUS_BAD_DESCRIPTOR;
@@ -1493,6 +1530,7 @@ module tb_lhs_sess;
         18: desc.reserved7[5] = 1'b1;
         19: misalign = 1'b1;
         20: begin err = 1'b1; want = STATUS_AXI_ERROR; end
+        22: begin launch_kind = 1; desc.w1.order = CAPTURE_HALF_FULL; end
         default: begin
           // Zero seeds that the modes do not use, and the largest counts
           desc.w3.weight_seed   = '0;
@@ -1507,7 +1545,7 @@ module tb_lhs_sess;
           desc.w5.mask_addr     = 32'h5;
         end
       endcase
-      launch(p, desc, mode, 8, err, misalign);
+      launch(p, desc, mode, 8, err, misalign, launch_kind);
       if (v == 21) begin
         wait_until_granted(p);
         check(stream_starts[p] == starts + 1, "boundary descriptor did not start its streams");
@@ -1552,6 +1590,55 @@ module tb_lhs_sess;
       hold_data[p] = 1'b0;
       wait_idle(p);
     end
+  endtask
+
+  // Every ORDER under both launch kinds on two partitions at once. LOS with
+  // HALF_FULL ends as BAD_DESCRIPTOR before the partition is touched, and
+  // every other pair runs, with LAUNCH in START and in the record.
+  task automatic test_launch_order();
+    int parts[2] = '{4, 15};
+    int refused[2] = '{0, 0};
+    fork
+      begin
+        foreach (parts[i]) begin
+          automatic int p = parts[i];
+          automatic int q = i;
+          fork
+            for (int k = 0; k < 24; k++) begin
+              automatic lhs_desc_t desc = good_desc(12);
+              automatic int launch_kind = (k / 4) % 2;
+              automatic int recs = rec_log[p].size();
+              automatic int starts = stream_starts[p];
+              automatic int engine_starts = eng[p].starts;
+              desc.w1.order = capture_order_e'(k % 4);
+              if (launch_kind == 1 && desc.w1.order == CAPTURE_HALF_FULL) begin
+                launch(p, desc, toggle_mode_e'($urandom_range(0, 3)), 6, 1'b0, 1'b0, launch_kind);
+                wait_record(p, recs + 1);
+                check(rec_log[p][recs] == expected_end_record(p, STATUS_BAD_DESCRIPTOR),
+                      $sformatf("partition %0d: LOS HALF_FULL record %p", p, rec_log[p][recs]));
+                check(rec_log[p][recs][19] == 1'b1,
+                      $sformatf("partition %0d: LAUNCH of a refused LOS record", p));
+                check(stream_starts[p] == starts && eng[p].starts == engine_starts,
+                      $sformatf("partition %0d: LOS HALF_FULL started streams or the engine", p));
+                check(count_rx(p, DN_CONFIG) == 0 && count_rx(p, DN_START) == 0,
+                      $sformatf("partition %0d: LOS HALF_FULL reached the engine", p));
+                check(!part_status_o[p].held, $sformatf("partition %0d: held after LOS HALF_FULL", p));
+                refused[q]++;
+                wait_idle(p);
+              end else begin
+                run_normal(p, desc, 1'($urandom), launch_kind);
+                check(rec_log[p][recs][19] == 1'(launch_kind),
+                      $sformatf("partition %0d: record LAUNCH %0d, command %0d", p,
+                                rec_log[p][recs][19], launch_kind));
+              end
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    check(refused[0] == 3 && refused[1] == 3,
+          $sformatf("LOS HALF_FULL refused %0d and %0d times, expected 3 each", refused[0], refused[1]));
   endtask
 
   // A pause granted before START is confirmed centrally and holds START back
@@ -1794,6 +1881,109 @@ module tb_lhs_sess;
     join
   endtask
 
+  // ===========================================================================
+  // Unverified repair flag
+  // ===========================================================================
+
+  // Every clock has an edge at time zero under Verilator, before a reset
+  // held from time zero has acted, so the check starts after it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(unverified_o === '0 || $time == 0, "unverified_o set in reset");
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (unverified_o[p] === 1'b1) begin
+          unverified_seen[p]++;
+        end
+      end
+    end
+  end
+
+  // Every ISO_STATUS that carries the flag gives exactly one pulse of its
+  // partition, and no other message gives one
+  task automatic check_unverified(string when);
+    cycles(60);
+    for (int p = 0; p < NUM_PART; p++) begin
+      check(unverified_seen[p] == eng[p].unverified_sent,
+            $sformatf("%s: partition %0d, %0d unverified pulses for %0d flagged ISO_STATUS", when,
+                      p, unverified_seen[p], eng[p].unverified_sent));
+    end
+  endtask
+
+  task automatic test_unverified();
+    int p = 7;
+    int q = 9;
+
+    // Held report of an aborted engine, on a stale tag, and without the flag
+    eng[p].held       = 1'b1;
+    eng[p].unverified = 1'b1;
+    eng[p].send_iso(ISO_HELD);
+    check_unverified("held report");
+    check(unverified_seen[p] == 1, "no pulse for a flagged held report");
+    check(part_status_o[p].held, "flagged held report did not set HELD");
+    eng[p].unverified = 1'b0;
+    eng[p].send_iso(ISO_HELD);
+    check_unverified("report without the flag");
+
+    // Back-to-back reports each set the bit again
+    eng[p].unverified = 1'b1;
+    repeat (3) eng[p].send_iso(ISO_HELD);
+    check_unverified("three flagged reports");
+    check(unverified_seen[p] == 4, "repeated reports not each counted");
+
+    // The release answer still carries the flag, which only the engine clears
+    release_held(p);
+    check_unverified("release answer");
+    check(unverified_seen[p] == 5, "release answer not counted");
+    eng[p].unverified = 1'b0;
+
+    // A flagged report during a live session of that partition, with its own
+    // tag and a stale one, leaves the session running
+    launch(q, good_desc(12), TOGGLE_PLAIN, 8);
+    wait_until_granted(q);
+    eng[q].unverified = 1'b1;
+    eng[q].send_iso(ISO_READY);
+    begin
+      iso_msg_t stale;
+      stale            = '0;
+      stale.state      = ISO_READY;
+      stale.live       = 1'b1;
+      stale.unverified = 1'b1;
+      eng[q].push(UP_ISO_STATUS, eng[q].live_tag - 1'b1, 64'(stale));
+    end
+    check_unverified("live session");
+    check(unverified_seen[q] == 2, "flagged reports of a live session not both counted");
+    check(active_o[q], "flagged report ended a live session");
+    eng[q].unverified = 1'b0;
+    wait_data_done(q);
+    eng[q].finish_pass = 1'b1;
+    eng[q].finish_req  = 1;
+    wait_record(q, 1);
+    wait_idle(q);
+
+    // Central reset: the held report after the link returns carries the
+    // flag, and pulses counted before the reset are not repeated
+    eng[p].held       = 1'b1;
+    eng[p].unverified = 1'b1;
+    eng[p].send_iso(ISO_HELD);
+    check_unverified("before the central reset");
+    rst_n = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    for (int k = 0; k < NUM_PART; k++) begin
+      unverified_seen[k] = 0;
+      eng[k].unverified_sent = 0;
+      tag_ctr[k] = '0;
+    end
+    cycles(300);
+    check(part_status_o[p].held, "held partition not reported after the central reset");
+    check(unverified_seen[p] == 1, "held report after the central reset gave no pulse");
+    check_unverified("after the central reset");
+    eng[p].unverified = 1'b0;
+    release_held(p);
+    check_unverified("release after the central reset");
+  endtask
+
   `include "tb_lhs_sess_mem.svh"
 
   // ===========================================================================
@@ -1839,10 +2029,12 @@ module tb_lhs_sess;
       "record_hold": test_record_hold();
       "link_down":   test_link_down();
       "bad_desc":    test_bad_desc();
+      "launch_order": test_launch_order();
       "pause_start": test_pause_start();
       "axi_err":     test_axi_err();
       "engine_abort": test_engine_abort();
       "random":      test_random();
+      "unverified":  test_unverified();
       "mem_basic":   test_mem_basic();
       "mem_start_hold": test_mem_start_hold();
       "mem_bad_desc": test_mem_bad_desc();
@@ -1857,6 +2049,9 @@ module tb_lhs_sess;
 
     cycles(50);
     for (int p = 0; p < NUM_PART; p++) begin
+      check(unverified_seen[p] <= eng[p].unverified_sent,
+            $sformatf("partition %0d: %0d unverified pulses, %0d flagged ISO_STATUS sent", p,
+                      unverified_seen[p], eng[p].unverified_sent));
       check(rec_log[p].size() == ends[p],
             $sformatf("partition %0d: %0d records for %0d ends", p, rec_log[p].size(), ends[p]));
     end

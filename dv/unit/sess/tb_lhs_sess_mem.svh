@@ -44,7 +44,8 @@
     return e;
   endfunction
 
-  // A prior repair word within the memory's spares, rows and width
+  // A prior repair word within the memory's spares, rows and width, with
+  // no two valid entries on one row or one bit
   function automatic lhs_repair_t random_prior(mdesc_entry_t e);
     lhs_repair_t r;
     int          rows;
@@ -59,6 +60,12 @@
         r.io[n].valid     = 1'b1;
         r.io[n].bit_index = 6'($urandom_range(0, int'(e.width) - 1));
       end
+    end
+    if (r.row[0].valid && r.row[1].valid && r.row[0].row == r.row[1].row) begin
+      r.row[1] = '0;
+    end
+    if (r.io[0].valid && r.io[1].valid && r.io[0].bit_index == r.io[1].bit_index) begin
+      r.io[1] = '0;
     end
     return r;
   endfunction
@@ -133,6 +140,7 @@
     cmd.desc_addr  = addr;
     cmd.target_div = DIV_W'(target_div);
     cmd.mode       = toggle_mode_e'($urandom_range(0, 3));
+    cmd.launch     = logic_kind ? LAUNCH_LOC : launch_e'($urandom_range(0, 1));
     cmd.part       = PART_W'(p);
     cur[p].desc       = '0;
     cur[p].cmd        = cmd;
@@ -540,6 +548,20 @@
       16: begin r.io[1].valid = 1'b0; r.io[1].bit_index = 6'($urandom_range(1, 63)); bad++; end
       17: bad++;
       18: begin err_index = bad + $urandom_range(0, 1); want = STATUS_AXI_ERROR; bad = err_index; end
+      19: begin
+        e.spare_rows = 2'd2;
+        r.row[0].valid = 1'b1;
+        r.row[0].row   = 16'($urandom_range(0, (1 << (int'(e.addr_bits) - int'(e.col_mux_log2))) - 1));
+        r.row[1]       = r.row[0];
+        bad++;
+      end
+      20: begin
+        e.spare_ios = 2'd2;
+        r.io[0].valid     = 1'b1;
+        r.io[0].bit_index = 6'($urandom_range(0, int'(e.width) - 1));
+        r.io[1]           = r.io[0];
+        bad++;
+      end
       default: ;
     endcase
     d.entry[n] = e;
@@ -648,11 +670,74 @@
     wait_idle(p);
   endtask
 
+  // Prior words close to the pair rule of MBS-6 that must pass: an equal
+  // row or bit in an entry that is not valid, rows or bits one apart, and
+  // a row entry and an IO entry of one value
+  task automatic mem_prior_pair_passes(int p, int variant);
+    tb_mdesc_t   d;
+    logic [63:0] words[$];
+    int          rows;
+    int          value;
+    int          recs = rec_log[p].size();
+    d = random_mdesc(1);
+    d.entry[0].addr_bits    = 5'($urandom_range(2, 16));
+    d.entry[0].col_mux_log2 = 2'($urandom_range(0, 1));
+    d.entry[0].width        = 7'($urandom_range(2, 64));
+    d.entry[0].spare_rows   = 2'd2;
+    d.entry[0].spare_ios    = 2'd2;
+    rows  = 1 << (int'(d.entry[0].addr_bits) - int'(d.entry[0].col_mux_log2));
+    value = $urandom_range(0, ((rows < int'(d.entry[0].width)) ? rows : int'(d.entry[0].width)) - 2);
+    d.prior[0] = '0;
+    unique case (variant)
+      0: begin
+        d.prior[0].row[0] = '{valid: 1'b1, row: 16'd0};
+        d.prior[0].io[0]  = '{valid: 1'b1, bit_index: 6'd0};
+      end
+      1: begin
+        d.prior[0].row[1] = '{valid: 1'b1, row: 16'd0};
+        d.prior[0].io[1]  = '{valid: 1'b1, bit_index: 6'd0};
+      end
+      2: begin
+        d.prior[0].row[0] = '{valid: 1'b1, row: 16'(value)};
+        d.prior[0].row[1] = '{valid: 1'b1, row: 16'(value + 1)};
+      end
+      3: begin
+        d.prior[0].io[0] = '{valid: 1'b1, bit_index: 6'(value + 1)};
+        d.prior[0].io[1] = '{valid: 1'b1, bit_index: 6'(value)};
+      end
+      4: begin
+        d.prior[0].row[0] = '{valid: 1'b1, row: 16'(value)};
+        d.prior[0].io[0]  = '{valid: 1'b1, bit_index: 6'(value)};
+        d.prior[0].row[1] = '{valid: 1'b1, row: 16'(value + 1)};
+        d.prior[0].io[1]  = '{valid: 1'b1, bit_index: 6'(value + 1)};
+      end
+      default: begin
+        d.prior[0].row[0] = '{valid: 1'b1, row: 16'(rows - 1)};
+        d.prior[0].row[1] = '{valid: 1'b1, row: 16'(rows - 2)};
+        d.prior[0].io[0]  = '{valid: 1'b1, bit_index: 6'(int'(d.entry[0].width) - 1)};
+        d.prior[0].io[1]  = '{valid: 1'b1, bit_index: 6'(int'(d.entry[0].width) - 2)};
+      end
+    endcase
+    mdesc_words(d, words);
+    launch_mem(p, words, 8, -1);
+    wait_until_granted(p);
+    check_mem_start(p);
+    check(count_rx(p, DN_START) == 1, $sformatf("pair variant %0d: no START", variant));
+    mem_test_memory(p, 0, 100, 1'b0);
+    eng[p].mem_finish({$urandom, $urandom});
+    check_mem_records(p, STATUS_PASS, 1'b1);
+    check(rec_log[p].size() > recs, $sformatf("pair variant %0d: no record", variant));
+    wait_idle(p);
+  endtask
+
   task automatic test_mem_bad_desc();
     int p = 17;
-    for (int v = 0; v <= 18; v++) begin
+    for (int v = 0; v <= 20; v++) begin
       mem_bad_case(p, v, 1'b0);
       mem_bad_case(p, v, 1'b1);
+    end
+    for (int v = 0; v <= 5; v++) begin
+      mem_prior_pair_passes(p, v);
     end
     for (int v = 0; v <= 13; v++) begin
       mem_bad_header(p, v);

@@ -25,7 +25,7 @@ module tb_lhs_tap;
   localparam int          ADDR_IRQ_EN    = 'h014;
   localparam int          ADDR_CMD_PUSH  = 'h024;
   localparam int          ADDR_QUEUE     = 'h02C;
-  localparam int          ADDR_UNMAPPED  = 'h130;
+  localparam int          ADDR_UNMAPPED  = 'h134;
   localparam int          QUEUE_ENTRIES  = 16;
   localparam int          ADDR_CGROUP    = 'h100;
   localparam int          ADDR_RING_TAIL = 'h12C;
@@ -150,6 +150,7 @@ module tb_lhs_tap;
     .pwr_status_i      ('0),
     .ring_head_i       (16'h0),
     .events_i          ('0),
+    .unverified_i      ('0),
     .irq_o             (irq),
     .fault_o           (fault)
   );
@@ -443,7 +444,7 @@ module tb_lhs_tap;
     expect_eq("write to RO error", 64'(e), 64'h1);
     expect_eq("write to RO data", 64'(d), 64'h0);
     reg_read(ADDR_VERSION, d);
-    expect_eq("RO register unchanged", 64'(d), 64'h0001_0001);
+    expect_eq("RO register unchanged", 64'(d), 64'h0001_0002);
 
     reg_access(0, ADDR_UNMAPPED, 0, d, e);
     expect_eq("read outside the map error", 64'(e), 64'h1);
