@@ -53,6 +53,17 @@ class lhs_tgt_rate_mon;
   time                t_start_log[$];
   time                t_end_log[$];
 
+  // LOS: a launch period shows nothing at the ports before its launch
+  // edge, and a pause in it looks the same. From the end of a period, or a
+  // load start, the time is open until the next shift, and the users of
+  // cost_at() wait for it to close.
+  bit                 gap_open;
+  time                gap_t;
+  longint unsigned    gap_cycle;
+  int unsigned        launches;
+  int unsigned        launch_restarts;
+  time                keep_from;
+
   // Memory steps. A step's period is open from its first operation, priced
   // at the divider of the step before it (divider 16 for the first), and is
   // priced at the divider that its operation rate allows once the next step
@@ -109,9 +120,7 @@ class lhs_tgt_rate_mon;
       p.first   = !msteps.have_step;
       mem_open  = p;
       periods.push_back(p);
-      if (!keep_all && periods.size() > 24) begin
-        void'(periods.pop_front());
-      end
+      prune();
     end
 
     // Operations on every cycle run at divider 4
@@ -174,16 +183,34 @@ class lhs_tgt_rate_mon;
     end
 
     // The partition model takes the session at the request edge, so its
-    // mode is read at the first shift
+    // mode and launch kind are read at the first shift
     if (any && !shifted) begin
       lhs_session s = env.parts[part].cur_sess;
       sess_factor      = env.factor[TOGGLE_PLAIN];
       sess_factor_load = env.factor[TOGGLE_PLAIN];
       if (s != null) begin
-        sess_factor      = env.factor[s.mode];
-        sess_factor_load = (env.factor[s.mode] > env.factor[TOGGLE_PLAIN]) ? env.factor[s.mode]
-                                                                           : env.factor[TOGGLE_PLAIN];
+        sess_factor      = env.factor_of(s.launch, s.mode);
+        sess_factor_load = env.load_factor(s.launch, s.mode);
       end
+    end
+
+    // LOS launch edge, or the open time before a shift
+    if (los_session()) begin
+      if (any && (&vif.shift_en) === 1'b1) begin
+        launch_edge();
+        gap_open = 1'b0;
+        memory_step();
+        return;
+      end
+      if (any || !scan_en) begin
+        gap_open = 1'b0;
+      end else if (!gap_open && (cur == null || $time >= cur.t_end)) begin
+        gap_open  = 1'b1;
+        gap_t     = $time;
+        gap_cycle = cycle;
+      end
+    end else begin
+      gap_open = 1'b0;
     end
 
     // Period start
@@ -200,9 +227,7 @@ class lhs_tgt_rate_mon;
       cur             = p;
       cur_start_cycle = cycle;
       periods.push_back(p);
-      if (!keep_all && periods.size() > 24) begin
-        void'(periods.pop_front());
-      end
+      prune();
       if (!shifted) begin
         shifted       = 1'b1;
         t_first_shift = $time;
@@ -223,6 +248,75 @@ class lhs_tgt_rate_mon;
       t_first_capture = $time;
     end
     memory_step();
+  endfunction
+
+  function bit los_session();
+    lhs_session s = env.parts[part].cur_sess;
+    return s != null && s.is_los() && vif.quiesce_req === 1'b1;
+  endfunction
+
+  // A launch period of n = d + dead_before cycles at the divider d of the
+  // period before it is priced at d. A longer one was restarted by a rate
+  // at its cycle k (PAR-34), at most d + dead_before - 2: a throttle or a
+  // resume restarts it at divider 16, so its last 16 + dead_before cycles
+  // are priced at 16 and its first k at d, with k taken at its largest, and
+  // the cycles between are a pause. A shorter restart is priced whole at
+  // the faster of its two dividers.
+  function void launch_edge();
+    int unsigned dead = env.parts[part].cur_sess.dead_before;
+    int unsigned n;
+    int unsigned d;
+    time         t_end;
+    launches++;
+    if (!gap_open) begin
+      gap_t     = $time;
+      gap_cycle = cycle;
+    end
+    n     = int'(cycle - gap_cycle) + 1;
+    t_end = $time + clk_period;
+    if (n == last_div + dead) begin
+      add_period(gap_t, t_end, last_div);
+    end else if (n >= DIV_MAX + dead) begin
+      int unsigned k = n - DIV_MAX - dead;
+      if (k > last_div + dead - 2) begin
+        k = last_div + dead - 2;
+      end
+      if (k > 0) begin
+        add_period(gap_t, gap_t + k * clk_period, last_div);
+      end
+      add_period(t_end - (DIV_MAX + dead) * clk_period, t_end, DIV_MAX);
+      last_div = DIV_MAX;
+      launch_restarts++;
+    end else begin
+      d = (n > dead + DIV_MIN) ? n - dead : DIV_MIN;
+      add_period(gap_t, t_end, (d < last_div) ? d : last_div);
+      last_div = d;
+      launch_restarts++;
+    end
+    cur = null;
+    if (!shifted) begin
+      shifted       = 1'b1;
+      t_first_shift = $time;
+    end
+  endfunction
+
+  function void add_period(time t_start, time t_end, int unsigned div);
+    lhs_tgt_period p = new();
+    p.t_start = t_start;
+    p.t_end   = t_end;
+    p.div     = div;
+    p.exact   = 1'b1;
+    p.cost    = price(div);
+    periods.push_back(p);
+    prune();
+  endfunction
+
+  // The last 24 periods are kept, and every period that ends at or after
+  // keep_from, which a user that waits for open launch periods sets
+  function void prune();
+    while (!keep_all && periods.size() > 24 && (keep_from == 0 || periods[0].t_end < keep_from)) begin
+      void'(periods.pop_front());
+    end
   endfunction
 
   // Cost of the period running at time t, 0 between periods
@@ -279,6 +373,23 @@ class lhs_tgt_ports;
       join_none
     end
   endtask
+
+  // Latest time up to t that is settled at every partition, before the
+  // start of any open launch period
+  function time settled(time t);
+    foreach (mons[p]) begin
+      if (mons[p].gap_open && mons[p].gap_t <= t) begin
+        t = mons[p].gap_t - 1;
+      end
+    end
+    return t;
+  endfunction
+
+  function void keep_from(time t);
+    foreach (mons[p]) begin
+      mons[p].keep_from = t;
+    end
+  endfunction
 
   function int unsigned active_cost(time t);
     int unsigned total = 0;

@@ -23,6 +23,11 @@ class lhs_tgt_test extends lhs_test_mem;
   bit           mem_traffic;
   int unsigned  mem_cuts;
 
+  // LOS sessions in the traffic of the cut latency and utilization runs
+  bit           los_traffic;
+  int unsigned  los_cuts;
+  int unsigned  los_sessions;
+
   function new(lhs_env env, string name);
     super.new(env, name);
     ports = new(env);
@@ -33,8 +38,10 @@ class lhs_tgt_test extends lhs_test_mem;
     case (name)
       "cut_latency",
       "cut_latency_mem",
+      "cut_latency_los",
       "mem_rate",
       "utilization",
+      "utilization_los",
       "ramp_release",
       "ramp_window",
       "flush_price",
@@ -52,9 +59,11 @@ class lhs_tgt_test extends lhs_test_mem;
     ports.start();
     case (name)
       "cut_latency",
-      "cut_latency_mem": run_cut_latency();
+      "cut_latency_mem",
+      "cut_latency_los": run_cut_latency();
       "mem_rate":     run_mem_rate();
-      "utilization":  run_utilization();
+      "utilization",
+      "utilization_los": run_utilization();
       "ramp_release": run_ramp_release();
       "ramp_window":  run_ramp_window();
       "flush_price":  run_flush_price();
@@ -136,6 +145,7 @@ class lhs_tgt_test extends lhs_test_mem;
       num_cuts = 14;
     end
     mem_traffic = name == "cut_latency_mem";
+    los_traffic = name == "cut_latency_los";
     for (int l = 0; l < NUM_LEVELS - 1; l++) begin
       env.level_budget[l] = 40 + 140 * l;
     end
@@ -166,6 +176,10 @@ class lhs_tgt_test extends lhs_test_mem;
                 }) begin
               tb_error("session randomization failed");
             end
+            if (los_traffic && tb_chance(60)) begin
+              s.set_launch(LAUNCH_LOS);
+              los_sessions++;
+            end
             env.launch(s);
           end
         end
@@ -175,22 +189,32 @@ class lhs_tgt_test extends lhs_test_mem;
     join_none
 
     // Evaluation one partition cycle at a time, 24 cycles behind, so every
-    // period that covers the evaluated time has its exact divider
+    // period that covers the evaluated time has its exact divider. Times
+    // inside an open LOS launch period wait until its launch edge.
     fork
-      while (!stop_eval) begin
-        time te;
-        int  c;
-        #(PART_PS);
-        te = $time - 24 * PART_PS;
-        c  = -1;
-        for (int i = t_req.size() - 1; i >= 0; i--) begin
-          if (t_req[i] <= te) begin
-            c = i;
-            break;
+      begin
+        time te = 0;
+        while (!stop_eval) begin
+          time limit;
+          #(PART_PS);
+          if (te == 0) begin
+            te = $time - 24 * PART_PS;
           end
-        end
-        if (c >= 0 && budget[c] != '1 && ports.active_cost(te) > budget[c]) begin
-          exceed_end[c] = te + PART_PS;
+          limit = ports.settled($time - 24 * PART_PS);
+          ports.keep_from(te - 64 * PART_PS);
+          while (te <= limit) begin
+            int c = -1;
+            for (int i = t_req.size() - 1; i >= 0; i--) begin
+              if (t_req[i] <= te) begin
+                c = i;
+                break;
+              end
+            end
+            if (c >= 0 && budget[c] != '1 && ports.active_cost(te) > budget[c]) begin
+              exceed_end[c] = te + PART_PS;
+            end
+            te += PART_PS;
+          end
         end
       end
     join_none
@@ -236,12 +260,20 @@ class lhs_tgt_test extends lhs_test_mem;
       end else if (victim >= 0) begin
         virtual lhs_part_if vif = env.parts[victim].vif;
         int unsigned        n = 0;
+        bit                 los = env.parts[victim].cur_sess != null && env.parts[victim].cur_sess.is_los();
         do begin
           @(posedge vif.clk_i);
           n++;
         end while (!(vif.scan_en === 1'b0 && vif.quiesce_req === 1'b1) && n < 4000);
         t_window = $time;
-        repeat (tb_range(0, 8)) @(posedge vif.clk_i);
+
+        // A LOS cut lands anywhere from the window to the next launch edge
+        if (los && los_traffic) begin
+          repeat (tb_range(0, 48)) @(posedge vif.clk_i);
+          los_cuts++;
+        end else begin
+          repeat (tb_range(0, 8)) @(posedge vif.clk_i);
+        end
       end else begin
         t_window = $time;
       end
@@ -312,6 +344,19 @@ class lhs_tgt_test extends lhs_test_mem;
                         env.sb.mem_records_checked));
       tb_check(mem_cuts * 3 >= num_cuts, $sformatf("only %0d of %0d cuts were timed from an address step", mem_cuts,
                                                    num_cuts));
+    end
+    if (los_traffic) begin
+      int unsigned launches = 0;
+      int unsigned restarts = 0;
+      foreach (ports.mons[p]) begin
+        launches += ports.mons[p].launches;
+        restarts += ports.mons[p].launch_restarts;
+      end
+      tb_info($sformatf("cut latency: %0d LOS sessions, %0d cuts timed from a LOS window, %0d launch edges, %0d launch periods restarted",
+                        los_sessions, los_cuts, launches, restarts));
+      tb_check(los_cuts * 3 >= num_cuts, $sformatf("only %0d of %0d cuts were timed from a LOS window", los_cuts,
+                                                   num_cuts));
+      tb_check(restarts > 0, "cut latency: no cut restarted a launch period");
     end
     tb_check(acting * 2 >= cuts, $sformatf("only %0d of %0d cuts found the cost above the new budget", acting, cuts));
     tb_check(cuts == num_cuts, $sformatf("only %0d of %0d cuts were judged", cuts, num_cuts));
@@ -465,6 +510,10 @@ class lhs_tgt_test extends lhs_test_mem;
         if (queued.size() < 12 && env.sb.pending[p].size() == 0) begin
           lhs_session s = make_session(p, toggle_mode_e'(tb_range(0, 3)), tb_range(12, 40),
                                        tb_range(6, 16), (p == big_part) ? 4 : tb_range(4, 8), 1'b0, 1'b0);
+          if (name == "utilization_los" && tb_chance(50)) begin
+            s.set_launch(LAUNCH_LOS);
+            los_sessions++;
+          end
           env.launch(s);
           queued.push_back(s);
         end
@@ -534,6 +583,10 @@ class lhs_tgt_test extends lhs_test_mem;
                       window, warmup, samples));
     tb_info($sformatf("utilization workload: %0d to %0d eligible commands waiting, %0d samples with fewer than six",
                       least_waiting, most_waiting, short_samples));
+    if (name == "utilization_los") begin
+      tb_info($sformatf("utilization workload: %0d LOS sessions pushed", los_sessions));
+      tb_check(los_sessions > 0, "utilization: no LOS session was pushed");
+    end
     tb_info($sformatf("utilization workload: %0d base costs admitted, %0d commands aged (longest wait %0d cycles, wait bound %0d plus %0d)",
                       base_seen.num(), aged, wait_max, env.wait_bound, AGED_MARGIN));
     tb_info($sformatf("utilization workload: %0d samples with the oldest waiting command not fitting and a younger one fitting",
@@ -552,13 +605,9 @@ class lhs_tgt_test extends lhs_test_mem;
     env.wait_records(3000000);
   endtask
 
-  // Start cost of a command (TOK-3)
+  // Start cost of a command (TOK-3), with the factor row of its launch kind
   function int unsigned start_cost(lhs_session s);
-    int unsigned f = env.factor[s.mode];
-    if (env.factor[TOGGLE_PLAIN] > f) begin
-      f = env.factor[TOGGLE_PLAIN];
-    end
-    return lhs_tgt_price(env.base[s.part], f, DIV_MAX);
+    return lhs_tgt_price(env.base[s.part], env.load_factor(s.launch, s.mode), DIV_MAX);
   endfunction
 
   // ===========================================================================

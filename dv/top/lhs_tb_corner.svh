@@ -654,10 +654,10 @@ class lhs_test_corner extends lhs_test_base;
     env.tap.shift(1'b1, lhs_env::TAP_IR_W, 256'(lhs_env::TAP_IR_REG), dout, en_ok);
 
     // Unmapped read, then a normal read
-    tap_access(1'b0, 12'h130, 32'h0, c);
+    tap_access(1'b0, 12'h134, 32'h0, c);
     repeat (12) env.tap.tms_step(1'b0);
     tap_access(1'b0, lhs_env::R_ID, 32'h0, c);
-    check_captured(c, 1'b1, "a read of unmapped address 0x130", 32'h0, 1'b1);
+    check_captured(c, 1'b1, "a read of unmapped address 0x134", 32'h0, 1'b1);
     repeat (12) env.tap.tms_step(1'b0);
 
     // Unmapped write, captured at once while the next access starts

@@ -120,6 +120,46 @@ for (genvar p = 0; p < NUM_PART; p++) begin : g_cover_pause
 end
 
 // =============================================================================
+// Rates taken in LOS launch periods
+// =============================================================================
+
+// Seen at the ports as a launch period longer than its divider allows: a
+// short restart is a rate change, a long one a pause (lhs_part_model)
+typedef enum int {
+  LAUNCH_RATE_RESTART,
+  LAUNCH_PAUSE_RESTART
+} cover_launch_e;
+
+covergroup cg_cover_launch with function sample(cover_launch_e what);
+  cp_launch_period_rate: coverpoint what {
+    bins rate  = {LAUNCH_RATE_RESTART};
+    bins pause = {LAUNCH_PAUSE_RESTART};
+  }
+endgroup
+
+cg_cover_launch cov_launch = new();
+
+initial begin
+  int unsigned restarts[NUM_PART];
+  int unsigned pauses[NUM_PART];
+  forever begin
+    @(posedge clk);
+    if (env != null) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        while (restarts[p] < env.parts[p].launch_restarts) begin
+          cov_launch.sample(LAUNCH_RATE_RESTART);
+          restarts[p]++;
+        end
+        while (pauses[p] < env.parts[p].launch_pauses) begin
+          cov_launch.sample(LAUNCH_PAUSE_RESTART);
+          pauses[p]++;
+        end
+      end
+    end
+  end
+end
+
+// =============================================================================
 // Pauses and throttles in memory address steps
 // =============================================================================
 
@@ -291,6 +331,13 @@ final begin
     $display("cover: cg_record.cp_throttles %0.1f", env.sb.cg_record.cp_throttles.get_coverage());
     $display("cover: cg_record.x_order_mode %0.1f", env.sb.cg_record.x_order_mode.get_coverage());
     $display("cover: cg_record.x_mask_reseed %0.1f", env.sb.cg_record.x_mask_reseed.get_coverage());
+    $display("cover: cp_launch_period_rate %0.1f", cov_launch.cp_launch_period_rate.get_coverage());
+    $display("cover: cg_launch.cp_launch_order %0.1f", env.sb.cg_launch.cp_launch_order.get_coverage());
+    $display("cover: cg_launch.x_launch_mode %0.1f", env.sb.cg_launch.x_launch_mode.get_coverage());
+    $display("cover: cg_launch.x_launch_mask_reseed %0.1f", env.sb.cg_launch.x_launch_mask_reseed.get_coverage());
+    $display("cover: cg_launch.x_launch_stalls %0.1f", env.sb.cg_launch.x_launch_stalls.get_coverage());
+    $display("cover: cg_launch.x_launch_throttles %0.1f", env.sb.cg_launch.x_launch_throttles.get_coverage());
+    $display("cover: cg_los_refused.cp_los_refused %0.1f", env.sb.cg_los_refused.cp_los_refused.get_coverage());
     $display("cover: cp_mem_pause_phase %0.1f", cov_mem_rate.cp_mem_pause_phase.get_coverage());
     $display("cover: cp_mem_throttle_phase %0.1f", cov_mem_rate.cp_mem_throttle_phase.get_coverage());
     $display("cover: cg_mem_record.cp_mem_outcome %0.1f", env.sb.cg_mem_record.cp_mem_outcome.get_coverage());

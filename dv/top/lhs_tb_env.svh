@@ -27,6 +27,7 @@ class lhs_env;
   int unsigned          base[NUM_PART];
   int unsigned          mbase[NUM_PART];
   int unsigned          factor[NUM_MODES];
+  int unsigned          los_factor[NUM_MODES];
   int unsigned          level_budget[NUM_LEVELS];
   int unsigned          cap;
   int unsigned          ramp_step;
@@ -52,6 +53,10 @@ class lhs_env;
   bit                   token_check_enable;
   bit                   reg_poll_enable;
   bit                   tables_changing;
+
+  // Partitions that have been given a memory session with repair, so their
+  // engine may hold an unverified-repair flag
+  logic [NUM_PART-1:0]  repair_pushed = '0;
 
   // TOK-20 limits the ramp amounts of any 272 cycles, and its 16 extra
   // cycles cover the spread of the delay from grant to port (a full down
@@ -131,6 +136,12 @@ class lhs_env;
     factor[TOGGLE_HALF]  = 5;
     factor[TOGGLE_QUART] = 3;
     factor[TOGGLE_EIGHT] = 2;
+
+    // LOS priced above LOC, for the unstaggered launch edge
+    los_factor[TOGGLE_PLAIN] = 11;
+    los_factor[TOGGLE_HALF]  = 7;
+    los_factor[TOGGLE_QUART] = 4;
+    los_factor[TOGGLE_EIGHT] = 3;
     for (int l = 0; l < NUM_LEVELS; l++) begin
       level_budget[l] = 128 * (l + 1) - 1;
     end
@@ -238,6 +249,7 @@ class lhs_env;
     tb_info($sformatf("%s: %0d checks, %0d records, %0d loads, %0d port and %0d register token samples, %0d errors",
                       name, tb_checks, sb.records_checked, sb.loads_checked, token_checks,
                       reg_token_checks, tb_errors));
+    los_summary(name);
     if (sb.mem_sessions) begin
       tb_info($sformatf("%s: %0d memory records and %0d memory session records checked", name,
                         sb.mem_records_checked, sb.mem_sessions_checked));
@@ -249,6 +261,23 @@ class lhs_env;
     end
     $finish;
   endtask
+
+  function void los_summary(string name);
+    int unsigned edges = 0;
+    int unsigned exact = 0;
+    int unsigned restarts = 0;
+    int unsigned slow = 0;
+    foreach (parts[p]) begin
+      edges    += parts[p].launch_edges;
+      exact    += parts[p].launch_exact;
+      restarts += parts[p].launch_restarts + parts[p].launch_pauses;
+      slow     += parts[p].slow_seen;
+    end
+    if (edges != 0 || slow != 0) begin
+      tb_info($sformatf("%s: %0d launch edges, %0d launch periods timed exactly, %0d restarted, %0d slow nodes seen late",
+                        name, edges, exact, restarts, slow));
+    end
+  endfunction
 
   // ===========================================================================
   // Resets
@@ -320,11 +349,30 @@ class lhs_env;
     return (level_budget[level] < cap) ? level_budget[level] : cap;
   endfunction
 
+  // factor[launch][mode] of MODE_FACTOR entry 4 x launch + mode
+  function int unsigned factor_of(launch_e l, toggle_mode_e m);
+    return (l == LAUNCH_LOS) ? los_factor[m] : factor[m];
+  endfunction
+
+  // TOK-2: before UP_LOADED the price takes at least the LOC plain factor
+  function int unsigned load_factor(launch_e l, toggle_mode_e m);
+    int unsigned f = factor_of(l, m);
+    return (f > factor[TOGGLE_PLAIN]) ? f : factor[TOGGLE_PLAIN];
+  endfunction
+
   function int unsigned session_cost(lhs_session s, int unsigned div);
     if (s.is_memory()) begin
       return lhs_ref_model::mem_cost(mbase[s.part], div);
     end
-    return lhs_ref_model::cost(base[s.part], factor[s.mode], div);
+    return lhs_ref_model::cost(base[s.part], factor_of(s.launch, s.mode), div);
+  endfunction
+
+  // TOK-3: start cost of a command
+  function int unsigned start_cost(lhs_session s);
+    if (s.is_memory()) begin
+      return lhs_ref_model::mem_cost(mbase[s.part], DIV_MAX);
+    end
+    return lhs_ref_model::cost(base[s.part], load_factor(s.launch, s.mode), DIV_MAX);
   endfunction
 
   // Cost drawn at the partition ports: every partition that shifted within
@@ -597,15 +645,23 @@ class lhs_env;
         lhs_pwr_event ev = pwr.history[seen];
         if (budget_of(ev.level) < budget_of(ev.prev_level)) begin
           sb.cut_times.push_back(ev.t_req);
+          note_rate_event(ev.t_req);
         end
         seen++;
       end
       if (apb.vif.psel === 1'b1 && apb.vif.penable === 1'b1 && apb.vif.pready === 1'b1
           && apb.vif.pwrite === 1'b1 && apb.vif.paddr == APB_ADDR_W'(R_COMMIT) && apb.vif.pwdata[0] === 1'b1) begin
         sb.cut_times.push_back($time);
+        note_rate_event($time);
       end
     end
   endtask
+
+  function void note_rate_event(time t);
+    foreach (parts[p]) begin
+      parts[p].rate_event_t = t;
+    end
+  endfunction
 
   // Collar cycle of every engine reset, power-on resets included
   task engine_reset_monitor();
@@ -767,6 +823,10 @@ class lhs_env;
       s.corrupt_window = -1;
       s.exp_status     = s.exp_flush_pass ? STATUS_PASS : STATUS_FAIL;
     end
+    if (s.los_refused()) begin
+      s.corrupt_window = -1;
+      s.exp_status     = STATUS_BAD_DESCRIPTOR;
+    end
     if (s.want_status >= 0) begin
       s.exp_status = status_e'(s.want_status);
     end
@@ -867,6 +927,7 @@ class lhs_env;
     sb.expect_session(s);
     if (s.is_memory()) begin
       void'(sb.scope_of(s, 1'b1));
+      repair_pushed[s.part] = repair_pushed[s.part] | s.mdesc.repair;
     end
     s.t_push = $time;
     s.c_push = cycle;

@@ -41,6 +41,9 @@ class lhs_ref_model;
     bit           have_resp;
     int unsigned  seed_index;
     logic [255:0] prev_in;
+    logic [255:0] pre_c[];
+    logic [255:0] pre_x[];
+    logic [255:0] first_cell;
 
     len      = int'(s.chain_len);
     n_pat    = int'(s.pattern_count);
@@ -63,6 +66,17 @@ class lhs_ref_model;
     s.exp_x_leak   = 1'b0;
     s.exp_flush_pass  = !(s.flush && s.broken_chain >= 0);
     s.exp_flush_chain = s.exp_flush_pass ? 8'h0 : 8'(s.broken_chain);
+    s.exp_signature   = '0;
+    s.exp_prpg        = '0;
+
+    // The descriptor check refuses the session before the partition moves
+    if (s.los_refused()) begin
+      return;
+    end
+
+    // Cell 0 before the first load, which a LOS launch of a one-cell-short
+    // load still holds in the last cell
+    first_cell = s.flush ? flush_cell(len, 0) : f.initial_cell(0);
 
     for (int unsigned n = 0; n < n_pat; n++) begin
       // Pattern start
@@ -78,6 +92,18 @@ class lhs_ref_model;
       // Load of pattern n overlaps the unload of pattern n - 1
       st.begin_load();
       for (int unsigned k = 0; k < len; k++) begin
+        // Before the LOS launch edge the inputs so far sit one cell nearer
+        // the scan input and the last cell still holds response cell 0
+        if (s.is_los() && k == len - 1) begin
+          pre_c = new[len];
+          pre_x = new[len];
+          for (int unsigned j = 0; j + 1 < len; j++) begin
+            pre_c[j] = cells[j + 1];
+            pre_x[j] = '0;
+          end
+          pre_c[len - 1] = have_resp ? resp[0] : first_cell;
+          pre_x[len - 1] = have_resp ? resp_x[0] : '0;
+        end
         cells[len - 1 - k] = st.shift_input();
         xs[len - 1 - k]    = '0;
         if (n != 0 || k != 0) begin
@@ -93,23 +119,11 @@ class lhs_ref_model;
       end
       s.exp_loads.push_back(cells);
 
-      // Capture
-      case (s.order)
-        CAPTURE_FULL: begin
-          repeat (2) f.capture(cells, xs, len, 1'b0, s.x_enable);
-        end
-        CAPTURE_HALF: begin
-          repeat (2) f.capture(cells, xs, len, 1'b1, s.x_enable);
-        end
-        CAPTURE_FULL_HALF: begin
-          repeat (2) f.capture(cells, xs, len, 1'b0, s.x_enable);
-          repeat (2) f.capture(cells, xs, len, 1'b1, s.x_enable);
-        end
-        default: begin
-          repeat (2) f.capture(cells, xs, len, 1'b1, s.x_enable);
-          repeat (2) f.capture(cells, xs, len, 1'b0, s.x_enable);
-        end
-      endcase
+      if (s.is_los()) begin
+        los_window(s, f, cells, xs, pre_c, pre_x);
+      end else begin
+        loc_window(s, f, cells, xs);
+      end
       resp        = cells;
       resp_x      = xs;
       have_resp   = 1'b1;
@@ -127,6 +141,67 @@ class lhs_ref_model;
     s.exp_signature = st.misr;
     s.exp_prpg      = st.prpg;
     s.exp_x_leak    = st.x_leak;
+  endfunction
+
+  // ===========================================================================
+  // Capture windows
+  // ===========================================================================
+
+  // A LOC pair: the launch pulse, then the capture one domain period later
+  static function void loc_pair(lhs_part_func f, ref logic [255:0] cells[], ref logic [255:0] xs[],
+                                input int unsigned len, input bit half, input bit x_enable);
+    logic [255:0] pre_c[] = cells;
+    logic [255:0] pre_x[] = xs;
+    f.pulse(cells, xs, len, half, x_enable, pre_c, pre_x, 1'b0);
+    f.pulse(cells, xs, len, half, x_enable, pre_c, pre_x, 1'b1);
+  endfunction
+
+  static function void loc_window(lhs_session s, lhs_part_func f, ref logic [255:0] cells[],
+                                  ref logic [255:0] xs[]);
+    int unsigned len = s.chain_len;
+    case (s.order)
+      CAPTURE_FULL:      loc_pair(f, cells, xs, len, 1'b0, s.x_enable);
+      CAPTURE_HALF:      loc_pair(f, cells, xs, len, 1'b1, s.x_enable);
+      CAPTURE_FULL_HALF: begin
+        loc_pair(f, cells, xs, len, 1'b0, s.x_enable);
+        loc_pair(f, cells, xs, len, 1'b1, s.x_enable);
+      end
+      default: begin
+        loc_pair(f, cells, xs, len, 1'b1, s.x_enable);
+        loc_pair(f, cells, xs, len, 1'b0, s.x_enable);
+      end
+    endcase
+  endfunction
+
+  // PAR-33: every pulse of a LOS window is at-speed against the launch edge,
+  // and pre_c, pre_x hold the cells before it
+  static function void los_window(lhs_session s, lhs_part_func f, ref logic [255:0] cells[],
+                                  ref logic [255:0] xs[], input logic [255:0] pre_c[],
+                                  input logic [255:0] pre_x[]);
+    int unsigned len = s.chain_len;
+    if (s.order != CAPTURE_HALF) begin
+      f.pulse(cells, xs, len, 1'b0, s.x_enable, pre_c, pre_x, 1'b1);
+    end
+    if (s.order != CAPTURE_FULL) begin
+      f.pulse(cells, xs, len, 1'b1, s.x_enable, pre_c, pre_x, 1'b1);
+    end
+  endfunction
+
+  // PAR-16: cell i after the flush of a chain of len cells
+  static function logic [255:0] flush_cell(int unsigned len, int unsigned i);
+    return (((len + 3 - i) % 4) >= 2) ? '1 : '0;
+  endfunction
+
+  // PAR-33: pulses of a LOS window as the partition model logs them, each
+  // letter with its cycles from the first cycle of the window or the pulse
+  // before it
+  static function string los_pulses(capture_order_e order);
+    case (order)
+      CAPTURE_FULL:      return "F0,";
+      CAPTURE_HALF:      return "H1,";
+      CAPTURE_FULL_HALF: return "F0,H1,";
+      default:           return "";
+    endcase
   endfunction
 
   // A window closes every win_size patterns and after the last one

@@ -257,6 +257,39 @@ class lhs_part_model;
   lhs_pause_e          last_pause_kind;
   int unsigned         last_pause_window;
 
+  // LOC pairs of the open window, per domain: launch pulse and the cells
+  // before it
+  bit                  loc_open[2];
+  longint unsigned     loc_cycle[2];
+  logic [255:0]        loc_full_c[];
+  logic [255:0]        loc_full_x[];
+  logic [255:0]        loc_half_c[];
+  logic [255:0]        loc_half_x[];
+
+  // LOS launch edges: the last one, the cells before it, and whether scan
+  // enable has been high since
+  bit                  have_launch;
+  longint unsigned     launch_cycle;
+  bit                  scan_high_since;
+  logic [255:0]        launch_c[];
+  logic [255:0]        launch_x[];
+  longint unsigned     last_scan_low;
+
+  // Budget falls and commits, set by the environment. A launch period is
+  // timed exactly only in a session at its target divider with none since
+  // its start.
+  time                 rate_event_t;
+  time                 sess_t0;
+
+  // LOS observations: launch edges, those timed exactly, launch periods
+  // restarted by a rate or a pause, and timing errors
+  int unsigned         launch_edges;
+  int unsigned         launch_exact;
+  int unsigned         launch_restarts;
+  int unsigned         launch_pauses;
+  int unsigned         at_speed_errors;
+  int unsigned         slow_seen;
+
   // Memory port: collar, operations and mem_en_o cycles
   virtual lhs_tb_mem_if mvif;
   lhs_mem_collar       collar;
@@ -305,6 +338,8 @@ class lhs_part_model;
   // Chain access
   // ---------------------------------------------------------------------------
 
+  // A session starts from chain contents that the model knows, because a
+  // LOS launch of the first pattern shifts the old cell 0 into the last cell
   function void set_length(int unsigned l);
     len       = l;
     out_dirty = 1'b1;
@@ -312,6 +347,12 @@ class lhs_part_model;
       head[g] = 0;
     end
     randomize_cells();
+    for (int i = 0; i < len && func != null; i++) begin
+      logic [255:0] v = func.initial_cell(i);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ring[g][i] = v[g*16+:16];
+      end
+    end
   endfunction
 
   function void randomize_cells();
@@ -424,6 +465,7 @@ class lhs_part_model;
   function void step();
     bit           isolated;
     bit           any_shift;
+    bit           launch_edge;
     bit           cap_full;
     bit           cap_half;
     bit           scan_en;
@@ -456,10 +498,18 @@ class lhs_part_model;
       last_active = cycle;
     end
 
+    if ((cap_full || cap_half) && scan_en) begin
+      tb_error($sformatf("PAR-14: partition %0d capture enable high with scan enable", part));
+    end
+    if (have_launch && cycle > launch_cycle && scan_en) begin
+      scan_high_since = 1'b1;
+    end
+
     // Window start and end
     if (!scan_en && prev_scan_en) begin
       close_period();
       note_load_end();
+      loc_open     = '{1'b0, 1'b0};
       in_window    = 1'b1;
       last_pulse   = cycle;
       pulse_seq    = "";
@@ -477,9 +527,21 @@ class lhs_part_model;
     prev_scan_en = scan_en;
 
     // Shift
+    launch_edge = 1'b0;
+    if (any_shift && vif.shift_en[0] === 1'b1) begin
+      launch_edge = launch_check((&vif.shift_en) === 1'b1);
+    end
     if (any_shift) begin
       loading = 1'b1;
-      if (vif.shift_en[0] === 1'b1) begin
+      if (launch_edge) begin
+        close_period();
+        get_cells(launch_c, launch_x);
+        have_launch      = 1'b1;
+        launch_cycle     = cycle;
+        scan_high_since  = 1'b0;
+        last_shift_cycle = cycle;
+        shifting_run     = 1'b1;
+      end else if (vif.shift_en[0] === 1'b1) begin
         close_period();
         note_shift_gap();
         shift_period = divider_bound($countones(vif.shift_en));
@@ -530,14 +592,17 @@ class lhs_part_model;
       last_pulse = cycle;
       get_cells(cells, xs);
       if (cap_full) begin
-        func.capture(cells, xs, len, 1'b0, x_enable);
+        capture_pulse(cells, xs, 1'b0);
         captures_full++;
       end
       if (cap_half) begin
-        func.capture(cells, xs, len, 1'b1, x_enable);
+        capture_pulse(cells, xs, 1'b1);
         captures_half++;
       end
       put_cells(cells, xs);
+    end
+    if (!scan_en) begin
+      last_scan_low = cycle;
     end
 
     if (any_shift || cap_full || cap_half || out_dirty) begin
@@ -571,6 +636,141 @@ class lhs_part_model;
           end
         end
       end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Launch and capture timing
+  // ---------------------------------------------------------------------------
+
+  function bit session_los();
+    return cur_sess != null && cur_sess.is_los();
+  endfunction
+
+  // Called at every cycle in which group 0 shifts. Returns 1 at a LOS launch
+  // edge. PAR-32: the last shift period of every load of a LOS session
+  // shifts all 16 groups in its last cycle only, and no other period does.
+  function bit launch_check(bit all_groups);
+    int  m;
+    int  l;
+    bit  want;
+    m    = (cur_sess != null && cur_sess.started && !cur_sess.is_memory()) ? session_periods() : -1;
+    l    = (cur_sess != null) ? int'(cur_sess.chain_len) : 1;
+    want = session_los() && m >= 0 && m < int'(cur_sess.pattern_count) * l && (m % l) == l - 1;
+    if (all_groups && !want) begin
+      tb_error($sformatf("PAR-32: partition %0d shifts all 16 groups at once outside a launch edge (period %0d)",
+                         part, m));
+      return 1'b0;
+    end
+    if (!all_groups && want) begin
+      tb_error($sformatf("PAR-32: partition %0d staggers the last shift period of load %0d instead of a launch",
+                         part, m / l));
+      return 1'b0;
+    end
+    if (want) begin
+      launch_period(l);
+    end
+    return want;
+  endfunction
+
+  // The launch period of a load of two or more periods starts right after
+  // the period before it. It lasts d + dead_before cycles with scan enable
+  // high. A rate taken in it restarts it, which lengthens it, and a raise
+  // or throttle taken at its first cycle changes d.
+  function void launch_period(int l);
+    int unsigned span;
+    int          extra;
+    bit          quiet;
+    launch_edges++;
+
+    // A launch period alone starts where scan enable rises after the window,
+    // or later after a stall with scan enable high
+    if (l < 2 || first_period) begin
+      span = int'(cycle - last_scan_low);
+      launch_price(int'(span) - int'(cur_sess.dead_before));
+      if (l < 2 && span < int'(target_div) + int'(cur_sess.dead_before)) begin
+        tb_error($sformatf("PAR-32: partition %0d launch period of %0d cycles, below divider %0d plus dead_before %0d",
+                           part, span, target_div, cur_sess.dead_before));
+      end
+      return;
+    end
+    span  = int'(cycle - prev_end) + 1;
+    extra = int'(span) - int'(cur_sess.dead_before);
+    launch_price(extra);
+    if (last_scan_low >= prev_end) begin
+      tb_error($sformatf("PAR-32: partition %0d scan enable low inside a launch period", part));
+    end
+    quiet = prev_div == target_div && rate_event_t < sess_t0 && !cur_sess.reserve_seen;
+    if (quiet) begin
+      launch_exact++;
+      if (extra != int'(prev_div)) begin
+        tb_error($sformatf("PAR-32: partition %0d launch period of %0d cycles, expected %0d (divider %0d, dead_before %0d)",
+                           part, span, prev_div + cur_sess.dead_before, prev_div, cur_sess.dead_before));
+      end
+    end else if (extra < int'(target_div)) begin
+      tb_error($sformatf("PAR-32: partition %0d launch period of %0d cycles, below divider %0d plus dead_before %0d",
+                         part, span, target_div, cur_sess.dead_before));
+    end else if (extra > int'(prev_div) && extra != DIV_MAX) begin
+      if (extra > 2 * DIV_MAX + 8) begin
+        launch_pauses++;
+      end else begin
+        launch_restarts++;
+      end
+    end
+  endfunction
+
+  // The window after a launch edge is priced at the divider that the launch
+  // period's length gives. A restarted period ran at a smaller divider than
+  // its length, so the price is never above the true one.
+  function void launch_price(int extra);
+    shift_period = (extra > int'(DIV_MAX)) ? DIV_MAX : (extra < int'(DIV_MIN)) ? DIV_MIN : extra;
+  endfunction
+
+  // One capture pulse, counting slow nodes seen late
+  function void capture_pulse(ref logic [255:0] cells[], ref logic [255:0] xs[], input bit half);
+    int unsigned gap  = half ? 2 : 1;
+    int unsigned hits = func.slow_hits;
+    capture_func(cells, xs, half, gap);
+    slow_seen += func.slow_hits - hits;
+  endfunction
+
+  // PAR-33: in a LOS session every pulse comes one domain period after the
+  // launch edge with scan enable low in between, and sees the launch at
+  // speed. A LOC pulse launches or captures a pair, whose capture is at
+  // speed when it comes one domain period after the launch pulse.
+  function void capture_func(ref logic [255:0] cells[], ref logic [255:0] xs[], input bit half,
+                             input int unsigned gap);
+    bit at_speed;
+    if (session_los()) begin
+      at_speed = have_launch && !scan_high_since && cycle - launch_cycle == gap;
+      if (!at_speed) begin
+        at_speed_errors++;
+        tb_error($sformatf("PAR-33: partition %0d %s capture %0d cycles after the launch edge%s, expected %0d",
+                           part, half ? "half-rate" : "full-rate", cycle - launch_cycle,
+                           scan_high_since ? " with scan enable high since" : "", gap));
+      end
+      func.pulse(cells, xs, len, half, x_enable, launch_c, launch_x, at_speed);
+      return;
+    end
+    if (!loc_open[half]) begin
+      if (half) begin
+        loc_half_c = cells;
+        loc_half_x = xs;
+      end else begin
+        loc_full_c = cells;
+        loc_full_x = xs;
+      end
+      loc_cycle[half] = cycle;
+      loc_open[half]  = 1'b1;
+      func.pulse(cells, xs, len, half, x_enable, cells, xs, 1'b0);
+      return;
+    end
+    loc_open[half] = 1'b0;
+    at_speed       = cycle - loc_cycle[half] == gap;
+    if (half) begin
+      func.pulse(cells, xs, len, half, x_enable, loc_half_c, loc_half_x, at_speed);
+    end else begin
+      func.pulse(cells, xs, len, half, x_enable, loc_full_c, loc_full_x, at_speed);
     end
   endfunction
 
@@ -612,10 +812,20 @@ class lhs_part_model;
   // The chains take the next session's length when its request rises
   function void start_session();
     lhs_session s;
+    int         at;
     if (sess_q.size() == 0 && template == null) begin
       return;
     end
-    if (sess_q.size() != 0) begin
+
+    // A refused LOS session never raises the request, so it is passed over
+    at = 0;
+    while (at < sess_q.size() && sess_q[at].los_refused()) begin
+      at++;
+    end
+    if (at < sess_q.size()) begin
+      s = sess_q[at];
+      sess_q.delete(at);
+    end else if (sess_q.size() != 0) begin
       s = sess_q.pop_front();
     end else begin
       s = new template;
@@ -641,6 +851,9 @@ class lhs_part_model;
       return;
     end
     set_length(s.chain_len);
+    loc_open     = '{1'b0, 1'b0};
+    have_launch  = 1'b0;
+    sess_t0      = $time;
     x_enable     = s.x_enable;
     broken       = (s.broken_chain >= 0);
     broken_chain = (s.broken_chain >= 0) ? s.broken_chain : 0;
@@ -829,6 +1042,16 @@ class lhs_part_model;
     int    k;
     int    stretched;
     if (cur_sess == null) begin
+      return;
+    end
+
+    // Only the tail of a LOS window may stretch
+    if (cur_sess.is_los()) begin
+      if (int'(tail) > int'(cur_sess.dead_after) + 5) begin
+        pause_window_tail++;
+        last_pause_kind   = PAUSE_WINDOW_TAIL;
+        last_pause_window = pulse_log.size() - 1;
+      end
       return;
     end
     lhs_ref_model::capture_pulses(cur_sess.order, letters, gaps);

@@ -32,7 +32,10 @@ package lhs_tb_pkg;
   `include "lhs_tb_tests_cover.svh"
   `include "lhs_tb_tests_reset_budget.svh"
   `include "lhs_tb_tests_mem.svh"
+  `include "lhs_tb_tests_mem_closure.svh"
   `include "lhs_tb_tests_mem_cover.svh"
+  `include "lhs_tb_tests_mem_repair.svh"
   `include "lhs_tb_soak.svh"
+  `include "lhs_tb_los_selftest.svh"
 
 endpackage

@@ -176,6 +176,7 @@ class lhs_ramp_part;
   int unsigned        div[$];
   int unsigned        div_hi[$];
   int                 mode[$];
+  launch_e            launch[$];
   bit                 loaded[$];
   lhs_mem_steps       msteps;
   int unsigned        last_raw_hi;
@@ -185,6 +186,7 @@ class lhs_ramp_part;
   bit                 shifted;
   bit                 captured;
   int                 sess_mode;
+  launch_e            sess_launch;
   bit                 open;
   time                open_t;
   longint unsigned    open_cycle;
@@ -231,10 +233,15 @@ class lhs_ramp_part;
     if (any && !shifted) begin
       shifted   = 1'b1;
       sess_mode = (env.parts[part].cur_sess != null) ? int'(env.parts[part].cur_sess.mode) : -1;
+      sess_launch = (env.parts[part].cur_sess != null && env.parts[part].cur_sess.is_los()) ? LAUNCH_LOS
+                                                                                            : LAUNCH_LOC;
     end
 
-    // Period start and close
-    if (any && vif.shift_en[0] === 1'b1) begin
+    // A LOS launch edge shifts every group at once. It ends a launch period
+    // that runs at the divider of the period before it, whose hold covers it.
+    if (any && (&vif.shift_en) === 1'b1) begin
+      open = 1'b0;
+    end else if (any && vif.shift_en[0] === 1'b1) begin
       open       = 1'b1;
       open_t     = $time;
       open_cycle = cycle;
@@ -261,6 +268,7 @@ class lhs_ramp_part;
     div.push_back(d);
     div_hi.push_back((d_hi == 0) ? d : d_hi);
     mode.push_back(m);
+    launch.push_back(sess_launch);
     loaded.push_back(l);
     while (t_start.size() > 1 && t_start[1] + keep_ps < $time) begin
       void'(t_start.pop_front());
@@ -268,6 +276,7 @@ class lhs_ramp_part;
       void'(div.pop_front());
       void'(div_hi.pop_front());
       void'(mode.pop_front());
+      void'(launch.pop_front());
       void'(loaded.pop_front());
     end
   endfunction
@@ -301,8 +310,8 @@ class lhs_ramp_part;
                msteps.div_lo, hi, MEM_MODE, 1'b1);
   endfunction
 
-  // Price of the rate at time t (TOK-1), with the plain factor until the
-  // first capture (TOK-2). Tables are read when priced, so a commit
+  // Price of the rate at time t (TOK-1), with at least the LOC plain factor
+  // until the first capture (TOK-2). Tables are read when priced, so a commit
   // reprices every period at once.
   function int unsigned cost_at(time t, bit highest = 1'b0);
     // A burst of several steps runs at divider 4 and is recorded only when it
@@ -320,10 +329,8 @@ class lhs_ramp_part;
         if (mode[i] == MEM_MODE) begin
           return lhs_ref_model::mem_cost(env.mbase[part], highest ? div_hi[i] : div[i]);
         end
-        f = env.factor[mode[i]];
-        if (!loaded[i] && env.factor[TOGGLE_PLAIN] > f) begin
-          f = env.factor[TOGGLE_PLAIN];
-        end
+        f = loaded[i] ? env.factor_of(launch[i], toggle_mode_e'(mode[i]))
+                      : env.load_factor(launch[i], toggle_mode_e'(mode[i]));
         return lhs_ref_model::cost(env.base[part], f, div[i]);
       end
     end

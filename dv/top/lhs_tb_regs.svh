@@ -39,6 +39,7 @@ localparam logic [11:0] R_RING_BASE     = 12'h120;
 localparam logic [11:0] R_RING_SIZE     = 12'h124;
 localparam logic [11:0] R_RING_HEAD     = 12'h128;
 localparam logic [11:0] R_RING_TAIL     = 12'h12c;
+localparam logic [11:0] R_UNVERIFIED    = 12'h130;
 localparam logic [11:0] R_MEM_BASE_COST = 12'h140;
 localparam logic [11:0] R_TRIG_MERGED   = 12'h058;
 localparam logic [11:0] R_TRIG_DROPPED  = 12'h05c;
@@ -50,17 +51,18 @@ localparam logic [11:0] R_PERIOD        = 12'h400;
 localparam logic [11:0] R_IN_FORCE      = 12'h600;
 
 localparam logic [31:0] ID_VALUE        = 32'h4C48_5342;
-localparam logic [31:0] VERSION_VALUE   = 32'h0001_0001;
+localparam logic [31:0] VERSION_VALUE   = 32'h0001_0002;
 
 // IRQ_STATUS bits
-localparam int unsigned IRQ_SESSION_DONE    = 0;
-localparam int unsigned IRQ_SESSION_FAIL    = 1;
-localparam int unsigned IRQ_BAD_DESCRIPTOR  = 2;
-localparam int unsigned IRQ_QUIESCE_TIMEOUT = 3;
-localparam int unsigned IRQ_UNFUNDABLE      = 4;
-localparam int unsigned IRQ_RECORD_LOST     = 5;
-localparam int unsigned IRQ_PUSH_REFUSED    = 6;
-localparam int unsigned IRQ_RECORD_WRITTEN  = 8;
+localparam int unsigned IRQ_SESSION_DONE      = 0;
+localparam int unsigned IRQ_SESSION_FAIL      = 1;
+localparam int unsigned IRQ_BAD_DESCRIPTOR    = 2;
+localparam int unsigned IRQ_QUIESCE_TIMEOUT   = 3;
+localparam int unsigned IRQ_UNFUNDABLE        = 4;
+localparam int unsigned IRQ_RECORD_LOST       = 5;
+localparam int unsigned IRQ_PUSH_REFUSED      = 6;
+localparam int unsigned IRQ_RECORD_WRITTEN    = 8;
+localparam int unsigned IRQ_UNVERIFIED_REPAIR = 9;
 
 // PART_STATUS bits
 localparam int unsigned PART_STATUS_KIND    = 19;
@@ -93,9 +95,12 @@ function void reset_values(ref reg_reset_t regs[$]);
   regs.push_back('{R_RING_SIZE,    32'h0});
   regs.push_back('{R_RING_HEAD,    32'h0});
   regs.push_back('{R_RING_TAIL,    32'h0});
+  regs.push_back('{R_UNVERIFIED,   32'h0});
   regs.push_back('{R_BASE_COST,    32'h40});
-  regs.push_back('{R_MODE_FACTOR,  32'h8});
-  regs.push_back('{R_MODE_FACTOR + 12'h4, 32'h4});
+  for (int n = 0; n < NUM_LAUNCH * NUM_MODES; n++) begin
+    regs.push_back('{R_MODE_FACTOR + 12'(n * 4), 32'h8 >> (n % NUM_MODES)});
+    regs.push_back('{R_MODE_FACTOR + R_IN_FORCE + 12'(n * 4), 32'h8 >> (n % NUM_MODES)});
+  end
   regs.push_back('{R_LEVEL_BUDGET, 32'h3ff});
   regs.push_back('{R_CGROUP,       32'h0});
   regs.push_back('{R_MEM_BASE_COST, 32'h40});
@@ -113,6 +118,7 @@ task program_tables();
   end
   for (int m = 0; m < NUM_MODES; m++) begin
     apb.wr(R_MODE_FACTOR + 12'(m * 4), 32'(factor[m]));
+    apb.wr(R_MODE_FACTOR + 12'((NUM_MODES + m) * 4), 32'(los_factor[m]));
   end
   for (int l = 0; l < NUM_LEVELS; l++) begin
     apb.wr(R_LEVEL_BUDGET + 12'(l * 4), 32'(level_budget[l]));
@@ -148,10 +154,25 @@ task program_all();
   apb.wr(R_CTRL, 32'h1);
 endtask
 
+// CMD_PUSH and TEMPLATE_CMD words. LAUNCH goes out as the session holds it,
+// also for a memory session, whose register stores 0 (REG-10).
+function logic [31:0] cmd_word(lhs_session s);
+  return {11'h0, s.target_div, 2'h0, s.launch, s.kind, 2'h0, s.mode, 3'h0, s.part};
+endfunction
+
+// With stored set, the value that TEMPLATE_CMD reads back after the write
+function logic [31:0] template_word(lhs_session s, bit stored = 1'b0);
+  logic [31:0] w = cmd_word(s) & 32'h001f_3300;
+  if (stored && s.kind == KIND_MEMORY) begin
+    w[13] = 1'b0;
+  end
+  return w;
+endfunction
+
 task push_cmd(lhs_session s, output bit err);
   bit e1;
   apb.write(R_CMD_ADDR, s.desc_addr, e1);
-  apb.write(R_CMD_PUSH, {11'h0, s.target_div, 3'h0, s.kind, 2'h0, s.mode, 3'h0, s.part}, err);
+  apb.write(R_CMD_PUSH, cmd_word(s), err);
   err = err | e1;
 endtask
 
@@ -177,13 +198,19 @@ task read_budget(output int unsigned in_force, output int unsigned acked);
   acked    = v[25:16];
 endtask
 
-// Every register listed against its reset value
-task check_reset_values(string when);
+// Every register listed against its reset value. An engine keeps its
+// unverified-repair flag over a central reset and reports it again when its
+// link returns (PAR-25, REG-9a), so UNVERIFIED may show the partitions of
+// unverified_may by the time it is read.
+task check_reset_values(string when, logic [NUM_PART-1:0] unverified_may = '0);
   reg_reset_t  regs[$];
   logic [31:0] v;
   reset_values(regs);
   foreach (regs[i]) begin
     apb.rd(regs[i].addr, v);
+    if (regs[i].addr == R_UNVERIFIED) begin
+      v = v & ~32'(unverified_may);
+    end
     tb_check(v === regs[i].value,
              $sformatf("REG-21: %s, register 0x%03h reads %08h, reset value %08h", when,
                        regs[i].addr, v, regs[i].value));

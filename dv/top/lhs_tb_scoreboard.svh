@@ -64,6 +64,43 @@ class lhs_scoreboard;
     x_mask_reseed: cross cp_mask, cp_reseed;
   endgroup
 
+  // Launch kinds, sampled once per logic record that ran
+  covergroup cg_launch;
+    cp_launch: coverpoint cov_s.launch {
+      bins loc = {LAUNCH_LOC};
+      bins los = {LAUNCH_LOS};
+    }
+    cp_launch_order: coverpoint {cov_s.launch, cov_s.order} {
+      bins loc_full      = {{LAUNCH_LOC, CAPTURE_FULL}};
+      bins loc_half      = {{LAUNCH_LOC, CAPTURE_HALF}};
+      bins loc_full_half = {{LAUNCH_LOC, CAPTURE_FULL_HALF}};
+      bins loc_half_full = {{LAUNCH_LOC, CAPTURE_HALF_FULL}};
+      bins los_full      = {{LAUNCH_LOS, CAPTURE_FULL}};
+      bins los_half      = {{LAUNCH_LOS, CAPTURE_HALF}};
+      bins los_full_half = {{LAUNCH_LOS, CAPTURE_FULL_HALF}};
+    }
+    cp_launch_mode: coverpoint cov_s.mode;
+    cp_launch_mask: coverpoint cov_s.mask_mode {
+      bins none   = {MASK_NONE};
+      bins memory = {MASK_MEMORY};
+      bins prpg   = {MASK_PRPG};
+    }
+    cp_launch_reseed: coverpoint cov_s.reseed;
+    cp_launch_stalls: coverpoint (cov_r.stalls != 0);
+    cp_launch_throttles: coverpoint (cov_r.throttles != 0);
+    x_launch_mode: cross cp_launch, cp_launch_mode;
+    x_launch_mask_reseed: cross cp_launch, cp_launch_mask, cp_launch_reseed;
+    x_launch_stalls: cross cp_launch, cp_launch_stalls;
+    x_launch_throttles: cross cp_launch, cp_launch_throttles;
+  endgroup
+
+  // LOS with ORDER HALF_FULL refused before the partition moved
+  covergroup cg_los_refused;
+    cp_los_refused: coverpoint cov_r.status {
+      bins bad_desc = {STATUS_BAD_DESCRIPTOR};
+    }
+  endgroup
+
   // Memory records and memory session records
   lhs_mem_record_t      cov_m;
   lhs_mem_sess_record_t cov_ms;
@@ -175,6 +212,8 @@ class lhs_scoreboard;
   bit              lost_mem[int unsigned];
   int unsigned     mem_records_checked;
   int unsigned     mem_sessions_checked;
+  int unsigned     repair_words_checked;
+  lhs_mem_sess_record_t last_mem_sess[NUM_PART];
   bit              mem_sessions;
 
   // Port scopes of memory sessions, engine resets in collar cycles, and
@@ -189,6 +228,8 @@ class lhs_scoreboard;
     cg_mem_session = new();
     cg_mem_fault   = new();
     cg_mem_algorithm = new();
+    cg_launch      = new();
+    cg_los_refused = new();
     check_loads  = 1'b1;
     foreach (last_tag[p]) begin
       last_tag[p] = '0;
@@ -249,6 +290,17 @@ class lhs_scoreboard;
     cov_s = s;
     cov_r = rec;
     cg_record.sample();
+    if (rec.status inside {STATUS_PASS, STATUS_FAIL}) begin
+      cg_launch.sample();
+    end
+    if (s.los_refused()) begin
+      cg_los_refused.sample();
+      tb_check(!s.started, $sformatf("%s: SES-7 partition requested for a refused LOS session", who));
+    end
+
+    // Section 7.6: LAUNCH comes from the command for every status
+    tb_check(rec.launch == s.stored_launch(),
+             $sformatf("%s: record LAUNCH %0d, command %0d", who, rec.launch, s.stored_launch()));
     if (s.abort_ok && rec.status == STATUS_SOFTWARE_ABORT) begin
       s.exp_status = STATUS_SOFTWARE_ABORT;
     end
@@ -269,6 +321,7 @@ class lhs_scoreboard;
       z.part   = '0;
       z.status = STATUS_PASS;
       z.tag    = '0;
+      z.launch = LAUNCH_LOC;
       tb_check(z == '0, $sformatf("%s: SES-18 record with status %0d has engine fields set: %h", who,
                                   rec.status, rec));
     end
@@ -434,6 +487,10 @@ class lhs_scoreboard;
     n = s.end_windows - s.base_windows;
     tb_check(n == s.pattern_count,
              $sformatf("%s: %0d capture windows at the ports, expected %0d", who, n, s.pattern_count));
+    if (s.is_los()) begin
+      check_los_windows(s, who);
+      return;
+    end
     for (int w = s.base_windows; w < s.end_windows; w++) begin
       string seen = pm.pulse_log[w];
       string want = "";
@@ -455,6 +512,25 @@ class lhs_scoreboard;
       end
       if (w < pm.tail_log.size() && pm.tail_log[w] < s.dead_after + 5) begin
         tb_error($sformatf("%s: window %0d next shift %0d cycles after the last pulse, at least %0d expected",
+                           who, w - s.base_windows, pm.tail_log[w], s.dead_after + 5));
+        break;
+      end
+    end
+  endfunction
+
+  // PAR-33: a LOS window has its pulses in its first two cycles whatever
+  // pauses come, and only its tail may stretch
+  function void check_los_windows(lhs_session s, string who);
+    lhs_part_model pm   = parts[s.part];
+    string         want = lhs_ref_model::los_pulses(s.order);
+    for (int w = s.base_windows; w < s.end_windows; w++) begin
+      if (pm.pulse_log[w] != want) begin
+        tb_error($sformatf("%s: LOS window %0d pulses %s, expected %s", who, w - s.base_windows, pm.pulse_log[w],
+                           want));
+        break;
+      end
+      if (w < pm.tail_log.size() && pm.tail_log[w] < s.dead_after + 5) begin
+        tb_error($sformatf("%s: LOS window %0d next shift %0d cycles after the last pulse, at least %0d expected",
                            who, w - s.base_windows, pm.tail_log[w], s.dead_after + 5));
         break;
       end
@@ -786,10 +862,10 @@ class lhs_scoreboard;
                                           who, s.mem_seen, rec.status, n));
       want.cycles    = sr.cycles;
       want.throttles = 16'(want_throttles(s, sr.throttles, throttle_rule));
-      unverified_set(s, 1'b0, allowed, none_ok);
+      unverified_set(s, allowed, none_ok);
     end else begin
       check_mem_count(s, rec.status, who);
-      unverified_set(s, rec.status == STATUS_ENGINE_RESET, allowed, none_ok);
+      unverified_set(s, allowed, none_ok);
       foreach (allowed[i]) begin
         if (sr.unverified_valid && sr.unverified_index == allowed[i].index
             && sr.unverified == allowed[i].word) begin
@@ -817,6 +893,7 @@ class lhs_scoreboard;
       tb_checks++;
     end
 
+    check_repair_words(s, sr, who);
     if (ran) begin
       check_mem_run(s, sr, who);
     end
@@ -824,46 +901,19 @@ class lhs_scoreboard;
   endfunction
 
   // MBS-19, MBS-21: the REPAIR word that the row may still hold. The words
-  // of the memories without a record, in order, are matched with the repair
-  // writes that the collar saw. The row holds the last loaded one or the
-  // next one, whose message may have gone up before the abort stopped its
-  // load. With the link down, messages still in the up FIFO are lost
-  // (SES-22), so an earlier word or none is possible as well, but only for
-  // words written shortly before the reset.
-  //
-  // A REPAIR is in the up FIFO by the cycle of its repair write (MBS-19).
-  // Its write pointer reaches the central side through a two-flop
-  // synchronizer (section 3), within three central cycles counting the edge
-  // that first samples it. At most three messages are ahead of it in the
-  // four-entry FIFO, and the session table takes one per central cycle
-  // (7.4), so it has left the FIFO seven central cycles after the write at
-  // the latest. That is 14.1 partition cycles at the testbench clocks
-  // (3,334 ps central, at least 1,660 ps partition), rounded up to 16 for
-  // the edge at which the collar counts the reset.
-  localparam int unsigned REPAIR_CROSS_CYCLES = 16;
-
-  // Collar cycle of the first engine reset of partition p at or after cycle
-  function bit reset_after(int unsigned p, longint unsigned cycle, output longint unsigned at);
-    foreach (reset_cycles[p][i]) begin
-      if (reset_cycles[p][i] >= cycle) begin
-        at = reset_cycles[p][i];
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  function void unverified_set(lhs_session s, bit link_lost, output repair_msg_t allowed[$], output bit none_ok);
-    repair_msg_t     words[$];
-    int unsigned     loaded;
-    longint unsigned loaded_at[$];
-    longint unsigned reset_at;
-    int              first;
-    int unsigned     stop;
+  // of the memories without a record, in order, are matched with the new
+  // words that the collar saw loaded. A word is written only once the
+  // central side has read its REPAIR out of the up FIFO, so the row holds
+  // the last loaded word, or the next one when the abort fell between that
+  // read and the write. A loss of the link changes neither.
+  function void unverified_set(lhs_session s, output repair_msg_t allowed[$], output bit none_ok);
+    repair_msg_t   words[$];
+    int unsigned   loaded;
+    int unsigned   stop;
     lhs_mem_collar collar = parts[s.part].collar;
     allowed.delete();
+    none_ok = 1'b1;
     if (s.mref == null || collar == null) begin
-      none_ok = 1'b1;
       return;
     end
 
@@ -871,7 +921,6 @@ class lhs_scoreboard;
     // no REPAIR and loaded nothing. Its rep_base was never taken, so the scan
     // below would reach back into the repair writes of earlier sessions.
     if (!s.started) begin
-      none_ok = 1'b1;
       return;
     end
     for (int i = s.mem_seen; i < s.mref.result.size(); i++) begin
@@ -891,7 +940,6 @@ class lhs_scoreboard;
       end
       if (loaded < words.size() && words[loaded].word == collar.rep_q[k].data[REPAIR_W-1:0]
           && words[loaded].index == MEM_IDX_W'(index)) begin
-        loaded_at.push_back(collar.rep_q[k].cycle);
         loaded++;
       end else begin
         tb_error($sformatf("session %0d: repair write %012h to memory %0d is not the model's next word",
@@ -899,32 +947,79 @@ class lhs_scoreboard;
       end
     end
     none_ok = (loaded == 0);
-    if (link_lost) begin
-      // The REPAIR of a word written more than REPAIR_CROSS_CYCLES before
-      // the reset has crossed, so neither it nor an earlier word can be
-      // lost. Without a reset on record every loaded word counts as crossed.
-      first   = 0;
-      none_ok = 1'b1;
-      if (loaded != 0 && !reset_after(s.part, collar.rep_q[s.rep_base].cycle, reset_at)) begin
-        reset_at = '1;
+    if (loaded > 0) begin
+      allowed.push_back(words[loaded-1]);
+    end
+    if (loaded < words.size()) begin
+      allowed.push_back(words[loaded]);
+    end
+  endfunction
+
+  // Repair words left in the partition by a session. A memory with a record
+  // holds the word that its record gives. One without a record holds PRIOR,
+  // or its REPAIRED word once a full verify pass has run on it and a later
+  // memory has been loaded. Any other word is unverified, and only the last
+  // memory loaded may hold one, which the session record must report. A
+  // memory that the session never loaded is not looked at, and a power-on
+  // reset within the session clears them all.
+  function void check_repair_words(lhs_session s, lhs_mem_sess_record_t sr, string who);
+    lhs_mem_collar collar = parts[s.part].collar;
+    int unsigned   stop;
+    int            held[$];
+    int            last = -1;
+    int unsigned   id;
+    lhs_repair_t   word;
+    lhs_repair_t   prior;
+    bit            verified;
+    bit            seen_id[int unsigned];
+
+    last_mem_sess[s.part] = sr;
+    if (s.mref == null || s.mdesc == null || collar == null || !s.started) begin
+      return;
+    end
+    stop = (s.rep_end >= 0) ? s.rep_end : collar.rep_q.size();
+    if (collar.cleared(s.rep_base, stop, s.t_push)) begin
+      return;
+    end
+    for (int i = 0; i < int'(s.mdesc.count); i++) begin
+      id = s.mdesc.entry[i].id;
+      if (seen_id.exists(id)) begin
+        return;
       end
-      for (int k = int'(loaded) - 1; k >= 0; k--) begin
-        if (reset_at > loaded_at[k] + REPAIR_CROSS_CYCLES) begin
-          first   = k;
-          none_ok = 1'b0;
-          break;
-        end
+      seen_id[id] = 1'b1;
+      held.push_back(collar.last_load(id, s.rep_base, stop));
+      if (held[i] >= 0) begin
+        last = i;
       end
-      for (int k = first; k <= int'(loaded) && k < words.size(); k++) begin
-        allowed.push_back(words[k]);
+    end
+
+    for (int i = 0; i < int'(s.mdesc.count); i++) begin
+      if (held[i] < 0) begin
+        continue;
       end
-    end else begin
-      if (loaded > 0) begin
-        allowed.push_back(words[loaded-1]);
+      id    = s.mdesc.entry[i].id;
+      word  = collar.loads[id][held[i]].word;
+      prior = s.mdesc.entry[i].prior;
+      repair_words_checked++;
+      if (i < int'(s.mem_seen)) begin
+        tb_check(i < s.mref.result.size() && word == s.mref.result[i].record.repair,
+                 $sformatf("%s: memory %0d (id %0d) holds %012h after the session, its record gives %012h",
+                           who, i, id, word, (i < s.mref.result.size()) ? s.mref.result[i].record.repair : '0));
+        continue;
       end
-      if (loaded < words.size()) begin
-        allowed.push_back(words[loaded]);
+      if (word == prior) begin
+        continue;
       end
+      verified = i < last && i < s.mref.result.size() && s.mref.result[i].record.outcome == MEM_REPAIRED
+                 && word == s.mref.result[i].record.repair
+                 && collar.ops_after(id, held[i]) >= s.mref.result[i].first_pass_ops;
+      if (verified) begin
+        continue;
+      end
+      tb_check(i == last && sr.unverified_valid && sr.unverified_index == MEM_IDX_W'(i) && sr.unverified == word,
+               $sformatf("%s: memory %0d (id %0d) holds unverified word %012h, loaded at collar cycle %0d, without a record; the session record reports %0d/%0d/%012h and the last memory loaded is %0d",
+                         who, i, id, word, collar.loads[id][held[i]].cycle, sr.unverified_valid,
+                         sr.unverified_index, sr.unverified, last));
     end
   endfunction
 
@@ -1018,7 +1113,7 @@ class lhs_scoreboard;
   // the cycle of the abort. A memory whose operations and repair writes all
   // came RESULT_SETTLE_CYCLES or more before the fall has its result
   // queued, which lo counts: its last read returns within 4 cycles (MBS-2)
-  // and is compared within 12 cycles of its step (MBS-15), the analysis
+  // and is compared within 13 cycles of its step (MBS-15), the analysis
   // takes at most 4 more (MBS-25) and the result is four words.
   localparam int unsigned RESULT_SETTLE_CYCLES = 32;
 

@@ -10,6 +10,10 @@ class lhs_session;
   rand toggle_mode_e            mode;
   rand logic [DIV_W-1:0]        target_div;
 
+  // Launch kind as software writes it. LOC unless a test calls set_launch(),
+  // so the random streams of the LOC tests stay as they were.
+  launch_e                      launch;
+
   // Descriptor
   rand logic [CHAIN_LEN_W-1:0]  chain_len;
   rand logic [PATTERN_W-1:0]    pattern_count;
@@ -138,7 +142,31 @@ class lhs_session;
     reserve_seen   = 1'b0;
     want_status    = -1;
     kind           = KIND_LOGIC;
+    launch         = LAUNCH_LOC;
     rep_end        = -1;
+  endfunction
+
+  // A LOS session takes no HALF_FULL window. One drawn with it is moved to
+  // another order, and a test that wants the refusal sets the order after.
+  function void set_launch(launch_e l);
+    launch = l;
+    if (l == LAUNCH_LOS && order == CAPTURE_HALF_FULL) begin
+      order = capture_order_e'($urandom_range(2, 0));
+    end
+  endfunction
+
+  // The command and template hold LAUNCH 0 for a memory session (REG-10)
+  function launch_e stored_launch();
+    return (kind == KIND_MEMORY) ? LAUNCH_LOC : launch;
+  endfunction
+
+  function bit is_los();
+    return kind == KIND_LOGIC && launch == LAUNCH_LOS;
+  endfunction
+
+  // The descriptor check refuses LOS with ORDER HALF_FULL
+  function bit los_refused();
+    return is_los() && order == CAPTURE_HALF_FULL;
   endfunction
 
   function bit is_memory();
@@ -247,8 +275,8 @@ class lhs_session;
                        (mdesc.violation != MDV_NONE) ? $sformatf(", %s at %0d", mdesc.violation.name(),
                                                                  mdesc.violation_at) : "");
     end
-    return $sformatf("part %0d mode %0d div %0d len %0d patterns %0d wexp %0d flush %0d reseed %0d mask %0d/%0d order %0d dead %0d/%0d x %0d",
-                     part, mode, target_div, chain_len, pattern_count, window_exp, flush, reseed,
+    return $sformatf("part %0d %s mode %0d div %0d len %0d patterns %0d wexp %0d flush %0d reseed %0d mask %0d/%0d order %0d dead %0d/%0d x %0d",
+                     part, is_los() ? "LOS" : "LOC", mode, target_div, chain_len, pattern_count, window_exp, flush, reseed,
                      mask_mode, mask_count, order, dead_before, dead_after, x_enable);
   endfunction
 

@@ -3,6 +3,9 @@
 // Long random soak of the whole top
 // =============================================================================
 
+// LOS tests
+`include "lhs_tb_tests_los.svh"
+
 // How an abort or reset should leave a partition: held, idle, or either
 typedef enum int {
   HOLD_NO     = 0,
@@ -71,6 +74,8 @@ class lhs_test_soak extends lhs_test_mem;
 
   int unsigned         n_sessions;
   int unsigned         n_mem_sessions;
+  int unsigned         n_los;
+  int unsigned         n_los_refused;
   int unsigned         n_memories;
   int unsigned         n_mode[NUM_MODES];
   int unsigned         n_mask[3];
@@ -222,17 +227,31 @@ class lhs_test_soak extends lhs_test_mem;
   // Tables
   // ===========================================================================
 
+  // Highest start cost of a play partition, where a LOS command takes its
+  // own plain factor when that is above the LOC one (TOK-3)
   function int unsigned max_base();
     int unsigned m = 0;
     foreach (play_parts[i]) begin
-      if (env.base[play_parts[i]] > m) begin
-        m = env.base[play_parts[i]];
+      int unsigned c = start_price(env.base[play_parts[i]], env.factor, env.los_factor);
+      if (c > m) begin
+        m = c;
       end
       if (env.mbase[play_parts[i]] > m) begin
         m = env.mbase[play_parts[i]];
       end
     end
     return m;
+  endfunction
+
+  static function int unsigned start_price(int unsigned base, int unsigned loc[NUM_MODES],
+                                           int unsigned los[NUM_MODES]);
+    int unsigned f = loc[TOGGLE_PLAIN];
+    for (int m = 0; m < NUM_MODES; m++) begin
+      if (los[m] > f) begin
+        f = los[m];
+      end
+    end
+    return lhs_ref_model::cost(base, f, DIV_MAX);
   endfunction
 
   // Level 0 lies below most prices at divider 16, the top level above all
@@ -244,6 +263,9 @@ class lhs_test_soak extends lhs_test_mem;
     env.factor[TOGGLE_PLAIN] = 8;
     for (int m = 1; m < NUM_MODES; m++) begin
       env.factor[m] = tb_range(1, 8);
+    end
+    for (int m = 0; m < NUM_MODES; m++) begin
+      env.los_factor[m] = env.factor[m] + tb_range(0, 4);
     end
     env.level_budget[0] = tb_range(0, 60);
     for (int l = 1; l < NUM_LEVELS - 1; l++) begin
@@ -369,6 +391,9 @@ class lhs_test_soak extends lhs_test_mem;
     if (!s.randomize() with { part == p; }) begin
       tb_error("session randomization failed");
     end
+    if (tb_chance(35)) begin
+      s.set_launch(LAUNCH_LOS);
+    end
     if (tb_chance(10)) begin
       s.corrupt_window = tb_range(0, s.num_windows() - 1);
     end
@@ -386,6 +411,7 @@ class lhs_test_soak extends lhs_test_mem;
       return;
     end
     n_mode[s.mode]++;
+    n_los    += s.is_los();
     n_mask[s.mask_mode]++;
     n_reseed += s.reseed;
     n_flush  += s.flush;
@@ -492,6 +518,19 @@ class lhs_test_soak extends lhs_test_mem;
       bad_desc[s.id]      = 1'b1;
       seen_at_push[s.id]  = env.parts[s.part].sessions_seen;
       n_bad_desc++;
+      count_session(s);
+      env.launch_prepared(s);
+      return;
+    end
+    if (tb_chance(20)) begin
+      s.set_launch(LAUNCH_LOS);
+      s.order = CAPTURE_HALF_FULL;
+      env.prepare(s);
+      exclusive[s.part]   = 1'b1;
+      bad_desc[s.id]      = 1'b1;
+      seen_at_push[s.id]  = env.parts[s.part].sessions_seen;
+      n_bad_desc++;
+      n_los_refused++;
       count_session(s);
       env.launch_prepared(s);
       return;
@@ -1059,6 +1098,7 @@ class lhs_test_soak extends lhs_test_mem;
       int unsigned new_base[NUM_PART];
       int unsigned new_mbase[NUM_PART];
       int unsigned new_factor[NUM_MODES];
+      int unsigned new_los[NUM_MODES];
       int unsigned new_level[NUM_LEVELS];
       int unsigned new_cap;
       int unsigned new_ramp;
@@ -1067,20 +1107,23 @@ class lhs_test_soak extends lhs_test_mem;
       if (!go) begin
         break;
       end
+      new_factor[TOGGLE_PLAIN] = 8;
+      for (int m = 1; m < NUM_MODES; m++) begin
+        new_factor[m] = tb_chance(30) ? tb_range(1, 8) : env.factor[m];
+      end
+      for (int m = 0; m < NUM_MODES; m++) begin
+        new_los[m] = tb_chance(30) ? new_factor[m] + tb_range(0, 4) : env.los_factor[m];
+      end
       top_base = 0;
       for (int p = 0; p < NUM_PART; p++) begin
         new_base[p]  = (play[p] && tb_chance(60)) ? tb_range(10, 90) : env.base[p];
         new_mbase[p] = (play[p] && tb_chance(60)) ? tb_range(10, 90) : env.mbase[p];
-        if (play[p] && new_base[p] > top_base) begin
-          top_base = new_base[p];
+        if (play[p] && start_price(new_base[p], new_factor, new_los) > top_base) begin
+          top_base = start_price(new_base[p], new_factor, new_los);
         end
         if (play[p] && new_mbase[p] > top_base) begin
           top_base = new_mbase[p];
         end
-      end
-      new_factor[TOGGLE_PLAIN] = 8;
-      for (int m = 1; m < NUM_MODES; m++) begin
-        new_factor[m] = tb_chance(30) ? tb_range(1, 8) : env.factor[m];
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
         new_level[l] = tb_chance(40) ? ((l == 0) ? tb_range(0, 60) : (l == NUM_LEVELS - 1) ? tb_range(700, 1023)
@@ -1099,6 +1142,7 @@ class lhs_test_soak extends lhs_test_mem;
       end
       for (int m = 0; m < NUM_MODES; m++) begin
         env.apb.wr(lhs_env::R_MODE_FACTOR + 12'(m * 4), 32'(new_factor[m]));
+        env.apb.wr(lhs_env::R_MODE_FACTOR + 12'((NUM_MODES + m) * 4), 32'(new_los[m]));
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
         env.apb.wr(lhs_env::R_LEVEL_BUDGET + 12'(l * 4), 32'(new_level[l]));
@@ -1118,11 +1162,15 @@ class lhs_test_soak extends lhs_test_mem;
         if (new_factor[m] < env.factor[m]) begin
           env.factor[m] = new_factor[m];
         end
+        if (new_los[m] < env.los_factor[m]) begin
+          env.los_factor[m] = new_los[m];
+        end
       end
       env.commit();
       env.base         = new_base;
       env.mbase        = new_mbase;
       env.factor       = new_factor;
+      env.los_factor   = new_los;
       env.level_budget = new_level;
       env.cap          = new_cap;
       env.ramp_step    = new_ramp;
@@ -1146,6 +1194,12 @@ class lhs_test_soak extends lhs_test_mem;
     for (int l = 0; l < NUM_LEVELS; l++) begin
       env.apb.rd(lhs_env::R_LEVEL_BUDGET + lhs_env::R_IN_FORCE + 12'(l * 4), v);
       bad += (v != 32'(env.level_budget[l]));
+    end
+    for (int m = 0; m < NUM_MODES; m++) begin
+      env.apb.rd(lhs_env::R_MODE_FACTOR + lhs_env::R_IN_FORCE + 12'(m * 4), v);
+      bad += (v != 32'(env.factor[m]));
+      env.apb.rd(lhs_env::R_MODE_FACTOR + lhs_env::R_IN_FORCE + 12'((NUM_MODES + m) * 4), v);
+      bad += (v != 32'(env.los_factor[m]));
     end
     env.apb.rd(lhs_env::R_RAMP_STEP + lhs_env::R_IN_FORCE, v);
     bad += (v != 32'(env.ramp_step));
@@ -1313,7 +1367,8 @@ class lhs_test_soak extends lhs_test_mem;
     env.apb.rd(lhs_env::R_TRIG_DROPPED, dropped);
     ep_merged  = merged[15:0];
     ep_dropped = dropped[15:0];
-    env.apb.wr(lhs_env::R_TEMPLATE_CMD + 12'(p * 4), {11'h0, s.target_div, 3'h0, s.kind, 2'h0, s.mode, 8'h0});
+    env.apb.wr(lhs_env::R_TEMPLATE_CMD + 12'(p * 4),
+               {11'h0, s.target_div, 2'h0, s.stored_launch(), s.kind, 2'h0, s.mode, 8'h0});
     env.apb.wr(lhs_env::R_TEMPLATE_ADDR + 12'(p * 4), s.desc_addr);
     env.apb.wr(lhs_env::R_PERIOD + 12'(p * 4), 32'(period));
     start_exec = env.cycle;
@@ -1565,7 +1620,7 @@ class lhs_test_soak extends lhs_test_mem;
     env.apb.read(lhs_env::R_ID, v, err);
     tb_check(!err && v === lhs_env::ID_VALUE,
              $sformatf("REG-2: first access after the central reset read ID %08h with error %0d", v, err));
-    env.check_reset_values("after a central reset in mid-traffic");
+    env.check_reset_values("after a central reset in mid-traffic", env.repair_pushed);
     n_central++;
     tb_info($sformatf("soak: central reset, sessions live in the sequencer on %06h, outstanding on %06h", must,
                       may));
@@ -1683,8 +1738,10 @@ class lhs_test_soak extends lhs_test_mem;
                       n_releases, n_held_checks, n_irq_checks));
     tb_info($sformatf("soak: %0d memory sessions of %0d memories, %0d memory records and %0d memory session records checked",
                       n_mem_sessions, n_memories, env.sb.mem_records_checked, env.sb.mem_sessions_checked));
+    tb_info($sformatf("soak: %0d LOS sessions, %0d of them refused for ORDER HALF_FULL", n_los, n_los_refused));
     tb_check(n_sessions > 0 && env.sb.records_checked > 0, "soak: no session ran");
     tb_check(n_mem_sessions > 0 && env.sb.mem_sessions_checked > 0, "soak: no memory session ran");
+    tb_check(n_los > n_los_refused, "soak: no LOS session ran");
   endtask
 
 endclass

@@ -43,6 +43,9 @@ class lhs_test_base;
     lhs_test_util         t_util;
     lhs_test_regs         t_regs;
     lhs_test_corner       t_corner;
+    if (name.len() > 4 && name.substr(0, 3) == "los_") begin
+      return lhs_los_test(name, env);
+    end
     case (name)
       "plain_smoke":    begin t_smoke  = new(env, name); return t_smoke;  end
       "plain_cases":    begin t_cases  = new(env, name); return t_cases;  end
@@ -89,6 +92,8 @@ class lhs_test_base;
       "reset_pwr_req":  begin t_corner = new(env, name); return t_corner; end
       "soak",
       "flush_abort":    return lhs_soak_test(name, env);
+      "mem_repair_race",
+      "mem_repair_queued": return lhs_mem_repair_test(name, env);
       default:          return lhs_more_test(name, env);
     endcase
   endfunction
@@ -1532,7 +1537,7 @@ class lhs_test_regs extends lhs_test_base;
     env.check_reset_values("after power-up");
 
     // REG-4: unmapped, RO writes, bad pushes
-    expect_err(12'h130, 1'b0, 0, "REG-4 unmapped");
+    expect_err(12'h134, 1'b0, 0, "REG-4 unmapped");
     expect_err(12'h7fc, 1'b1, 32'h1, "REG-4 unmapped");
     expect_err(lhs_env::R_ID, 1'b1, 32'h1, "REG-4 RO write");
     expect_err(lhs_env::R_HELD_TOTAL, 1'b1, 32'h1, "REG-4 RO write");

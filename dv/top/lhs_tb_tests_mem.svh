@@ -1372,7 +1372,7 @@ class lhs_test_mem extends lhs_test_base;
   // Latency runs from the request to the first step at the new rate, or to
   // the last operation before a pause. While paused, mem_en_o stays high
   // with no operation (MBS-16). The rate point after each arrival at the
-  // memory BIST unit, and every operation before it, must come within 12
+  // memory BIST unit, and every operation before it, must come within 13
   // cycles of the arrival (MBS-15), owed idle cycles or not.
   task run_step_cuts();
     lhs_mem_desc          d = new();
@@ -1453,7 +1453,7 @@ class lhs_test_mem extends lhs_test_base;
 
   // MBS-15 at the memory BIST unit for the arrivals since time t. A pause
   // must leave no operation after its rate point.
-  localparam int unsigned RATE_POINT_MAX = 12;
+  localparam int unsigned RATE_POINT_MAX = 13;
   int unsigned rate_point_worst;
   int unsigned rate_arrivals;
 

@@ -209,6 +209,7 @@ endclass
 class lhs_test_mem_cover extends lhs_test_mem;
 
   localparam int unsigned PHASE_SESSIONS = 16;
+  localparam int unsigned AIM_DIV        = 12;
 
   function new(lhs_env env, string name);
     super.new(env, name);
@@ -354,7 +355,7 @@ class lhs_test_mem_cover extends lhs_test_mem;
   // Memories of two words and short elements over four backgrounds, so that
   // element and background boundaries and the gaps between passes come
   // often. Latencies 1 to 4, and a six-operation element, whose steps owe
-  // idle cycles at divider 8 after their reads.
+  // idle cycles at divider 12 after their reads.
   function lhs_session phase_session();
     lhs_mem_desc d = new();
     lhs_session  s;
@@ -374,7 +375,7 @@ class lhs_test_mem_cover extends lhs_test_mem;
     for (int i = 0; i < int'(d.count); i++) begin
       d.entry[i].set(i, 1, tb_range(4, 16), 0, 1, 1, 1 + i % 4);
     end
-    s = mem_session(CUT_PART, d, 8);
+    s = mem_session(CUT_PART, d, AIM_DIV);
     build_memories(s);
     for (int i = 0; i < int'(d.count); i += 2) begin
       s.mmodels[i].add_fault(lhs_mem_fault::stuck_at(tb_range(0, s.mmodels[i].words - 1), 0, tb_chance(50)));
@@ -382,26 +383,238 @@ class lhs_test_mem_cover extends lhs_test_mem;
     return s;
   endfunction
 
-  // Cuts at random times while each session runs, the first soon after the
-  // launch, until every phase has seen both a pause and a throttle
+  // Port of the cut partition. A pass starts with its first operation after
+  // a repair write, and the times of its first three operations show its
+  // divider.
+  int unsigned     port_passes;
+  int unsigned     port_pass_ops;
+  int unsigned     port_pass_index;
+  time             port_op_t[3];
+
+  task automatic follow_port(virtual lhs_tb_mem_if mv);
+    forever begin
+      @(posedge mv.clk_i);
+      if (mv.rep_we_o === 1'b1) begin
+        port_pass_ops = 0;
+      end else if (mv.mem_en_o === 1'b1 && (mv.mem_we_o === 1'b1 || mv.mem_re_o === 1'b1)) begin
+        if (port_pass_ops == 0) begin
+          port_passes++;
+          port_pass_index = mv.mem_id_o;
+        end
+        if (port_pass_ops < 3) begin
+          port_op_t[port_pass_ops] = $time;
+        end
+        port_pass_ops++;
+      end
+    end
+  endtask
+
+  // Cycles from a pass's first operation, at divider div and with no rate
+  // change, in which an arrival falls in the given phase. The reads of a step
+  // are compared once their data has passed the input register, so the two
+  // cycles after the read latency are taken as the compare. The next step is
+  // prepared ahead of its first operation, so only the middle of the owed
+  // idle cycles is taken as idle.
+  function void phase_offsets(lhs_mem_desc d, int unsigned index, int unsigned div, lhs_mem_step_e phase,
+                              output int unsigned offsets[$]);
+    int unsigned latency = d.entry[index].latency;
+    int unsigned words = d.entry[index].words();
+    int unsigned backgrounds = d.background_count();
+    int unsigned start = 0;
+    int unsigned last_read = 0;
+    bit          read_seen = 1'b0;
+    offsets.delete();
+    for (int b = 0; b < int'(backgrounds); b++) begin
+      for (int e = 0; e < int'(d.elements); e++) begin
+        for (int a = 0; a < int'(words); a++) begin
+          int unsigned count = d.elem[e].count;
+          int unsigned length = (count * div + 3) / 4;
+          for (int unsigned c = start; c < start + length; c++) begin
+            int unsigned   j = c - start;
+            lhs_mem_step_e where;
+            if (j < count) begin
+              if (j != count - 1) begin
+                where = MEM_STEP_ISSUE;
+              end else if (a != words - 1) begin
+                where = MEM_STEP_BOUNDARY;
+              end else if (e != d.elements - 1 || b + 1 >= backgrounds) begin
+                where = MEM_STEP_ELEMENT;
+              end else begin
+                where = MEM_STEP_BACKGROUND;
+              end
+              if (!d.elem[e].op[j].write) begin
+                last_read = c;
+                read_seen = 1'b1;
+              end
+            end else if (!read_seen) begin
+              continue;
+            end else if (c - last_read <= latency) begin
+              where = MEM_STEP_READS;
+            end else if (c - last_read <= latency + 2) begin
+              where = MEM_STEP_COMPARE;
+            end else if (c - last_read >= latency + 4 && c + 4 <= start + length) begin
+              where = MEM_STEP_IDLE;
+            end else begin
+              continue;
+            end
+            if (where == phase) begin
+              offsets.push_back(c);
+            end
+          end
+          start += length;
+        end
+      end
+    end
+    if (phase == MEM_STEP_BETWEEN) begin
+      offsets.push_back(start + latency + 8);
+    end
+  endfunction
+
+  // Missing bin with the fewest tries, pauses first
+  function bit next_bin(int unsigned tries[2][MEM_STEP_PHASES], output bit pause, output lhs_mem_step_e phase);
+    int unsigned best = 0;
+    bit          found = 1'b0;
+    for (int k = 1; k >= 0; k--) begin
+      for (int ph = 0; ph < int'(MEM_STEP_PHASES); ph++) begin
+        if (ph != MEM_STEP_START && lhs_mem_step_hits::count[k][ph] == 0 && (!found || tries[k][ph] < best)) begin
+          found = 1'b1;
+          best  = tries[k][ph];
+          pause = k[0];
+          phase = lhs_mem_step_e'(ph);
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // Each cut is aimed at a phase that has not yet seen its kind of rate
+  // change. Once the session runs at its divider of 12, seen from the first
+  // operations of a pass, the request is timed from the pass's first
+  // operation so that it reaches the memory BIST unit in that phase. The
+  // latency from the request to the unit is measured on every cut and its
+  // mean is used for the next, so a miss by the clock crossings is tried
+  // again on a later pass.
+  localparam int unsigned MAX_CUTS = 600;
+
   task run_step_phases();
     virtual lhs_tb_mem_if mv = env.parts[CUT_PART].mvif;
     int unsigned          cuts = 0;
+    int unsigned          aimed_hits = 0;
+    int unsigned          tries[2][MEM_STEP_PHASES];
+    time                  period;
+    time                  t_edge;
+    time                  latency_sum = 0;
+    int unsigned          latency_count = 0;
+    time                  step_cycles = (AIM_DIV + 3) / 4;
 
-    for (int n = 0; n < int'(PHASE_SESSIONS) && !lhs_mem_step_hits::all_hit(); n++) begin
+    lhs_mem_unit_log::enabled = 1'b1;
+    foreach (tries[k, ph]) begin
+      tries[k][ph] = 0;
+    end
+    fork
+      follow_port(mv);
+    join_none
+
+    for (int n = 0; n < int'(PHASE_SESSIONS) && !lhs_mem_step_hits::all_hit() && cuts < MAX_CUTS; n++) begin
       lhs_session s = phase_session();
       env.launch(s);
-      repeat (tb_range(0, 60)) @(posedge mv.clk_i);
-      while (s.t_record == 0 && !s.ended) begin
-        env.pwr.request(tb_chance(50) ? 0 : 1);
-        repeat (tb_range(10, 120)) @(posedge mv.clk_i);
-        env.pwr.request(NUM_LEVELS - 1);
+      @(posedge mv.clk_i);
+      t_edge = $time;
+      @(posedge mv.clk_i);
+      period = $time - t_edge;
+      while (s.t_record == 0 && !s.ended && !lhs_mem_step_hits::all_hit() && cuts < MAX_CUTS) begin
+        bit                  pause;
+        lhs_mem_step_e       phase;
+        int unsigned         offsets[$];
+        int unsigned         passes;
+        int unsigned         index;
+        time                 t0;
+        time                 latency;
+        time                 t_fire;
+        time                 t_call;
+        bit                  fired;
+        int unsigned         counts_before[2][MEM_STEP_PHASES];
+        lhs_mem_unit_log     l;
+        lhs_mem_rate_arrival arrived[$];
+        string               hit;
+
+        if (!next_bin(tries, pause, phase)) begin
+          break;
+        end
+        latency = (latency_count != 0) ? latency_sum / latency_count : 60 * period;
+
+        // A pass at the divider of 12 whose phase lies far enough ahead
+        passes = port_passes;
+        fired  = 1'b0;
+        while (!fired && s.t_record == 0 && !s.ended) begin
+          while (port_passes == passes && s.t_record == 0 && !s.ended) begin
+            @(posedge mv.clk_i);
+          end
+          passes = port_passes;
+          index  = port_pass_index;
+          while (port_passes == passes && port_pass_ops < 3 && s.t_record == 0 && !s.ended) begin
+            @(posedge mv.clk_i);
+          end
+          if (port_passes != passes || port_pass_ops < 3 || index >= s.mdesc.count) begin
+            continue;
+          end
+          t0 = port_op_t[0];
+          if (port_op_t[1] - t0 != step_cycles * period || port_op_t[2] - t0 != 2 * step_cycles * period) begin
+            continue;
+          end
+          phase_offsets(s.mdesc, index, AIM_DIV, phase, offsets);
+          foreach (offsets[i]) begin
+            t_fire = t0 + offsets[i] * period;
+            if (t_fire >= $time + latency + period) begin
+              t_fire -= latency;
+              fired = 1'b1;
+              break;
+            end
+          end
+        end
+        if (!fired) begin
+          break;
+        end
+
+        // The cut, then the budget back
+        foreach (counts_before[k, ph]) begin
+          counts_before[k][ph] = lhs_mem_step_hits::count[k][ph];
+        end
+        tries[pause][phase]++;
+        #(t_fire - $time);
+        t_call = $time;
+        env.pwr.request(pause ? 0 : 1);
         cuts++;
-        repeat (tb_range(1, 90)) @(posedge mv.clk_i);
+        l = lhs_mem_unit_log::find(s.mdesc);
+        if (l != null) begin
+          l.arrivals_after(t_call, arrived);
+        end
+        hit = "none";
+        foreach (counts_before[k, ph]) begin
+          if (lhs_mem_step_hits::count[k][ph] != counts_before[k][ph]) begin
+            lhs_mem_step_e where = lhs_mem_step_e'(ph);
+            hit = where.name();
+          end
+        end
+        if (arrived.size() != 0) begin
+          time seen = arrived[0].arrive_t;
+          time aim  = t_fire + latency;
+          latency_sum += seen - t_call;
+          latency_count++;
+          tb_info($sformatf("memory step phases: %s aimed at %s in memory %0d, reached the unit %0d cycles from the request and %0d cycles %s the aim, in %s",
+                            pause ? "pause" : "throttle", phase.name(), index, (seen - t_call) / period,
+                            ((seen > aim) ? seen - aim : aim - seen) / period, (seen >= aim) ? "after" : "before",
+                            hit));
+        end
+        if (lhs_mem_step_hits::count[pause][phase] != counts_before[pause][phase]) begin
+          aimed_hits++;
+        end
+        env.pwr.request(NUM_LEVELS - 1);
+        repeat (tb_range(20, 200)) @(posedge mv.clk_i);
       end
       env.wait_records(3000000);
     end
-    tb_info($sformatf("memory step phases after %0d cuts: pauses %p, throttles %p", cuts,
+    tb_info($sformatf("memory step phases after %0d cuts, %0d on their aim: pauses %p, throttles %p", cuts, aimed_hits,
                       lhs_mem_step_hits::count[1], lhs_mem_step_hits::count[0]));
     tb_check(lhs_mem_step_hits::all_hit(),
              $sformatf("no pause or throttle seen in:%s", lhs_mem_step_hits::missing()));
@@ -409,11 +622,11 @@ class lhs_test_mem_cover extends lhs_test_mem;
 
 endclass
 
-// Tests of this file by name, or null
+// Tests of this file by name, then those of the closure file, or null
 function automatic lhs_test_base lhs_mem_cover_test(string name, lhs_env env);
   lhs_test_mem_cover t;
   if (name != "mem_cover_points") begin
-    return null;
+    return lhs_mem_closure_test(name, env);
   end
   t = new(env, name);
   return t;

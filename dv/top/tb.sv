@@ -398,7 +398,7 @@ module tb;
 `ifdef LHS_TARGETS
     test = test_t::make(name, env);
 `else
-    test = test_t::create(name, env);
+    test = (name == "los_model_selftest") ? lhs_los_selftest(name, env) : test_t::create(name, env);
 `endif
     if (test == null) begin
       $fatal(1, "unknown test %s", name);

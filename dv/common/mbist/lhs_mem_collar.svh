@@ -11,6 +11,9 @@
 //   runs[$]                 rate runs: one memory, one divider, no repair write
 //   op_q[$]                 every operation, when record_ops is set
 //   rep_q[$]                every repair write (kind MOP_REPAIR)
+//   loads[id][$]            every word loaded into a repair register, power-on
+//                           clears included; last_load(), ops_after()
+//   clears[$]               every power-on reset; cleared()
 //   errors, last_error      port rule violations, reported by tb_error unless
 //                           report is clear
 //   options                 check_ready, ack_slack, check_single_rep, record_ops
@@ -41,6 +44,19 @@ typedef struct packed {
   logic                      step_first;
   logic                      pass_first;
 } lhs_mem_op_t;
+
+// One word taken by a memory's repair register. A power-on reset clears
+// every register and is kept as a load of 0 with por set. rep_index is the
+// position of the write in rep_q, or for a clear the size of rep_q then, and
+// ops counts the operations on the memory before the load.
+typedef struct {
+  longint unsigned cycle;
+  time             t;
+  lhs_repair_t     word;
+  bit              por;
+  int unsigned     rep_index;
+  int unsigned     ops;
+} lhs_mem_load_t;
 
 // ===========================================================================
 // Rate run: operations of one memory under one divider
@@ -95,6 +111,9 @@ endclass
 
 class lhs_mem_collar;
 
+  // A repair write under way at an engine reset ends by this edge of it
+  localparam int unsigned REP_RESET_EDGES = 4;
+
   virtual lhs_tb_mem_if vif;
   string                name;
   lhs_mem_model         mems[int unsigned];
@@ -116,6 +135,8 @@ class lhs_mem_collar;
   int unsigned          rep_writes;
   lhs_mem_op_t          op_q[$];
   lhs_mem_op_t          rep_q[$];
+  lhs_mem_load_t        loads[int unsigned][$];
+  lhs_mem_load_t        clears[$];
   lhs_mem_run           runs[$];
   int unsigned          divider = DIV_MAX;
 
@@ -129,7 +150,9 @@ class lhs_mem_collar;
   protected logic [52:0]     rep_at_negedge;
   protected bit              negedge_seen;
   protected bit              en_at_start;
-  protected bit              engine_reset_q;
+  protected int unsigned     reset_edges;
+  protected bit              rep_window;
+  protected int unsigned     window_writes;
 
   function new(virtual lhs_tb_mem_if vif, string name = "collar");
     this.vif  = vif;
@@ -263,8 +286,8 @@ class lhs_mem_collar;
     lhs_repair_t           rep_word;
     bit                    ready;
     bit                    engine_reset;
-    bit                    reset_cut;
-    bit                    any_output;
+    bit                    port_output;
+    bit                    rep_output;
     lhs_mem_model          mem;
     lhs_mem_op_t           op;
     string                 why;
@@ -272,15 +295,23 @@ class lhs_mem_collar;
     por = vif.part_por_ni !== 1'b0;
     if (!por) begin
       foreach (mems[i]) mems[i].reset_repair();
+      note_clear();
       read_pipe.delete();
       have_id     = 1'b0;
       prev_rep_we = 1'b0;
     end
 
-    // Engine reset asserted within the cycle that this edge ends
-    engine_reset   = vif.part_rst_ni === 1'b0;
-    reset_cut      = engine_reset && !engine_reset_q;
-    engine_reset_q = engine_reset;
+    // Edges into an engine reset, the first ending the cycle of its assertion
+    engine_reset = vif.part_rst_ni === 1'b0;
+    if (!engine_reset) begin
+      reset_edges = 0;
+    end else if (reset_edges <= REP_RESET_EDGES) begin
+      reset_edges++;
+    end
+    rep_window = engine_reset && reset_edges <= REP_RESET_EDGES;
+    if (reset_edges == 1) begin
+      window_writes = 0;
+    end
 
     // Sequencer view, with the synchronizer delay on a falling acknowledge
     ack_low = (vif.quiesce_ack_i === 1'b1) ? 0 : ack_low + 1;
@@ -307,11 +338,12 @@ class lhs_mem_collar;
     rep_we   = vif.rep_we_o === 1'b1;
     rep_id   = vif.rep_id_o;
     rep_word = vif.rep_data_o;
-    any_output = en || we || re || rep_we || id != 0 || addr != 0 || wdata != 0 || rep_id != 0
-                 || rep_word != 0;
+    port_output = en || we || re || id != 0 || addr != 0 || wdata != 0;
+    rep_output  = rep_we || rep_id != 0 || rep_word != 0;
 
-    // MBS-4
-    if (check_ready && any_output && !ready) begin
+    // MBS-4, with the repair outputs left to finish a write after an engine
+    // reset (PAR-8a)
+    if (check_ready && (port_output || (rep_output && !rep_window)) && !ready) begin
       fail($sformatf("MBS-4: memory port active while the partition is not ready (req %b ack %b clamp %b reset %b)",
                      vif.quiesce_req_o, vif.quiesce_ack_i, vif.clamp_o, vif.part_reset_o));
     end
@@ -332,11 +364,20 @@ class lhs_mem_collar;
       fail("MBS-3: repair outputs changed within a cycle (torn repair write)");
     end
 
-    // Repair write. An engine reset drops mem_en_o at once but lets a repair
-    // write finish its cycle (MBS-3, MBS-4), so mem_en_o may be low in the one
-    // cycle in which the reset is asserted, if it was high when the cycle began.
+    // Repair write. An engine reset drops mem_en_o at once, but a repair write
+    // under way is still made, once, up to the fourth edge of the reset
+    // (PAR-8a). It may come with mem_en_o low in a cycle that began after
+    // the assertion, or in the cycle of the assertion if mem_en_o was high
+    // when that cycle began.
     if (rep_we) begin
-      if (!en && !(reset_cut && en_at_start)) fail("MBS-3: repair write while mem_en_o is low");
+      if (!en && !(rep_window && (reset_edges > 1 || en_at_start))) begin
+        fail((engine_reset && !rep_window) ? "PAR-8a: repair write from the fourth edge of an engine reset on"
+                                           : "MBS-3: repair write while mem_en_o is low");
+      end
+      if (rep_window) begin
+        if (window_writes != 0) fail("PAR-8a: a second repair write after an engine reset");
+        window_writes++;
+      end
       if (we || re) fail("MBS-3: repair write in a cycle with an operation");
       if (check_single_rep && prev_rep_we) fail("MBS-3: rep_we_o high in two consecutive cycles");
       mem = memory(rep_id);
@@ -346,6 +387,7 @@ class lhs_mem_collar;
         if (!mem.repair_legal(rep_word, why)) fail($sformatf("repair write to memory %0d: %s", rep_id, why));
         mem.load_repair(rep_word);
       end
+      note_load(rep_id, rep_word, 1'b0);
       note_activity(rep_id);
       op      = '0;
       op.cycle = cycle;
@@ -426,6 +468,68 @@ class lhs_mem_collar;
     end else begin
       vif.mem_rdata_i <= lhs_tb_log_pkg::tb_rand64();
     end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Repair register history
+  // -------------------------------------------------------------------------
+
+  protected function void note_load(int unsigned id, lhs_repair_t word, bit clear);
+    lhs_mem_load_t load;
+    load.cycle     = cycle;
+    load.t         = $time;
+    load.word      = word;
+    load.por       = clear;
+    load.rep_index = rep_q.size();
+    load.ops       = op_count.exists(id) ? op_count[id] : 0;
+    loads[id].push_back(load);
+  endfunction
+
+  // A held power-on reset is kept once, at its first edge
+  protected function void note_clear();
+    if (clears.size() != 0 && clears[$].rep_index == rep_q.size() && clears[$].cycle + 1 >= cycle) begin
+      clears[$].cycle = cycle;
+      return;
+    end
+    for (int id = 0; id < MEM_MAX; id++) begin
+      note_load(id, '0, 1'b1);
+    end
+    clears.push_back(loads[0][$]);
+  endfunction
+
+  // Position in loads[id] of the word held once rep_q entries first to
+  // stop - 1 were written, or -1 when none of them was to this memory. A
+  // clear counts when it came after entry first.
+  function int last_load(int unsigned id, int unsigned first, int unsigned stop);
+    int found = -1;
+    if (!loads.exists(id)) return -1;
+    for (int k = loads[id].size() - 1; k >= 0; k--) begin
+      if (loads[id][k].rep_index < first) break;
+      if (loads[id][k].por) begin
+        if (found < 0 && loads[id][k].rep_index > first && loads[id][k].rep_index < stop) found = k;
+      end else if (loads[id][k].rep_index < stop) begin
+        return (found < 0) ? k : found;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A power-on reset from rep_q entry first to entry stop, at or after t
+  function bit cleared(int unsigned first, int unsigned stop, time t);
+    foreach (clears[k]) begin
+      if (clears[k].rep_index >= first && clears[k].rep_index <= stop && clears[k].t >= t) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Operations on the memory from load k of loads[id] to its next load
+  function int unsigned ops_after(int unsigned id, int k);
+    int unsigned next;
+    if (!loads.exists(id) || k < 0 || k >= loads[id].size()) return 0;
+    next = (k + 1 < loads[id].size()) ? loads[id][k+1].ops : (op_count.exists(id) ? op_count[id] : 0);
+    return next - loads[id][k].ops;
   endfunction
 
   // -------------------------------------------------------------------------

@@ -44,10 +44,17 @@ typedef enum int {
   MDV_PRIOR_IO_SPARE   = 25,
   MDV_PRIOR_IO_RANGE   = 26,
   MDV_PRIOR_INVALID    = 27,
-  MDV_PRIOR_HIGH       = 28
+  MDV_PRIOR_HIGH       = 28,
+  MDV_PRIOR_ROW_SAME   = 29,
+  MDV_PRIOR_IO_SAME    = 30
 } lhs_mdesc_violation_e;
 
-localparam int unsigned MDV_LAST = 28;
+// Last rule on a single field
+localparam int unsigned MDV_LAST = 30;
+
+// Two valid PRIOR entries on one row or on one data bit
+localparam int unsigned MDV_PAIR_FIRST = 29;
+localparam int unsigned MDV_PAIR_LAST  = 30;
 
 // ===========================================================================
 // One memory entry
@@ -402,6 +409,8 @@ class lhs_mem_desc;
       end
       MDV_PRIOR_ROW_SPARE: target.spare_rows = 1;
       MDV_PRIOR_IO_SPARE:  target.spare_ios = 1;
+      MDV_PRIOR_ROW_SAME:  target.spare_rows = 2;
+      MDV_PRIOR_IO_SAME:   target.spare_ios = 2;
       MDV_PRIOR_ROW_RANGE: begin
         if (target.spare_rows == 0) target.spare_rows = 1;
         if (target.addr_bits == 16 && target.col_mux_log2 == 0) target.col_mux_log2 = 1;
@@ -478,6 +487,16 @@ class lhs_mem_desc;
       MDV_PRIOR_IO_RANGE: begin
         prior.io[0].valid     = 1'b1;
         prior.io[0].bit_index = MEM_BIT_W'(entry[violation_at].width);
+      end
+      MDV_PRIOR_ROW_SAME: begin
+        prior.row[0].valid = 1'b1;
+        prior.row[0].row   = MEM_ADDR_W'($urandom % entry[violation_at].rows());
+        prior.row[1]       = prior.row[0];
+      end
+      MDV_PRIOR_IO_SAME: begin
+        prior.io[0].valid     = 1'b1;
+        prior.io[0].bit_index = MEM_BIT_W'($urandom % entry[violation_at].width);
+        prior.io[1]           = prior.io[0];
       end
       MDV_PRIOR_INVALID: begin
         prior.io[1].valid     = 1'b0;
