@@ -140,8 +140,8 @@ module fv_lhs_pwr_deep
     if (cmd.kind == KIND_MEMORY) begin
       return COST_W'(t.mbase[cmd.part]);
     end
-    factor  = (t.factor[cmd.mode] >= t.factor[TOGGLE_PLAIN]) ? t.factor[cmd.mode] :
-              t.factor[TOGGLE_PLAIN];
+    factor  = (t.factor[cmd.launch][cmd.mode] >= t.factor[LAUNCH_LOC][TOGGLE_PLAIN]) ?
+              t.factor[cmd.launch][cmd.mode] : t.factor[LAUNCH_LOC][TOGGLE_PLAIN];
     product = (BASE_W+FACTOR_W+RATE_W)'(t.base[cmd.part]) * factor * RATE_TABLE[DIV_MAX];
     return COST_W'((product + 127) >> 7);
   endfunction

@@ -17,10 +17,11 @@ prep -top fv_lhs_pwr_deep
 async2sync
 
 # Of the assertions inside lhs_pwr, the five that fv_lhs_pwr_unb_acct.sby
-# assumes of its environment are kept. The others run in simulation, and the
-# cover points in fv_lhs_pwr_deep_cover.sby.
+# assumes of its environment are kept, with the bound on the reservation
+# target. The others run in simulation, and the cover points in
+# fv_lhs_pwr_deep_cover.sby.
 chformal -lower
-chformal -remove fv_lhs_pwr_deep/u_dut.* fv_lhs_pwr_deep/u_dut.a_bound_covers_held %d fv_lhs_pwr_deep/u_dut.a_no_grant_in_cut %d fv_lhs_pwr_deep/u_dut.a_commit_fits %d fv_lhs_pwr_deep/u_dut.u_grant.a_no_grant_when_stopped %d fv_lhs_pwr_deep/u_dut.u_commit.a_apply_outside_cut %d
+chformal -remove fv_lhs_pwr_deep/u_dut.* fv_lhs_pwr_deep/u_dut.a_reserve_target_fits %d fv_lhs_pwr_deep/u_dut.a_bound_covers_held %d fv_lhs_pwr_deep/u_dut.a_no_grant_in_cut %d fv_lhs_pwr_deep/u_dut.a_commit_fits %d fv_lhs_pwr_deep/u_dut.u_grant.a_no_grant_when_stopped %d fv_lhs_pwr_deep/u_dut.u_commit.a_apply_outside_cut %d
 chformal -remove -cover
 chformal -remove fv_lhs_pwr_deep/*a_all_or_nothing fv_lhs_pwr_deep/*a_raise_confirmed fv_lhs_pwr_deep/*a_ramp_window
 

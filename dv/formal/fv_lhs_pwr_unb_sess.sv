@@ -27,6 +27,7 @@ module fv_lhs_pwr_unb_sess
   input logic            [    NUM_SESS-1:0]   admit,
   input sess_kind_e                           admit_kind,
   input toggle_mode_e                         admit_mode,
+  input launch_e                              admit_launch,
   input logic            [       DIV_W-1:0]   admit_target,
   input logic            [      COST_W-1:0]   admit_cost,
   input logic                                 solve_current,
@@ -61,6 +62,7 @@ module fv_lhs_pwr_unb_sess
   logic         [NUM_SESS-1:0]               waited;
   sess_kind_e   [NUM_SESS-1:0]               sess_kind;
   toggle_mode_e [NUM_SESS-1:0]               mode;
+  launch_e      [NUM_SESS-1:0]               launch;
   logic         [NUM_SESS-1:0]               loaded_key;
   logic         [NUM_SESS-1:0][   DIV_W-1:0] div;
   logic         [NUM_SESS-1:0][  COST_W-1:0] held;
@@ -90,6 +92,7 @@ module fv_lhs_pwr_unb_sess
     .admit_i         (admit),
     .admit_kind_i    (admit_kind),
     .admit_mode_i    (admit_mode),
+    .admit_launch_i  (admit_launch),
     .admit_target_i  (admit_target),
     .admit_cost_i    (admit_cost),
     .solve_current_i (solve_current),
@@ -113,6 +116,7 @@ module fv_lhs_pwr_unb_sess
     .waited_o        (waited),
     .sess_kind_o     (sess_kind),
     .mode_o          (mode),
+    .launch_o        (launch),
     .loaded_o        (loaded_key),
     .div_o           (div),
     .held_o          (held),

@@ -49,17 +49,23 @@ module lhs_pwr_props
   // Prices and budgets
   // ===========================================================================
 
-  // Until the first load is complete a session is priced at no less than plain
+  // Until the first load is complete a session is priced at no less than
+  // LOC plain
   function automatic logic [COST_W-1:0] price_of(
       input lhs_tables_t        tables,
       input logic [BASE_W-1:0]  base,
+      input launch_e            launch,
       input toggle_mode_e       mode,
       input logic               loaded,
       input logic [DIV_W-1:0]   div);
     logic [FACTOR_W-1:0]  factor;
+    logic [FACTOR_W-1:0]  flush;
     logic [PRODUCT_W-1:0] product;
-    factor  = (loaded || tables.factor[mode] >= tables.factor[TOGGLE_PLAIN]) ?
-              tables.factor[mode] : tables.factor[TOGGLE_PLAIN];
+    factor  = tables.factor[launch][mode];
+    flush   = tables.factor[LAUNCH_LOC][TOGGLE_PLAIN];
+    if (!loaded && flush > factor) begin
+      factor = flush;
+    end
     product = PRODUCT_W'(base) * PRODUCT_W'(factor) * PRODUCT_W'(rate_of(div));
     return COST_W'((product + PRODUCT_W'(127)) >> 7);
   endfunction
@@ -149,6 +155,7 @@ module lhs_pwr_props
   logic         [NUM_SESS-1:0]            loaded_q;
   sess_kind_e   [NUM_SESS-1:0]            kind_q;
   toggle_mode_e [NUM_SESS-1:0]            mode_q;
+  launch_e      [NUM_SESS-1:0]            launch_q;
   logic         [NUM_SESS-1:0][DIV_W-1:0] covered_q;
   logic         [NUM_SESS-1:0]            waiting_q;
   logic         [NUM_SESS-1:0]            waiting_slow_q;
@@ -160,6 +167,7 @@ module lhs_pwr_props
   logic         [NUM_SESS-1:0]            loaded_now;
   sess_kind_e   [NUM_SESS-1:0]            kind_now;
   toggle_mode_e [NUM_SESS-1:0]            mode_now;
+  launch_e      [NUM_SESS-1:0]            launch_now;
   logic         [NUM_SESS-1:0][DIV_W-1:0] covered_now;
   logic         [NUM_SESS-1:0]            confirm;
   logic         [NUM_SESS-1:0]            raise;
@@ -173,6 +181,7 @@ module lhs_pwr_props
       loaded_now[s]  = !admit_now[s] && loaded_q[s];
       kind_now[s]    = admit_now[s] ? admit_cmd_o.kind : kind_q[s];
       mode_now[s]    = admit_now[s] ? admit_cmd_o.mode : mode_q[s];
+      launch_now[s]  = admit_now[s] ? admit_cmd_o.launch : launch_q[s];
       covered_now[s] = admit_now[s] ? DIV_SLOW : covered_q[s];
       confirm[s]     = rate_done_i[s] && waiting_q[s] && !admit_now[s] &&
                        (rate_done_msg_i[s].seq == seq_q[s]) && !rate_done_msg_i[s].no_effect;
@@ -180,8 +189,8 @@ module lhs_pwr_props
                        (rate_msg_o[s].rate.div != DIV_SLOW);
       price[s]       = (kind_now[s] == KIND_MEMORY) ?
                        memory_price_of(tables_i.mbase[s], covered_now[s]) :
-                       price_of(tables_i, tables_i.base[s], mode_now[s], loaded_now[s],
-                                covered_now[s]);
+                       price_of(tables_i, tables_i.base[s], launch_now[s], mode_now[s],
+                                loaded_now[s], covered_now[s]);
     end
   end
 
@@ -191,6 +200,7 @@ module lhs_pwr_props
       loaded_q        <= '0;
       kind_q          <= {NUM_SESS{KIND_LOGIC}};
       mode_q          <= {NUM_SESS{TOGGLE_PLAIN}};
+      launch_q        <= {NUM_SESS{LAUNCH_LOC}};
       covered_q       <= {NUM_SESS{DIV_SLOW}};
       waiting_q       <= '0;
       waiting_slow_q  <= '0;
@@ -202,6 +212,7 @@ module lhs_pwr_props
         loaded_q[s]  <= loaded_now[s] || loaded_i[s];
         kind_q[s]    <= kind_now[s];
         mode_q[s]    <= mode_now[s];
+        launch_q[s]  <= launch_now[s];
         covered_q[s] <= covered_now[s];
         if (admit_now[s]) begin
           waiting_q[s]    <= 1'b0;
