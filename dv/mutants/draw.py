@@ -489,11 +489,12 @@ def texts_at(revision):
     return texts
 
 
-def candidates(patterns=(), since=None):
+def candidates(patterns=(), since=None, match=None):
     """Every candidate row, or those of the files whose stem matches a pattern.
 
     With since, a commit, only lines whose text occurs in no RTL file of that
     commit are kept, so a line moved from one file to another is no change.
+    With match, a regular expression, only lines whose code it finds are kept.
     """
     old_texts = texts_at(since) if since else None
     rows = []
@@ -511,6 +512,8 @@ def candidates(patterns=(), since=None):
                 # Operators act on the code; the comment is left as it was
                 original = source[number - 1]
                 if old_texts is not None and " ".join(original.split()) in old_texts:
+                    continue
+                if match is not None and not re.search(match, code):
                     continue
                 operator, new_code = pick_operator(code, start, kind, first)
                 if operator is None:
@@ -553,12 +556,13 @@ def shuffled(keys, source=RANDOM_SOURCE):
 
 
 def draw(rows, taken_keys=(), per_file=None, wanted=None, source=RANDOM_SOURCE,
-         per_draw=None):
+         per_draw=None, file_limit=PER_FILE):
     """Walk each class in shuf order and take lines within the file limits.
 
     taken_keys are file:line keys that are never drawn again, per_file holds
-    the rows each file already has, wanted the rows to take per class and
-    per_draw the most rows this draw takes from one file.
+    the rows each file already has, wanted the rows to take per class,
+    per_draw the most rows this draw takes from one file and file_limit the
+    most rows of one file in the table.
     """
     by_key = {f"{r['file']}:{r['line']}": r for r in rows}
     per_file = dict(per_file or {})
@@ -573,7 +577,7 @@ def draw(rows, taken_keys=(), per_file=None, wanted=None, source=RANDOM_SOURCE,
             if taken == wanted.get(klass, 0):
                 break
             row = by_key[key]
-            if key in taken_keys or per_file.get(row["file"], 0) >= PER_FILE:
+            if key in taken_keys or per_file.get(row["file"], 0) >= file_limit:
                 continue
             if per_draw is not None and drawn.get(row["file"], 0) >= per_draw:
                 continue
@@ -631,8 +635,13 @@ def main():
                              "that limit the candidates")
     parser.add_argument("--per-file", type=int,
                         help="most rows this draw takes from one file")
+    parser.add_argument("--file-limit", type=int, default=PER_FILE,
+                        help=f"most rows of one file in the table (default {PER_FILE}), "
+                             "for a later draw on a file that is full")
     parser.add_argument("--changed-since", metavar="COMMIT",
                         help="keep only lines whose text is in no RTL file of COMMIT")
+    parser.add_argument("--match", metavar="REGEX",
+                        help="keep only lines whose code the regular expression finds")
     parser.add_argument("--test",
                         help="test of every row of this draw, in place of the UNITS one "
                              "(a name from a tests.list, seed 1)")
@@ -640,7 +649,7 @@ def main():
     args = parser.parse_args()
 
     patterns = [p for p in re.split(r"[,\s]+", args.files.strip()) if p]
-    rows = candidates(patterns, args.changed_since)
+    rows = candidates(patterns, args.changed_since, args.match)
     if args.test:
         if not any(line.split()[:1] == [args.test]
                    for path in (ROOT / "dv").rglob("tests.list")
@@ -673,18 +682,24 @@ def main():
             taken_keys = {f"{r['file']}:{r['line']}" for r in table + gone}
             last = max(int(r["id"][1:]) for r in table + gone)
             wanted = {klass: int(count) for count, klass in args.add}
-            chosen = draw(rows, taken_keys, per_file, wanted, source, args.per_file)
+            chosen = draw(rows, taken_keys, per_file, wanted, source, args.per_file,
+                          args.file_limit)
             if not chosen:
                 sys.exit("no line left to draw")
             if args.seed is not None or patterns or args.per_file is not None or \
-                    args.changed_since or args.test:
+                    args.changed_since or args.test or args.file_limit != PER_FILE or \
+                    args.match:
                 options = [f"--add {count} {klass}" for count, klass in args.add]
                 if args.seed is not None:
                     options.append(f"--seed {args.seed}")
                 if args.per_file is not None:
                     options.append(f"--per-file {args.per_file}")
+                if args.file_limit != PER_FILE:
+                    options.append(f"--file-limit {args.file_limit}")
                 if args.changed_since:
                     options.append(f"--changed-since {args.changed_since}")
+                if args.match:
+                    options.append(f"--match '{args.match}'")
                 if args.test:
                     options.append(f"--test {args.test}")
                 if patterns:

@@ -17,6 +17,13 @@ the same line, and the row then takes the file's spacing for both its old
 and its new text. A row whose text is found nowhere is reported as gone and
 left unchanged, so that it can be moved to left.csv with its reason.
 
+Two edits keep a line whose text changed. A line removed from its file by a
+commit that adds the same line to another RTL file of that commit is carried
+to that file. A line whose only change is that names were replaced by names
+that did not occur before, none of the old names being left in the file's
+code, is renamed. In both cases the row's operator is applied again to the
+line as it now reads, and the row keeps its unit, test and seed.
+
 With --write the table is rewritten in place; otherwise the changes are
 only printed.
 """
@@ -25,12 +32,20 @@ import argparse
 import csv
 import difflib
 import io
+import re
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+HERE = ROOT / "dv" / "mutants"
+TABLE = HERE / "mutants.csv"
+
+sys.path.insert(0, str(HERE))
+import draw  # noqa: E402
+
+TOKEN = re.compile(r"`?[A-Za-z_]\w*|\d*'[sS]?[bdhoBDHO][0-9a-fA-FxXzZ_]+|\d+|\S")
+NAME = re.compile(r"[A-Za-z_]\w*")
 
 
 def squeeze(text):
@@ -117,16 +132,146 @@ def traced_line(row, number, lines):
     return None
 
 
-def follow(row, committed=None):
-    """Returns (status, row) with status kept, moved, respaced or gone."""
-    path = ROOT / row["file"]
+# =============================================================================
+# Carried and renamed lines
+# =============================================================================
+
+def code_names(lines):
+    """Every name in the code of lines, comments left out."""
+    return set(NAME.findall("\n".join(draw.strip_comments(lines))))
+
+
+def is_rename(old, new, new_names):
+    """True when new is old with names replaced, none of them left in new_names."""
+    old_tokens = TOKEN.findall(draw.strip_comments([old])[0])
+    new_tokens = TOKEN.findall(draw.strip_comments([new])[0])
+    if len(old_tokens) != len(new_tokens) or old_tokens == new_tokens:
+        return False
+    pairs = {}
+    for was, now in zip(old_tokens, new_tokens):
+        if was == now:
+            continue
+        if not (NAME.fullmatch(was) and NAME.fullmatch(now)) or was in new_names:
+            return False
+        if pairs.setdefault(was, now) != now:
+            return False
+    return True
+
+
+def mapped_line(before, after, number):
+    """The line of after that line number of before has become, or None."""
+    matcher = difflib.SequenceMatcher(None, [l.strip() for l in before],
+                                      [l.strip() for l in after], autojunk=False)
+    names = None
+    for tag, lo, hi, to, top in matcher.get_opcodes():
+        if not lo <= number - 1 < hi:
+            continue
+        if tag == "equal":
+            return to + number - lo
+        if tag != "replace":
+            return None
+        names = code_names(after)
+        text = before[number - 1].strip()
+        found = [n for n in range(to, top) if is_rename(text, after[n].strip(), names)]
+        offset = to + number - 1 - lo
+        if offset in found:
+            return offset + 1
+        return found[0] + 1 if len(found) == 1 else None
+    return None
+
+
+def show(commit, name):
+    text = git("show", f"{commit}:{name}")
+    return None if text is None else text.splitlines()
+
+
+def carried_line(row, number):
+    """(file, line) in the work tree that the row's line has become, or None.
+
+    Starts at the newest commit in which line number of the row's file holds
+    the old text and follows it commit by commit, into another RTL file of the
+    commit that removed it where that file holds the same line.
+    """
+    name = row["file"]
+    start = None
+    for commit in (git("log", "--format=%H", "--", name) or "").split():
+        before = show(commit, name)
+        if before and number <= len(before) and before[number - 1].strip() == row["old"]:
+            start = commit
+            break
+    if start is None:
+        return None
+
+    while True:
+        later = (git("log", "--reverse", "--format=%H", f"{start}..HEAD", "--", name)
+                 or "").split()
+        if not later:
+            break
+        commit = later[0]
+        after = show(commit, name) or []
+        moved = mapped_line(before, after, number)
+        if moved is None:
+            changed = (git("diff-tree", "--no-commit-id", "--name-only", "-r", commit)
+                       or "").split()
+            for other in changed:
+                if other == name or not other.startswith("rtl/") or not other.endswith(".sv"):
+                    continue
+                other_after = show(commit, other) or []
+                moved = mapped_line(before, other_after, number)
+                if moved is not None:
+                    name, after = other, other_after
+                    break
+            if moved is None:
+                return None
+        before, number, start = after, moved, commit
+
+    path = ROOT / name
     if not path.exists():
-        return "gone", row
-    lines = path.read_text().splitlines()
+        return None
+    moved = mapped_line(before, path.read_text().splitlines(), number)
+    return None if moved is None else (name, moved)
+
+
+def reapplied(row, name, number):
+    """The row on line number of file name, its operator applied again."""
+    path = ROOT / name
+    source = path.read_text().splitlines()
+    operators = {op_name: function for op_name, _, function in draw.OPERATORS}
+    for line, code, kind, start, _, first in draw.scan_file(path):
+        if line != number:
+            continue
+        new_code = operators[row["operator"]](code, start, kind, first)
+        if new_code is None or new_code == code:
+            return None
+        original = source[number - 1]
+        return dict(row, file=name, line=str(number), old=original.strip(),
+                    new=(new_code + original[len(code):]).strip())
+    return None
+
+
+def follow(row, committed=None):
+    """Returns (status, row) with status kept, moved, respaced, carried,
+    renamed or gone."""
+    path = ROOT / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
     number = int(row["line"])
 
-    # A line that occurs more than once is taken from the history first
+    # A line removed or rewritten by a commit is followed through the history
     exact = [i + 1 for i, l in enumerate(lines) if l.strip() == row["old"]]
+    if exact != [number]:
+        carried = carried_line(row, committed or number)
+        if carried is not None and carried[0] != row["file"]:
+            changed = reapplied(row, *carried)
+            if changed is not None:
+                return "carried", changed
+        elif carried is not None and carried[1] not in exact:
+            changed = reapplied(row, *carried)
+            if changed is not None:
+                return "renamed", changed
+    if not path.exists():
+        return "gone", row
+
+    # A line that occurs more than once is taken from the history first
     if len(exact) > 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
         traced = traced_line(row, committed or number, lines)
         if traced in exact:
@@ -168,7 +313,9 @@ def main():
     for row in rows:
         status, new_row = follow(row, committed.get(row["id"]))
         if status != "kept":
-            print(f"{status:9} {row['id']}  {row['file']}:{row['line']} -> {new_row['line']}")
+            where = new_row["line"] if new_row["file"] == row["file"] else \
+                f"{new_row['file']}:{new_row['line']}"
+            print(f"{status:9} {row['id']}  {row['file']}:{row['line']} -> {where}")
         gone += status == "gone"
         result.append(new_row)
 

@@ -34,7 +34,9 @@ COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? (error|fatal error):", re.MULTILIN
 TIME_OUT = re.compile(r"^FATAL: no end after \d+ s", re.MULTILINE)
 FIRST_ERROR = re.compile(r"^(?:ERROR|FATAL):?\s*(?:\S+:\d+:\s*)?(.*)$", re.MULTILINE)
 PASS_ROW = re.compile(r"^PASS\s+(\S+)", re.MULTILINE)
-FAIL_ROW = re.compile(r"^FAIL\s+(\S+)\s.*?(?:\((.*)\))?$", re.MULTILINE)
+# A test listed as a known failure reports KNOWN where it fails, and the
+# baseline has shown that it passes on the product
+FAIL_ROW = re.compile(r"^(?:FAIL|KNOWN)\s+(\S+)\s.*?(?:\((.*)\))?$", re.MULTILINE)
 
 
 def read_table(path):

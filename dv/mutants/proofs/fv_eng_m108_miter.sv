@@ -42,6 +42,7 @@ module fv_eng_m108_miter
   input logic [63:0]            ram_rdata,
   input logic [MEM_DATA_W-1:0]  mem_rdata,
   input logic                   seed_busy,
+  input logic                   rep_busy,
   input logic                   test_en
 );
 
@@ -89,6 +90,8 @@ module fv_eng_m108_miter
     logic                   rep_we;
     logic [MEM_IDX_W-1:0]   rep_id;
     lhs_repair_t            rep_data;
+    logic                   rep_new;
+    logic                   rep_verified;
     logic [47:0]            dbg;
     logic                   dp_en;
   } ports_t;
@@ -106,6 +109,7 @@ module fv_eng_m108_miter
     logic                    rep_msg_valid;
     logic [63:0]             rep_msg;
     logic                    rep_msg_ready;
+    logic                    rep_msg_freed;
     logic                    res_valid;
     logic [63:0]             res_data;
     logic                    res_ready;
@@ -170,6 +174,7 @@ module fv_eng_m108_miter
     .rep_msg_valid_i    (gold_in.rep_msg_valid),
     .rep_msg_i          (gold_in.rep_msg),
     .rep_msg_ready_o    (gold_in.rep_msg_ready),
+    .rep_msg_freed_o    (gold_in.rep_msg_freed),
     .res_valid_i        (gold_in.res_valid),
     .res_data_i         (gold_in.res_data),
     .res_ready_o        (gold_in.res_ready),
@@ -230,9 +235,13 @@ module fv_eng_m108_miter
     .rep_we_o        (gold.rep_we),
     .rep_id_o        (gold.rep_id),
     .rep_data_o      (gold.rep_data),
+    .rep_new_o       (gold.rep_new),
+    .rep_verified_o  (gold.rep_verified),
     .rep_msg_valid_o (gold_in.rep_msg_valid),
     .rep_msg_o       (gold_in.rep_msg),
     .rep_msg_ready_i (gold_in.rep_msg_ready),
+    .rep_msg_freed_i (gold_in.rep_msg_freed),
+    .rep_busy_i      (rep_busy),
     .credit_i        (gold_in.mem_credit),
     .credit_count_i  (gold_in.mem_credit_count),
     .res_valid_o     (gold_in.res_valid),
@@ -293,6 +302,7 @@ module fv_eng_m108_miter
     .rep_msg_valid_i    (mutant_in.rep_msg_valid),
     .rep_msg_i          (mutant_in.rep_msg),
     .rep_msg_ready_o    (mutant_in.rep_msg_ready),
+    .rep_msg_freed_o    (mutant_in.rep_msg_freed),
     .res_valid_i        (mutant_in.res_valid),
     .res_data_i         (mutant_in.res_data),
     .res_ready_o        (mutant_in.res_ready),
@@ -351,9 +361,13 @@ module fv_eng_m108_miter
     .rep_we_o        (mutant.rep_we),
     .rep_id_o        (mutant.rep_id),
     .rep_data_o      (mutant.rep_data),
+    .rep_new_o       (mutant.rep_new),
+    .rep_verified_o  (mutant.rep_verified),
     .rep_msg_valid_o (mutant_in.rep_msg_valid),
     .rep_msg_o       (mutant_in.rep_msg),
     .rep_msg_ready_i (mutant_in.rep_msg_ready),
+    .rep_msg_freed_i (mutant_in.rep_msg_freed),
+    .rep_busy_i      (rep_busy),
     .credit_i        (mutant_in.mem_credit),
     .credit_count_i  (mutant_in.mem_credit_count),
     .res_valid_o     (mutant_in.res_valid),
@@ -417,6 +431,7 @@ module fv_eng_m108_miter
       assert (gold_in.rep_msg_valid == mutant_in.rep_msg_valid);
       assert (gold_in.rep_msg == mutant_in.rep_msg);
       assert (gold_in.rep_msg_ready == mutant_in.rep_msg_ready);
+      assert (gold_in.rep_msg_freed == mutant_in.rep_msg_freed);
       assert (gold_in.res_valid == mutant_in.res_valid);
       assert (gold_in.res_data == mutant_in.res_data);
       assert (gold_in.res_ready == mutant_in.res_ready);

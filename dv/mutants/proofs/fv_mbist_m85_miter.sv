@@ -19,6 +19,8 @@ module fv_mbist_m85_miter
   input logic [           63:0] ram_rdata,
   input logic [MEM_DATA_W-1:0]  mem_rdata,
   input logic                   rep_msg_ready,
+  input logic                   rep_msg_freed,
+  input logic                   rep_busy,
   input logic                   credit,
   input logic [            7:0] credit_count,
   input logic                   res_ready
@@ -45,6 +47,8 @@ module fv_mbist_m85_miter
     logic                   rep_we;
     logic [MEM_IDX_W-1:0]   rep_id;
     lhs_repair_t            rep_data;
+    logic                   rep_new;
+    logic                   rep_verified;
     logic                   rep_msg_valid;
     repair_msg_t            rep_msg;
     logic                   res_valid;
@@ -92,9 +96,13 @@ module fv_mbist_m85_miter
     .rep_we_o        (gold.rep_we),
     .rep_id_o        (gold.rep_id),
     .rep_data_o      (gold.rep_data),
+    .rep_new_o       (gold.rep_new),
+    .rep_verified_o  (gold.rep_verified),
     .rep_msg_valid_o (gold.rep_msg_valid),
     .rep_msg_o       (gold.rep_msg),
     .rep_msg_ready_i (rep_msg_ready),
+    .rep_msg_freed_i (rep_msg_freed),
+    .rep_busy_i      (rep_busy),
     .credit_i        (credit),
     .credit_count_i  (credit_count),
     .res_valid_o     (gold.res_valid),
@@ -138,9 +146,13 @@ module fv_mbist_m85_miter
     .rep_we_o        (mutant.rep_we),
     .rep_id_o        (mutant.rep_id),
     .rep_data_o      (mutant.rep_data),
+    .rep_new_o       (mutant.rep_new),
+    .rep_verified_o  (mutant.rep_verified),
     .rep_msg_valid_o (mutant.rep_msg_valid),
     .rep_msg_o       (mutant.rep_msg),
     .rep_msg_ready_i (rep_msg_ready),
+    .rep_msg_freed_i (rep_msg_freed),
+    .rep_busy_i      (rep_busy),
     .credit_i        (credit),
     .credit_count_i  (credit_count),
     .res_valid_o     (mutant.res_valid),
@@ -180,11 +192,13 @@ module fv_mbist_m85_miter
   // ===========================================================================
 
   // The mutant may take the repair word early only while the unit waits in
-  // S_LOAD, and the word is read only from S_START (5) to S_RESULT (9), which
-  // are entered from S_LOAD through the load that writes it in both copies.
+  // MBIST_LOAD, and the word is read only from MBIST_START to MBIST_RESULT.
+  // These are entered through MBIST_WRITE, which the load that writes the
+  // word in both copies enters from MBIST_LOAD.
   always_comb begin
-    assert ((u_gold.loaded_word_q == u_mutant.loaded_word_q)
-            || (u_gold.state_q < 4'd5) || (u_gold.state_q > 4'd9));
+    assert ((u_gold.u_rep.loaded_word_q == u_mutant.u_rep.loaded_word_q)
+            || (((u_gold.state_q < MBIST_START) || (u_gold.state_q > MBIST_RESULT))
+                && (u_gold.state_q != MBIST_WRITE)));
   end
 
 `include "fv_mbist_m85_regs.svh"
