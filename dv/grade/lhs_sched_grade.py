@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
 # lhs_sched_grade.py
-# Stuck-at grading of lhs_sched under engine patterns
+# Stuck-at and transition grading of lhs_sched
 # =============================================================================
-"""Stuck-at fault grading of the lhs_sched gate netlist with kyupy.
+"""Stuck-at and transition fault grading of the lhs_sched gate netlist with
+kyupy.
 
 Every flop and every data input is taken as a scan cell, loaded with the
 patterns that the engine's PRPG, phase shifter and low-toggle hold produce.
@@ -14,13 +15,15 @@ import random
 import re
 import subprocess
 import sys
+import time
 import traceback
 from collections import Counter
 from pathlib import Path
 
 import numpy as np
-from kyupy import log as kyupy_log
-from kyupy import logic_sim, numba, techlib, verilog
+
+import scan_faults
+from scan_faults import DirectSim, FaultSim, GradingError, ScanChains, check, require
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLES = ROOT / "rtl" / "common" / "lhs_tables_pkg.sv"
@@ -38,47 +41,17 @@ CHECK_PATTERNS = 4
 HELD = {"clk_i": 0, "rst_ni": 1, "test_en_i": 1}
 
 MODES = {0: "plain", 1: "weight 1/2", 2: "weight 1/4", 3: "weight 1/8"}
+LAUNCHES = ("LOC", "LOS")
+
+# Transition faults checked against the direct two-frame simulation per launch
+CROSS_DETECTED = 24
+CROSS_UNDETECTED = 8
 
 TABLE_NAMES = ("PRPG_INJ_MASK", "PRPG_INJ_SRC", "WEIGHT_INJ_MASK", "WEIGHT_INJ_SRC",
                "PS_TAP_A", "PS_TAP_B", "PS_TAP_C", "WEIGHT_TAP_A", "WEIGHT_TAP_B", "WEIGHT_TAP_C")
 
-# Node kinds of the netlist once the gates are resolved
-KNOWN_KINDS = {"input", "output", "__fork__", "__const0__", "__const1__",
-               "INV1", "AND2", "OR2", "XOR2", "MUX21", "DFF"}
-
 # Fields of each line kind that the dump testbench writes, all hexadecimal
 DUMP_FIELDS = {"S": 2, "C": 1, "M": 2, "K": 1, "P": 0}
-
-# Simple gates as Yosys writes them. The flop reset is held inactive in test,
-# so it is kept as an extra flop input that no pattern reaches.
-GATES = techlib.TechLib(r"""
-$_NOT_     input(A)     output(Y) Y=INV1(A)       ;
-$_AND_     input(A,B)   output(Y) Y=AND2(A,B)     ;
-$_OR_      input(A,B)   output(Y) Y=OR2(A,B)      ;
-$_XOR_     input(A,B)   output(Y) Y=XOR2(A,B)     ;
-$_MUX_     input(A,B,S) output(Y) Y=MUX21(A,B,S)  ;
-$_DFF_PN0_ input(C,D,R) output(Q) Q=DFF(D,C,R)    ;
-$_DFF_PN1_ input(C,D,R) output(Q) Q=DFF(D,C,R)    ;
-""")
-
-failures = []
-
-
-class GradingError(Exception):
-    pass
-
-
-def check(condition, message):
-    print(f"{'ok  ' if condition else 'FAIL'} {message}")
-    if not condition:
-        failures.append(message)
-
-
-def require(condition, message):
-    """A check that the rest of the grading depends on."""
-    check(condition, message)
-    if not condition:
-        raise GradingError(message)
 
 
 # -----------------------------------------------------------------------------
@@ -133,14 +106,6 @@ def chain_inputs(tables, prpg_seed, weight_seed, mode, patterns, length):
     return np.take_along_axis(fresh_value, last, axis=1), prpg
 
 
-def scan_loads(inputs, cells, length):
-    """Cell k sits in chain k / length at position k mod length, counted from
-    the scan input, so it holds the chain input of shift length - 1 - position."""
-    chain = np.arange(cells) // length
-    position = np.arange(cells) % length
-    return inputs[:, length - 1 - position, chain].T
-
-
 # -----------------------------------------------------------------------------
 # Model check against the RTL stimulus
 # -----------------------------------------------------------------------------
@@ -178,23 +143,34 @@ def to_int(bits):
     return int("".join("1" if b else "0" for b in bits[::-1]), 2)
 
 
+def hex_bits(values, width):
+    """Rows of bits, bit i in column i, from hexadecimal words."""
+    raw = b"".join(bytes.fromhex(v.rjust(width // 4, "0")) for v in values)
+    rows = np.frombuffer(raw, dtype=np.uint8).reshape(-1, width // 8)
+    return np.unpackbits(rows[:, ::-1], axis=1, bitorder="little")
+
+
 def check_model(work, sim, tables, prpg_seed, weight_seed, length):
-    steps = CHECK_PATTERNS * length
-    plain, prpg = chain_inputs(tables, prpg_seed, weight_seed, 0, CHECK_PATTERNS, length)
+    """Dumps the chain inputs of the whole plain-mode session from the RTL and
+    returns them as [pattern, shift, chain]. Low-toggle modes are checked on
+    a few loads."""
+    steps = PATTERNS * length
+    plain, prpg = chain_inputs(tables, prpg_seed, weight_seed, 0, PATTERNS, length)
     lines = simulate(work, sim, "plain", ["+phase=sequence", f"+count={steps}",
                                           f"+prpg_seed={prpg_seed:x}", f"+weight_seed={weight_seed:x}"])
-    states = [int(l[1], 16) for l in lines if l[0] == "S"]
-    chains = [int(l[1], 16) for l in lines if l[0] == "C"]
-    expected = plain.reshape(steps, NUM_CHAINS)
-    check(len(chains) == steps and len(states) == steps and
-          all(states[t] == to_int(prpg[t]) for t in range(steps)) and
-          all(chains[t] == to_int(expected[t]) for t in range(steps)),
-          f"plain: {len(chains)} RTL chain inputs equal the model")
+    states = hex_bits([l[1] for l in lines if l[0] == "S"], 64)
+    chains = hex_bits([l[1] for l in lines if l[0] == "C"], NUM_CHAINS)
+    require(len(chains) == steps and len(states) == steps,
+            f"plain: RTL dump holds {len(chains)} of the session's {steps} chain inputs")
+    check(np.array_equal(states, prpg) and np.array_equal(chains, plain.reshape(steps, NUM_CHAINS)),
+          f"plain: {len(chains)} RTL chain inputs and PRPG states equal the model")
+    dumped = chains.reshape(PATTERNS, length, NUM_CHAINS)
 
     # Reseeding every load with the model's own start state reproduces an
     # unbroken session, which the dump testbench does not run in low-toggle mode
     seeds = work / "start_states.txt"
     seeds.write_text("".join(f"{to_int(prpg[n * length]):016x}\n" for n in range(CHECK_PATTERNS)))
+    steps = CHECK_PATTERNS * length
     for mode in (1, 2, 3):
         held, _ = chain_inputs(tables, prpg_seed, weight_seed, mode, CHECK_PATTERNS, length)
         lines = simulate(work, sim, f"mode{mode}", ["+phase=cubes", f"+count={length}", f"+seeds={seeds}",
@@ -203,158 +179,16 @@ def check_model(work, sim, tables, prpg_seed, weight_seed, length):
         expected = held.reshape(steps, NUM_CHAINS)
         check(len(chains) == steps and all(chains[t] == to_int(expected[t]) for t in range(steps)),
               f"{MODES[mode]}: {len(chains)} RTL chain inputs equal the model")
+    return dumped
 
 
 # -----------------------------------------------------------------------------
-# Netlist, scan cells and faults
+# Netlist and faults
 # -----------------------------------------------------------------------------
 
 def load_netlist(path):
     require(Path(path).is_file(), f"gate netlist {path} present")
-
-    # The reader skips cells it does not know and only warns, so every warning fails
-    warnings = []
-    warn = kyupy_log.warn
-    kyupy_log.warn = lambda message: (warnings.append(message), warn(message))
-    try:
-        circuit = verilog.load(str(path), tlib=GATES)
-    finally:
-        kyupy_log.warn = warn
-    require(not warnings, f"netlist read without warnings ({len(warnings)}{': ' + warnings[0] if warnings else ''})")
-    circuit.resolve_tlib_cells(GATES)
-    unknown = sorted({n.kind for n in circuit.nodes} - KNOWN_KINDS)
-    require(not unknown, f"every netlist cell is a simple gate or flop ({', '.join(unknown) or 'none'} unknown)")
-    names = {n.name for n in circuit.io_nodes}
-    missing = [name for name in HELD if name not in names]
-    require(not missing, f"held inputs present ({', '.join(missing) or 'none'} missing)")
-
-    # Named wires that nothing reads are left as forks without outputs. The
-    # simulator's scheduler then never reaches the logic that drives them, so
-    # they are removed with any logic that only they read.
-    keep = set(circuit.io_nodes) | {n for n in circuit.nodes if n.kind == "DFF"}
-    sys.setrecursionlimit(100000)
-    for node in list(circuit.nodes):
-        if node.circuit is not None and node not in keep and all(o is None for o in node.outs):
-            circuit.remove_dangling_nodes(node, keep=list(keep))
-
-    circuit.eliminate_1to1_forks()
-    return circuit
-
-
-def collapse(circuit, ops):
-    """Equivalence classes of stuck-at faults on op outputs, as (line, value)
-    representatives and class sizes. Tie lines are left out."""
-    lines = [int(l) for l in ops[:, 1]]
-    kept = [l for l in lines if not circuit.lines[l].driver.kind.startswith("__const")]
-    parent = {}
-
-    def find(key):
-        while parent.setdefault(key, key) != key:
-            parent[key] = parent[parent[key]]
-            key = parent[key]
-        return key
-
-    def union(x, y):
-        parent[find(x)] = find(y)
-
-    line_set = set(kept)
-    for op in ops:
-        kind, out = op[0], int(op[1])
-        ins = [int(x) for x in op[2:4] if int(x) in line_set]
-        if kind == logic_sim.sim.AND2:
-            for i in ins:
-                union((i, 0), (out, 0))
-        elif kind == logic_sim.sim.OR2:
-            for i in ins:
-                union((i, 1), (out, 1))
-        elif kind == logic_sim.sim.INV1 and ins and circuit.lines[out].driver.kind == "INV1":
-            union((ins[0], 0), (out, 1))
-            union((ins[0], 1), (out, 0))
-
-    classes = Counter(find((l, v)) for l in kept for v in (0, 1))
-    return list(classes.keys()), list(classes.values())
-
-
-@numba.njit
-def fanout_cone(start, readers_start, readers, stamp, generation):
-    """Op indices in the fanout of op start, in topological order."""
-    stack = [start]
-    cone = [start]
-    stamp[start] = generation
-    while len(stack) > 0:
-        op = stack.pop()
-        for k in range(readers_start[op], readers_start[op + 1]):
-            reader = readers[k]
-            if stamp[reader] != generation:
-                stamp[reader] = generation
-                stack.append(reader)
-                cone.append(reader)
-    result = np.array(cone, dtype=np.int64)
-    result.sort()
-    return result
-
-
-class FaultSim:
-    def __init__(self, circuit, sims):
-        self.circuit = circuit
-        self.logic = logic_sim.LogicSim(circuit, sims=sims, m=2)
-        ops = self.logic.ops
-        self.ops = ops
-        self.c_locs = self.logic.c_locs
-        op_of_line = {int(l): k for k, l in enumerate(ops[:, 1])}
-        self.op_of_line = op_of_line
-
-        reads = [[] for _ in range(len(ops))]
-        for k, op in enumerate(ops):
-            for x in op[2:6]:
-                if int(x) in op_of_line:
-                    reads[op_of_line[int(x)]].append(k)
-        self.readers_start = np.cumsum([0] + [len(r) for r in reads]).astype(np.int64)
-        self.readers = np.array([k for r in reads for k in r], dtype=np.int64)
-        self.stamp = np.zeros(len(ops), dtype=np.int64)
-        self.generation = 0
-
-        observed_locs = set(int(x) for x in self.logic.poppo_c_locs)
-        self.observed = np.array([int(self.c_locs[l]) in observed_locs for l in ops[:, 1]])
-        self.point_name = {}
-        for i, node in enumerate(circuit.s_nodes):
-            if len(node.ins) > 0:
-                self.point_name[int(self.c_locs[self.logic.ppo_offset + i])] = node.name
-
-    def good(self, loads):
-        """Loads every scan cell, one row of pattern bits per s_node index."""
-        sims = self.logic.sims
-        self.logic.s[0, :, 0, :] = 0
-        for index, bits in loads.items():
-            self.logic.s[0, index, 0, :] = np.packbits(bits[:sims], bitorder="little")
-        self.logic.s_to_c()
-        self.logic.c_prop()
-        self.reference = self.logic.c.copy()
-
-    def first_detection(self, line, value):
-        """First detecting pattern of one fault, or -1."""
-        self.generation += 1
-        cone = fanout_cone(self.op_of_line[line], self.readers_start, self.readers, self.stamp, self.generation)
-        sub = self.ops[cone]
-        c = self.logic.c
-        mask = np.full(c.shape[-1], 255, dtype=np.uint8)
-        logic_sim._prop_cpu(sub, self.c_locs, c, line, mask, value)
-        outputs = self.c_locs[sub[:, 1]]
-        seen = outputs[self.observed[cone]]
-        first = -1
-        if len(seen) > 0:
-            diff = np.bitwise_or.reduce(c[seen, 0, :] ^ self.reference[seen, 0, :], axis=0)
-            hits = np.flatnonzero(np.unpackbits(diff, bitorder="little"))
-            if len(hits) > 0:
-                first = int(hits[0])
-        c[outputs] = self.reference[outputs]
-        return first
-
-    def observation_points(self, line):
-        self.generation += 1
-        cone = fanout_cone(self.op_of_line[line], self.readers_start, self.readers, self.stamp, self.generation)
-        outputs = self.c_locs[self.ops[cone][:, 1]]
-        return {self.point_name[int(x)] for x in outputs[self.observed[cone]] if int(x) in self.point_name}
+    return scan_faults.load_netlist(path, HELD)
 
 
 def base_name(name):
@@ -367,62 +201,100 @@ def base_name(name):
 # Grading
 # -----------------------------------------------------------------------------
 
+def curve_of(detected_at, weights, total):
+    weight_array = np.array(weights)
+    return [100.0 * weight_array[(detected_at >= 0) & (detected_at < count)].sum() / total
+            for count in REPORT_AT]
+
+
+def list_hard(full, faults, weights, detected_at, count, kind):
+    points = Counter()
+    for k in np.flatnonzero(detected_at < 0):
+        line, _ = faults[k]
+        for name in {base_name(p) for p in full.observation_points(line)}:
+            points[name] += weights[k]
+    missed = np.array(weights)[detected_at < 0].sum()
+    print(f"  {missed} undetected {kind} faults, by the scan cells or outputs that observe them:")
+    for name, hits in points.most_common(count):
+        print(f"    {hits:6d}  {name}")
+
+
+def cross_check(circuit, scan, full, inputs, launch, faults, detected_at, seed):
+    """Compares the detecting patterns of a sample of faults, all 8,192 of
+    them, with the direct two-frame simulation."""
+    rng = random.Random(seed)
+    detected = [faults[k] for k in np.flatnonzero(detected_at >= 0)]
+    undetected = [faults[k] for k in np.flatnonzero(detected_at < 0)]
+    sample = (rng.sample(detected, min(CROSS_DETECTED, len(detected))) +
+              rng.sample(undetected, min(CROSS_UNDETECTED, len(undetected))))
+    direct = DirectSim(circuit, PATTERNS)
+    direct.prepare(*direct.frames(scan, inputs, launch))
+    differ = [f"{scan_faults.site_name(circuit, line)}/{'STR' if value == 0 else 'STF'}" for line, value in sample
+              if not np.array_equal(full.detection_bits(line, value), direct.detections(line, value))]
+    check(len(sample) == CROSS_DETECTED + CROSS_UNDETECTED and not differ,
+          f"{launch}: {len(sample)} sampled transition faults detected by the same patterns in the direct "
+          f"two-frame simulation ({', '.join(differ[:4]) or 'no difference'})")
+
+
 def grade(args, tables, circuit, prpg_seed, weight_seed):
     print("netlist: " + ", ".join(f"{k} {v}" for k, v in circuit.stats.items()
                                   if k in ("__comb__", "__dff__", "__io__")))
     full = FaultSim(circuit, PATTERNS)
     first = FaultSim(circuit, FIRST_PASS)
-    faults, weights = collapse(circuit, full.ops)
+    faults, weights = scan_faults.collapse(circuit, full.ops)
     total = sum(weights)
+    transitions, transition_weights = scan_faults.collapse(circuit, full.ops, through_gates=False)
 
-    scanned = [i for i, n in enumerate(circuit.s_nodes) if len(n.outs) > 0 and n.name not in HELD]
-    flops = sum(1 for i in scanned if i >= len(circuit.io_nodes))
-    cells = len(scanned)
-    length = -(-cells // NUM_CHAINS)
-    print(f"scan cells: {cells} ({flops} flops, {cells - flops} inputs) in {NUM_CHAINS} chains of "
+    scan = ScanChains(circuit, HELD, NUM_CHAINS)
+    cells = len(scan.cells)
+    length = scan.length
+    print(f"scan cells: {cells} ({scan.flops} flops, {cells - scan.flops} inputs) in {NUM_CHAINS} chains of "
           f"at most {length}")
     print(f"faults: {total} stuck-at faults on {total // 2} lines, {len(faults)} after collapsing")
+    print(f"faults: {sum(transition_weights)} transition faults on the same lines, {len(transitions)} after "
+          f"collapsing")
 
+    dumped = None
     if args.check_rtl:
-        check_model(Path(args.work), args.sim, tables, prpg_seed, weight_seed, length)
+        dumped = check_model(Path(args.work), args.sim, tables, prpg_seed, weight_seed, length)
 
     results = {}
     for mode in args.modes:
         inputs, _ = chain_inputs(tables, prpg_seed, weight_seed, mode, PATTERNS, length)
-        bits = scan_loads(inputs, cells, length)
-        loads = {index: bits[k] for k, index in enumerate(scanned)}
-        for name, value in HELD.items():
-            index = next(i for i, n in enumerate(circuit.s_nodes) if n.name == name)
-            loads[index] = np.full(PATTERNS, value, dtype=np.uint8)
+        if mode == 0 and dumped is not None:
+            inputs = dumped
+        loads = scan.loads(scan.load(inputs))
         first.good(loads)
         full.good(loads)
-
-        detected_at = np.full(len(faults), -1)
-        for k, (line, value) in enumerate(faults):
-            detected_at[k] = first.first_detection(line, value)
-        for k in np.flatnonzero(detected_at < 0):
-            line, value = faults[k]
-            detected_at[k] = full.first_detection(line, value)
-
-        weight_array = np.array(weights)
-        curve = []
-        for count in REPORT_AT:
-            hit = (detected_at >= 0) & (detected_at < count)
-            curve.append(100.0 * weight_array[hit].sum() / total)
-        results[mode] = curve
-        print(f"{MODES[mode]:>10}: " + "  ".join(f"{n}: {p:6.2f}%" for n, p in zip(REPORT_AT, curve)))
-
+        detected_at = scan_faults.grade_faults(first, full, faults)
+        results[mode] = curve_of(detected_at, weights, total)
+        print(f"{MODES[mode]:>10}: " + "  ".join(f"{n}: {p:6.2f}%" for n, p in zip(REPORT_AT, results[mode])))
         if args.hard:
-            points = Counter()
-            for k in np.flatnonzero(detected_at < 0):
-                line, _ = faults[k]
-                for name in {base_name(p) for p in full.observation_points(line)}:
-                    points[name] += weights[k]
-            missed = weight_array[detected_at < 0].sum()
-            print(f"  {missed} undetected faults, by the scan cells or outputs that observe them:")
-            for name, count in points.most_common(args.hard):
-                print(f"    {count:6d}  {name}")
-    return results
+            list_hard(full, faults, weights, detected_at, args.hard, "stuck-at")
+
+    # Transition faults in plain mode, from the chain inputs of the RTL
+    transition_results = {}
+    if dumped is not None:
+        for launch in args.launches:
+            start = time.monotonic()
+            first_loads, second_loads = scan_faults.launch_loads(full, scan, dumped, launch)
+            first.frames(first_loads, second_loads)
+            full.frames(first_loads, second_loads)
+            detected_at = scan_faults.grade_faults(first, full, transitions)
+            curve = curve_of(detected_at, transition_weights, total)
+            rise = [k for k, (_, value) in enumerate(transitions) if value == 0]
+            fall = [k for k, (_, value) in enumerate(transitions) if value == 1]
+            split = [100.0 * sum(transition_weights[k] for k in group if detected_at[k] >= 0) /
+                     sum(transition_weights[k] for k in group) for group in (rise, fall)]
+            idle = 100.0 * sum(transition_weights[k] for k in np.flatnonzero(detected_at == -2)) / total
+            transition_results[launch] = curve + split + [idle]
+            print(f"{launch:>10}: " + "  ".join(f"{n}: {p:6.2f}%" for n, p in zip(REPORT_AT, curve)) +
+                  f"  (slow to rise {split[0]:.2f}%, slow to fall {split[1]:.2f}%, never launched {idle:.2f}%, "
+                  f"{time.monotonic() - start:.0f} s)")
+            cross_check(circuit, scan, full, dumped, launch, transitions, detected_at, args.seed)
+            if args.hard:
+                list_hard(full, transitions, transition_weights, detected_at, args.hard, f"{launch} transition")
+    return results, transition_results
 
 
 def run():
@@ -433,7 +305,10 @@ def run():
     parser.add_argument("--seed", type=int, default=1, help="draws the PRPG and weighting seeds")
     parser.add_argument("--modes", type=int, nargs="+", default=[0, 1, 2, 3], choices=sorted(MODES),
                         help="toggle modes to grade")
-    parser.add_argument("--check-rtl", action="store_true", help="check the model against the RTL first")
+    parser.add_argument("--launches", nargs="+", default=list(LAUNCHES), choices=LAUNCHES,
+                        help="launch kinds of the transition grading")
+    parser.add_argument("--check-rtl", action="store_true",
+                        help="dump the plain-mode patterns from the RTL and check the model against them")
     parser.add_argument("--hard", type=int, default=12, help="observation points listed per mode")
     args = parser.parse_args()
 
@@ -449,11 +324,14 @@ def run():
 
     tables = read_tables()
     circuit = load_netlist(args.netlist)
-    results = grade(args, tables, circuit, prpg_seed, weight_seed)
+    results, transition_results = grade(args, tables, circuit, prpg_seed, weight_seed)
 
     # The target needs every mode, so a partial run cannot pass
     missing = [MODES[m] for m in MODES if m not in results]
     check(not missing, f"every toggle mode graded ({', '.join(missing) or 'none'} missing)")
+    missing = [launch for launch in LAUNCHES if launch not in transition_results]
+    check(not missing, f"transition faults graded from RTL patterns under every launch "
+                       f"({', '.join(missing) or 'none'} missing)")
     if 0 in results:
         plain = results[0][-1]
         check(plain >= 90.0, f"plain mode: {plain:.2f}% stuck-at coverage after {PATTERNS} patterns, "
@@ -478,8 +356,8 @@ def main():
     except BaseException as error:
         traceback.print_exc()
         check(False, f"grading ran to the end ({type(error).__name__}: {error})")
-    print(f"{len(failures)} failed checks")
-    return 1 if failures else 0
+    print(f"{len(scan_faults.failures)} failed checks")
+    return 1 if scan_faults.failures else 0
 
 
 if __name__ == "__main__":
