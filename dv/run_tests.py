@@ -37,6 +37,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -45,6 +46,10 @@ ROOT = Path(__file__).resolve().parent.parent
 SIM_SCRIPT = ROOT / "tools" / "sim.sh"
 FAIL_LINE = re.compile(r"^(ERROR|FATAL)|^(\[[^\]]*\]\s*)?%(Error|Fatal)")
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
+BUILD_NICENESS = 5
+
+# Bytes of a run's output kept in its log
+LOG_LIMIT = 64 << 20
 
 
 @dataclass
@@ -110,28 +115,59 @@ def parse_lists(seed_override, simulator=None):
     return runs, errors
 
 
-def judge(returncode, log):
+def judge(returncode, first_fail, passed):
     if returncode != 0:
         return False, f"exit code {returncode}"
-    for line in log.splitlines():
-        if FAIL_LINE.match(line):
-            return False, line.strip()[:120]
-    if not PASS_LINE.search(log):
+    if first_fail:
+        return False, first_fail.strip()[:120]
+    if not passed:
         return False, "no TEST PASSED line"
     return True, ""
 
 
-def run_command(command, cwd, env, timeout):
-    """Run a command in its own process group, which a time-out ends whole."""
+def run_command(command, cwd, env, timeout, log_path, timeout_line, niceness=0):
+    """Run a command in its own process group, which a time-out ends whole.
+
+    The output goes to log_path as it comes and is judged line by line, so
+    that a run that prints without end holds no memory. Past LOG_LIMIT bytes
+    the lines are judged but not kept. Returns the exit code (-1 after a
+    time-out, which also adds timeout_line to the log), whether it timed out,
+    the first line that fails a run and whether a line passes it.
+    """
+    if niceness:
+        command = ["nice", "-n", str(niceness)] + command
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        return process.returncode, output.decode(errors="replace"), False
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        return -1, output.decode(errors="replace"), True
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    first_fail, passed, kept, dropped = None, False, 0, 0
+    with open(log_path, "w") as log:
+        for raw in process.stdout:
+            line = raw.decode(errors="replace")
+            if first_fail is None and FAIL_LINE.match(line):
+                first_fail = line
+            passed = passed or bool(PASS_LINE.match(line))
+            if kept < LOG_LIMIT:
+                log.write(line)
+                kept += len(raw)
+            else:
+                dropped += 1
+        process.wait()
+        timer.cancel()
+        if dropped:
+            log.write(f"... {dropped} more lines of output, judged but not kept\n")
+        if expired.is_set():
+            log.write(f"\n{timeout_line}\n")
+    return (-1 if expired.is_set() else process.returncode), expired.is_set(), first_fail, passed
 
 
 def sim_env(out_dir, run, coverage):
@@ -139,6 +175,33 @@ def sim_env(out_dir, run, coverage):
     if coverage:
         env["SIM_COVERAGE"] = "1"
     return env
+
+
+def source_bytes(filelist, seen=None):
+    """Bytes of the sources that a file list names, nested lists included."""
+    seen = set() if seen is None else seen
+    if filelist in seen or not filelist.is_file():
+        return 0
+    seen.add(filelist)
+    total = 0
+    words = filelist.read_text().split()
+    for index, word in enumerate(words):
+        if word in ("-F", "-f") and index + 1 < len(words):
+            total += source_bytes((filelist.parent / words[index + 1]).resolve(), seen)
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] not in ("-F", "-f")):
+            path = filelist.parent / word
+            total += path.stat().st_size if path.is_file() else 0
+    return total
+
+
+def worker_limit(jobs, jobs_from):
+    """The number of runs allowed at once, read again at each start."""
+    if jobs_from:
+        try:
+            return max(1, min(jobs, int(Path(jobs_from).read_text().split()[0])))
+        except (OSError, ValueError, IndexError):
+            pass
+    return jobs
 
 
 def build(bench_runs, simulator, out_dir, timeout, coverage):
@@ -151,14 +214,18 @@ def build(bench_runs, simulator, out_dir, timeout, coverage):
         return run.bench, False, f"missing file list {run.filelist}", 0.0
     command = [str(SIM_SCRIPT), simulator, str(work), str(filelist), run.top, "1"]
     env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_ONLY="1")
+    # Builds run at a lower priority, because their compilers take more
+    # cores than their worker for a while, and runs and proofs beside them
+    # have wall-clock limits. A lower one still would hold up the top-level
+    # builds, and with them the longest runs.
     start = time.monotonic()
-    code, log, timed_out = run_command(command, work, env, timeout)
+    code, timed_out, _, _ = run_command(command, work, env, timeout, work / "run.log",
+                                        f"FATAL: build did not end after {timeout} s",
+                                        BUILD_NICENESS)
     ok = code == 0
     reason = "" if ok else f"testbench did not build (see {work}/build.log)"
     if timed_out:
-        log += f"\nFATAL: build did not end after {timeout} s\n"
         reason = f"testbench build took over {timeout} s"
-    (work / "run.log").write_text(log)
     return run.bench, ok, reason, time.monotonic() - start
 
 
@@ -178,12 +245,10 @@ def execute(run, simulator, out_dir, timeout, coverage):
                    str(run.seed)] + run.plusargs
         env = dict(sim_env(out_dir, run, coverage), SIM_BUILD_DONE="1")
     start = time.monotonic()
-    code, log, timed_out = run_command(command, work, env, timeout)
-    if timed_out:
-        log += f"\nFATAL: no end after {timeout} s\n"
+    code, _, first_fail, passed = run_command(command, work, env, timeout, work / "run.log",
+                                              f"FATAL: no end after {timeout} s")
     elapsed = time.monotonic() - start
-    (work / "run.log").write_text(log)
-    passed, reason = judge(code, log)
+    passed, reason = judge(code, first_fail, passed)
     return run, passed, reason, elapsed
 
 
@@ -231,13 +296,28 @@ def main():
                         help="run on the testbench builds already in the output folder")
     parser.add_argument("--merge", action="store_true",
                         help="keep the results.json entries of runs not run this time")
+    parser.add_argument("--skip", default="",
+                        help="leave out these runs, given as NAME.sSEED separated by spaces")
+    parser.add_argument("--only", default="",
+                        help="run only these runs, given as NAME.sSEED separated by spaces")
+    parser.add_argument("--jobs-from", metavar="FILE",
+                        help="read the number of runs in parallel from FILE before each "
+                             "start, at most --jobs, so that it can change during the campaign")
     args = parser.parse_args()
 
     runs, errors = parse_lists(args.seed, args.sim)
     for error in errors:
         print(f"FAIL  {error}")
+    # A run named in --skip or --only must be in a list, so that a renamed
+    # test is not left out unseen. A seed override makes other runs.
+    skip, only = set(args.skip.split()), set(args.only.split())
+    if args.seed is None:
+        for label in sorted((skip | only) - {r.label for r in runs}):
+            errors.append(f"--skip or --only names {label}, which no list holds")
+            print(f"FAIL  {errors[-1]}")
     pattern = re.compile(args.filter)
-    runs = [r for r in runs if pattern.search(r.name)]
+    runs = [r for r in runs if pattern.search(r.name) and r.label not in skip
+            and (not only or r.label in only)]
     if not runs and not errors:
         print("no test matches")
         print("0 passed, 1 failed")
@@ -253,42 +333,55 @@ def main():
         kept = [r for r in old if f"{r['name']}.s{r['seed']}" not in labels]
     workers = max(1, args.jobs)
 
-    # Each testbench is built once, the one with most runs first. Its runs
-    # then wait in one queue with the runs of every other built testbench,
-    # ordered by their line in the tests.list, so that the long runs placed
-    # at the head of a list start first whichever build ends first. A run is
-    # started only when a worker is free. Scripts need no build.
+    # Each testbench is built once. Testbenches fall into size classes, one
+    # for each power of two of their source bytes, and a larger class goes
+    # first, its builds ahead of its runs. The runs of a class start in the
+    # order of their line in the tests.list, whichever build ends first. So
+    # the long runs at the head of the top-level and targets lists start as
+    # soon as their builds end, ahead of the builds of the unit testbenches,
+    # whose short runs fill the end. A build or run starts only when a worker
+    # is free. Scripts need no build and go last.
     benches = {}
     for run in runs:
         key = "" if run.top.startswith("python:") else run.bench
         benches.setdefault(key, []).append(run)
+    sizes = {key: source_bytes(ROOT / bench_runs[0].filelist) if key else 0
+             for key, bench_runs in benches.items()}
     ready = []
     tickets = itertools.count()
 
     def queue(run):
+        key = "" if run.top.startswith("python:") else run.bench
         line = int(run.source.rsplit(":", 1)[1])
-        heapq.heappush(ready, (line, run.seed, next(tickets), run))
+        heapq.heappush(ready, ((-sizes[key].bit_length(), 1, line, run.seed), next(tickets), run))
+
+    for key, bench_runs in benches.items():
+        if key and not args.reuse_builds:
+            size = sizes[key]
+            heapq.heappush(ready, ((-size.bit_length(), 0, -size, -len(bench_runs)),
+                                   next(tickets), key))
+        else:
+            for run in bench_runs:
+                queue(run)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = set()
 
         def fill():
-            while ready and len(pending) < workers:
-                run = heapq.heappop(ready)[-1]
-                pending.add(pool.submit(execute, run, args.sim, out_dir, args.timeout,
-                                        args.coverage))
+            while ready and len(pending) < worker_limit(workers, args.jobs_from):
+                item = heapq.heappop(ready)[-1]
+                if isinstance(item, Run):
+                    pending.add(pool.submit(execute, item, args.sim, out_dir, args.timeout,
+                                            args.coverage))
+                else:
+                    pending.add(pool.submit(build, benches[item], args.sim, out_dir,
+                                            args.build_timeout, args.coverage))
 
-        for key, bench_runs in sorted(benches.items(), key=lambda kv: -len(kv[1])):
-            if key and not args.reuse_builds:
-                pending.add(pool.submit(build, bench_runs, args.sim, out_dir,
-                                        args.build_timeout, args.coverage))
-            else:
-                for run in bench_runs:
-                    queue(run)
         fill()
         while pending:
             done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                pending, timeout=5 if args.jobs_from else None,
+                return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 result = future.result()
                 if isinstance(result[0], Run):

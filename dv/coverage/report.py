@@ -14,7 +14,9 @@ counts.
 """
 
 import argparse
+import concurrent.futures
 import json
+import os
 import re
 import sys
 from collections import defaultdict
@@ -85,7 +87,24 @@ def expand_lines(text):
     return lines
 
 
-def read_coverage(paths, problems):
+def read_coverage(paths, problems, jobs=1):
+    """Sums of every point over the files, read in jobs parts at once."""
+    size = -(-len(paths) // max(1, jobs)) or 1
+    parts = [paths[start:start + size] for start in range(0, len(paths), size)]
+    code = defaultdict(int)
+    bins = defaultdict(int)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, len(parts))) as pool:
+        for part_code, part_bins, part_problems in pool.map(read_part, parts):
+            for key, count in part_code.items():
+                code[key] += count
+            for key, count in part_bins.items():
+                bins[key] += count
+            problems.extend(part_problems)
+    return code, bins
+
+
+def read_part(paths):
+    problems = []
     code = defaultdict(int)
     bins = defaultdict(int)
     for path in paths:
@@ -118,7 +137,7 @@ def read_coverage(paths, problems):
                 group = owner.rsplit(".", 2)[-2] if owner.count(".") else ""
                 group = group.split("::")[-1]
                 bins[(group, point, bin_name)] += count
-    return code, bins
+    return code, bins, problems
 
 
 def read_plan(path):
@@ -158,6 +177,11 @@ def main():
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions.txt"))
     parser.add_argument("--target", type=float, default=90.0, help="percent per module")
     parser.add_argument("--holes", help="file for the uncovered lines of every module")
+    parser.add_argument("--skip", default="",
+                        help="runs left out of the campaign on purpose, as NAME.sSEED "
+                             "separated by spaces")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                        help="coverage files read in parallel")
     args = parser.parse_args()
 
     passed = failed = 0
@@ -198,12 +222,15 @@ def main():
     from run_tests import parse_lists
     listed, _errors = parse_lists(None, "verilator")
     have = {f"{r['name']}.s{r['seed']}" for r in results["runs"]}
+    skipped = set(args.skip.split())
     for run in listed:
-        if run.label not in have and not run.known:
+        if run.label not in have and not run.known and run.label not in skipped:
             print(f"FAIL  {run.label} was not run")
             failed += 1
     print(f"runs: {passed} passed, {failed} failed, {known} known failures not counted, "
           f"{len(coverage_files)} coverage files")
+    if skipped:
+        print(f"left out on purpose: {' '.join(sorted(skipped))}")
 
     # Sources of the shipped build
     sources = read_filelist(Path(args.filelist).resolve())
@@ -211,7 +238,7 @@ def main():
     modules = {name: path for name, path in files.items()
                if re.search(r"^\s*module\s", path.read_text(), re.MULTILINE)}
     excluded = read_exclusions(Path(args.exclusions), files, problems)
-    code, bins = read_coverage(coverage_files, problems)
+    code, bins = read_coverage(coverage_files, problems, args.jobs)
     for problem in problems:
         check(False, problem)
     if not coverage_files:
