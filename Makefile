@@ -9,8 +9,19 @@ BUILD_DIR ?= build
 SIM       ?= default
 JOBS      ?= $(shell nproc)
 
+# A file holding the number of runs that test and coverage keep going at
+# once, at most JOBS, read again before each start. CI changes it as the
+# steps beside them end.
+JOBS_FROM ?=
+JOBS_OPTION = $(if $(JOBS_FROM),--jobs-from $(JOBS_FROM))
+
 # Wall-clock limit of one test run, in seconds. A run past it fails.
 TEST_TIMEOUT ?= 900
+
+# Soak seeds that test and coverage leave to make soak, because each takes
+# up to about 20 minutes under Verilator and the two others cover the same
+# traffic in CI
+SOAK_OUTSIDE_CI ?= top_soak.s3 top_soak.s4
 
 # ==============================================================================
 # Builds and wrapper configurations
@@ -32,15 +43,28 @@ COMMON_ELAB   = $(filter-out lhs_clk_gate,$(COMMON_TOPS))
 # ==============================================================================
 
 # $(1) kind (lint or elab), $(2) log folder, $(3) list of top:argument words,
-# $(4) command for one word with $$top, $$list and $$params set. Prints one
-# line per word and ends with the pass and fail counts.
+# $(4) command for one word with $$top, $$list and $$params set. The words
+# run JOBS at a time, each writing its outcome to a status file. Prints one
+# line per word in list order and ends with the pass and fail counts. A word
+# that leaves no status file fails.
+define CHECK_WORD
+top=$${word%%:*}; rest=$${word#*:}; [ "$$rest" = "$$word" ] && rest=; \
+label=$$top; case "$$rest" in *=*) label="$$top $$rest";; esac; \
+log=$(2)/$$(echo $$label | tr ' ,=' '___').log
+endef
+
 define run_checks
-	@mkdir -p $(2); passed=0; failed=0; \
+	@mkdir -p $(2) && rm -f $(2)/*.status; index=0; \
 	for word in $(3); do \
-	  top=$${word%%:*}; rest=$${word#*:}; [ "$$rest" = "$$word" ] && rest=; \
-	  label=$$top; case "$$rest" in *=*) label="$$top $$rest";; esac; \
-	  log=$(2)/$$(echo $$label | tr ' ,=' '___').log; \
-	  if ( $(4) ) > $$log 2>&1; then \
+	  index=$$((index + 1)); \
+	  ( $(CHECK_WORD); \
+	    if ( $(4) ) > $$log 2>&1; then echo PASS; else echo FAIL; fi > $(2)/$$index.status ) & \
+	  [ $$((index % $(JOBS))) -ne 0 ] || wait; \
+	done; wait; \
+	passed=0; failed=0; index=0; \
+	for word in $(3); do \
+	  index=$$((index + 1)); $(CHECK_WORD); \
+	  if [ "$$(cat $(2)/$$index.status 2>/dev/null)" = PASS ]; then \
 	    echo "PASS  $(1) $$label"; passed=$$((passed + 1)); \
 	  else \
 	    echo "FAIL  $(1) $$label  (see $$log)"; failed=$$((failed + 1)); \
@@ -81,7 +105,7 @@ COMMON_CMD_ELAB = $(PARAMS_OF_REST); \
 # Targets
 # ==============================================================================
 
-.PHONY: help tools-check lint format lint-common test elab elab-common clean
+.PHONY: help tools-check lint format lint-common test soak elab elab-common clean
 
 help:
 	@echo "Targets:"
@@ -91,6 +115,8 @@ help:
 	@echo "  tools-check   fail if a tool that the checks need is not on PATH"
 	@echo "  test          every test of dv/**/tests.list (SIM=verilator for Verilator,"
 	@echo "                TESTS=regex to filter by name, SEED=n to override the seeds)"
+	@echo "  soak          the soak seeds that test and coverage leave out (SOAK_OUTSIDE_CI),"
+	@echo "                outside CI (SIM=verilator for Verilator with coverage)"
 	@echo "  elab          elaboration check of every shipped build: no latch but the"
 	@echo "                clock gate, no loop, no undriven or multiply driven net"
 	@echo "  elab-common   the same on each wrapper alone"
@@ -103,7 +129,7 @@ help:
 	@echo "  pnr           layout and equivalence check of lhs_eng and lhs_core, then the"
 	@echo "                layout report check"
 	@echo "  gates         the synthesized netlists from X and in a top-level test"
-	@echo "  grade         stuck-at grading of lhs_sched under engine patterns"
+	@echo "  grade         stuck-at and transition-fault grading of lhs_sched"
 	@echo "  model         the Murphi models of the link protocols"
 	@echo "  formal        the SymbiYosys proofs of dv/formal (FORMAL_PROOFS)"
 	@echo "  utilization   the utilization target over 200,000 central cycles (outside CI)"
@@ -133,8 +159,15 @@ elab-common:
 	$(call run_checks,elab,$(BUILD_DIR)/elab-common,$(COMMON_ELAB),$(COMMON_CMD_ELAB))
 
 test:
-	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) --timeout $(TEST_TIMEOUT) --out $(BUILD_DIR)/test \
-	  $(if $(SEED),--seed $(SEED)) '$(TESTS)'
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) $(JOBS_OPTION) --timeout $(TEST_TIMEOUT) --out $(BUILD_DIR)/test \
+	  --skip '$(SOAK_OUTSIDE_CI)' $(if $(SEED),--seed $(SEED)) '$(TESTS)'
+
+# The soak seeds that CI leaves out, in SIM, with coverage under Verilator
+soak:
+	python3 dv/run_tests.py --sim $(SIM) -j $(JOBS) \
+	  $(if $(filter verilator,$(SIM)),--coverage --timeout $(COVER_TIMEOUT),--timeout $(TEST_TIMEOUT)) \
+	  --out $(BUILD_DIR)/soak \
+	  --only '$(SOAK_OUTSIDE_CI)' '^top_soak$$'
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -154,11 +187,12 @@ COVER_START_STATE ?= random
 
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage && rm -f $(BUILD_DIR)/coverage/verilator/results.json
-	-SIM_START_STATE=$(COVER_START_STATE) python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) --timeout $(COVER_TIMEOUT) \
-	  --build-timeout $(COVER_BUILD_TIMEOUT) \
+	-SIM_START_STATE=$(COVER_START_STATE) python3 dv/run_tests.py --sim verilator --coverage -j $(JOBS) $(JOBS_OPTION) \
+	  --timeout $(COVER_TIMEOUT) \
+	  --build-timeout $(COVER_BUILD_TIMEOUT) --skip '$(SOAK_OUTSIDE_CI)' \
 	  --out $(BUILD_DIR)/coverage $(if $(SEED),--seed $(SEED)) '$(TESTS)'
-	@python3 dv/coverage/report.py $(BUILD_DIR)/coverage/verilator \
-	  --holes $(BUILD_DIR)/coverage/holes.txt > $(BUILD_DIR)/coverage/report.txt; \
+	@python3 dv/coverage/report.py $(BUILD_DIR)/coverage/verilator -j $(JOBS) \
+	  --skip '$(SOAK_OUTSIDE_CI)' --holes $(BUILD_DIR)/coverage/holes.txt > $(BUILD_DIR)/coverage/report.txt; \
 	  status=$$?; cat $(BUILD_DIR)/coverage/report.txt; exit $$status
 
 # ==============================================================================
@@ -272,6 +306,7 @@ gates:
 
 grade:
 	@mkdir -p $(BUILD_DIR)/grade
+	python3 dv/grade/transition_selftest.py --work $(BUILD_DIR)/grade
 	yosys -q -l $(BUILD_DIR)/grade/yosys.log -p 'script dv/grade/lhs_sched_gates.ys' \
 	  -p 'write_verilog -noexpr -noattr -nohex -nodec $(BUILD_DIR)/grade/lhs_sched_gates.v'
 	python3 dv/grade/lhs_sched_grade.py $(BUILD_DIR)/grade/lhs_sched_gates.v \
@@ -316,13 +351,19 @@ model:
 # Each proof is dv/formal/fv_NAME.sby. A proof passes only when SymbiYosys
 # ends with PASS, so a counterexample, an undecided or timed-out proof, an
 # error or a missing file fails. The proofs run JOBS at a time.
-FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_pwr_budget lhs_pwr_grant \
+FORMAL_PROOFS ?= lhs_iso lhs_occ lhs_occ_ports lhs_occ_cover lhs_pwr_budget lhs_pwr_grant \
                  lhs_pwr_deep_budget lhs_pwr_deep_grant lhs_pwr_deep_cover \
                  lhs_pwr_unb_acct lhs_pwr_unb_acct_cover lhs_pwr_unb_sess lhs_pwr_unb_sess_cover \
                  lhs_pwr_unb_grant lhs_pwr_unb_order lhs_pwr_unb_ramp lhs_pwr_unb_grant_cover \
                  lhs_bira lhs_bira_wide lhs_bira_found lhs_bira_cover
 
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+
+# Proofs that take longest, started first so that no one of them runs alone
+# at the end
+FORMAL_FIRST = lhs_pwr_deep_grant lhs_pwr_deep_budget lhs_pwr_deep_cover
+FORMAL_ORDER = $(filter $(FORMAL_FIRST),$(FORMAL_PROOFS)) \
+               $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
 FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
              cd dv/formal && sby -f fv_$$top.sby -d $(FORMAL_DIR)/$$top
@@ -331,7 +372,7 @@ FORMAL_CMD = test -f dv/formal/fv_$$top.sby && \
 
 formal:
 	@mkdir -p $(FORMAL_DIR) && rm -f $(FORMAL_DIR)/*.status
-	-@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .status,$(FORMAL_PROOFS)))
+	-@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .status,$(FORMAL_ORDER)))
 	@passed=0; failed=0; \
 	for top in $(FORMAL_PROOFS); do \
 	  if [ "$$(cat $(FORMAL_DIR)/$$top.status 2>/dev/null)" = PASS ]; then \
