@@ -30,14 +30,16 @@ separately.
    |   |   +-- lhs_regs_irq           interrupt and fault causes
    |   +-- lhs_tap                    TAP, register access, SIB chain (tck_i)
    |   +-- lhs_sched                  eligibility, aging, selection
-   |   +-- lhs_pwr                    pricing, grants, ramp, cuts, budget handshake
+   |   +-- lhs_pwr                    pricing per launch kind, grants, ramp, cuts,
+   |   |                              budget handshake
    |   +-- lhs_sess                   session table, central ends of 24 links
    |   +-- lhs_dma                    AXI4 reads and record writes
    |   +-- lhs_log                    record ring, RAS reports, events
    +-- lhs_eng x 24                   part_clk_i[p], 600 MHz
        +-- link ends                  down reader, up writer
        +-- lhs_iso                    quiesce, clamp, reset (part_por_ni)
-       +-- lhs_occ                    scan enable, shift and capture enables
+       +-- lhs_occ                    scan enable, shift and capture enables,
+       |                              launch period and LOS window
        +-- lhs_stim                   PRPG, phase shifter, seed ring, low toggle
        +-- lhs_resp                   X-mask, compactor, MISR, signature buffer
 
@@ -110,14 +112,17 @@ session has started aborts the session, whatever the sequencer state.
 A session goes through the following steps. Each step is pipelined over all
 partitions.
 
-1. A command enters the queue from APB or from a periodic timer. A trigger for
-   a partition that is already queued merges with the queued command.
+1. A command enters the queue from APB or from a periodic timer. A logic
+   command carries its launch kind, launch-off-capture (LOC) or
+   launch-off-shift (LOS). A trigger for a partition that already has a queued
+   command of the same kind and launch kind merges with that command.
 2. ``lhs_sched`` registers an eligible bit for every queue entry and offers the
    oldest eligible entry whose start cost fits the headroom.
 3. ``lhs_pwr`` admits it and books its divider-16 start cost against the
    budget. The session-table row becomes ADMITTED and gets a new tag.
 4. ``lhs_dma`` fetches the descriptor. ``lhs_sess`` checks it and sends the
-   configuration words into the link, then the mask beats, then START.
+   configuration words into the link, then the mask beats, then START, which
+   carries the toggle mode, target divider, kind and launch kind.
 5. The engine quiesces and clamps the partition and reports it ready.
    ``lhs_pwr`` sends the start grant, charged to the ramp allowance.
 6. The engine runs the flush, if programmed, and the patterns, while seeds and
@@ -125,8 +130,8 @@ partitions.
    divider step at a time.
 7. After the final unload the engine compares the last window, releases the
    partition in reverse order and sends its results and DONE.
-8. The tokens are released, ``lhs_log`` writes the record and sends any RAS
-   report, and the row returns to IDLE.
+8. The tokens are released, ``lhs_log`` writes the record with the session's
+   launch kind and sends any RAS report, and the row returns to IDLE.
 
 4 Rate protocol
 ===============
@@ -200,3 +205,68 @@ inputs that the engine reset forces low. An engine reset therefore ends a
 repair write at the next edge instead of cutting it within the cycle, and a
 repair loaded before the reset stays in the partition, as does the partition's
 own repair register.
+
+
+7 Launch-off-shift patterns
+===========================
+
+A logic session runs either LOC or LOS patterns, chosen by the launch bit of
+its command or periodic template. LOS changes only the last shift period of
+every pattern load and the capture window after it. Seeds, the PRPG, the
+phase shifter, low-toggle hold, X-masking, compaction, signature windows, the
+flush and the final unload are the same for both kinds, so ``lhs_stim`` and
+``lhs_resp`` leave the launch kind unused.
+
+7.1 Command, price and record
+-----------------------------
+
+The launch bit is kept in every queue entry and template of ``lhs_regs``. A
+memory command or template stores it as 0, whatever software writes, so the
+merge rule of ``lhs_cmd_queue`` compares equal bits for memory commands and a
+memory trigger still merges with a queued memory command. The factor table
+has eight entries, ``factor[launch][mode]``, under the same shadow and commit
+as the other cost tables in ``lhs_regs_tables``.
+
+``lhs_sched`` prices a command's start cost at divider 16 with
+``max(factor(l, m), factor(LOC, PLAIN))``, because the flush runs in plain
+mode with staggered shifts and no launch edge. The launch bit selects the
+factor row straight from the queue entry's flop, so the select adds no logic
+level ahead of the multiplier. ``lhs_pwr_sess`` keeps the launch kind of every
+admitted session (LOC for a memory session), and ``lhs_pwr_pricer`` picks the
+factor row with that registered bit beside the base cost, so its issue stage
+keeps a single mode select. A session is priced with the floor above until its
+first load ends (UP_LOADED) and with ``factor(l, m)`` after it.
+
+The session-table row keeps the launch kind, sends it in bit 8 of the START
+payload and returns it in the LAUNCH bit of the record for every status. The
+descriptor check of ``lhs_sess_rules`` refuses a LOS session with ORDER
+HALF_FULL as BAD_DESCRIPTOR at word 1, before the partition is touched.
+
+7.2 Engine
+----------
+
+``lhs_eng_conf`` takes the launch kind from START into the engine
+configuration, LOC for a memory START. A LOS START whose configuration has
+ORDER HALF_FULL is refused as a START that does not match its configuration,
+and the configuration is dropped. Bit 14 of the debug segment shows the launch
+kind of the last session started.
+
+``lhs_eng_ctrl`` marks the last shift period of every LOS load as the launch
+period (``op_launch_o``) and queues the capture when the launch edge comes.
+In LOS the last response bit of a pattern leaves at the next launch edge, so
+the MISR update that closes a signature window falls inside the capture
+window. Every stall (a full signature buffer, a missing seed) and the
+self-pause after a long stall are therefore taken only at the pattern
+boundary after the window, where ``lhs_occ`` has ended it.
+
+``lhs_occ`` runs the launch period as a mode of its own. The period lasts
+``d + DEAD_BEFORE`` cycles with scan enable high, and all 16 shift enables
+are high together in its last cycle only. The extra length is kept minus one,
+so the period's last phase is a single add to the divider. The window that
+follows starts with scan enable low and has single pulses, full-rate one
+cycle after the launch edge and half-rate two cycles after it, as ORDER
+gives. Every cycle of the launch period before its last is a rate point, and
+a rate change or pause taken there restarts the period at the divider then in
+force. The launch cycle and the window up to its last pulse are no rate
+points, so a pause never separates a launch from its capture and the wait for
+a rate point is never longer than in LOC.

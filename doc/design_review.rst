@@ -530,7 +530,7 @@ specification) carries every fix.
      - medium
      - A rate change is taken once the step's operations have issued and its
        reads are compared. Idle cycles owed do not delay it, so the wait is
-       at most 12 cycles (MBS-15).
+       at most 13 cycles with the read data input register (MBS-15).
      - ``top_mem_step_cuts``, ``top_mem_step_cuts_d4``,
        ``top_mem_step_cuts_d16``, ``mbist_pause``,
        ``targets_cut_latency_mem``
@@ -572,3 +572,160 @@ The table lists them in the same form.
        not aborted. The sequencer stays in IDLE and the session ends with
        its record and DONE, as for an ABORT in that phase (PAR-28).
      - ``top_por_release``, ``top_por_ack_wait``
+
+9 Findings of the memory BIST closure review
+============================================
+
+A second review of the memory BIST read its RTL, tests and documents after
+release 1.0, and the change of the architecture that followed it was reviewed
+as section 7 was. Rows 44 to 51 give its findings. Row 52 was found by
+reasoning while row 46 was built. The specification carries every fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 44
+     - ``mem_rdata_i`` goes straight from the partition port into the compare
+       of ``lhs_mbist_cmp``, so the partition's read path and the compare
+       share one engine cycle.
+     - medium
+     - The read data is registered at the engine input. The latency of a
+       memory still counts from the read to the port, and the wait for a rate
+       point grows to 13 cycles (MBS-2, MBS-15).
+     - ``mbist_latency1``, ``mbist_latency4``, ``top_mem_step_cuts``,
+       ``top_mem_step_cuts_d4``, ``top_mem_step_cuts_d16``,
+       ``targets_cut_latency_mem``
+   * - 45
+     - A new repair word is written once its REPAIR message is in the up
+       FIFO. An engine reset before the central side reads the message leaves
+       a loaded word that no record reports.
+     - high
+     - The word is written only once the FIFO's writer sees the message's
+       entry freed (MBS-19). The scoreboard no longer accepts a loaded word
+       missing from the record.
+     - ``eng_mem_repair_hold``, ``top_mem_repair_race_reset``,
+       ``top_mem_repair_race_reset_d16``, ``top_mem_repair_race_abort``,
+       ``top_mem_repair_race_abort_d16``, assertion ``a_new_word_after_read``
+   * - 46
+     - The repair port registers are cleared only by the power-on reset, but
+       their inputs fall with the asynchronous engine reset. A reset asserted
+       just before the write edge changes the inputs inside the setup window,
+       and the partition can load a torn word (review row MB9).
+     - high
+     - The engine reset reaches the repair path through a copy synchronized
+       on assertion and release, and the port registers sit on the ungated
+       clock (PAR-8a, MBS-3). The crossing is listed in section 12 of the
+       physical design document.
+     - ``eng_rep_reset``, assertion ``a_repair_inputs_at_edges``,
+       ``top_mem_repair_race_reset``, ``top_mem_repair_race_reset_d16``
+   * - 47
+     - A central reset during a verify pass loses the session row. The engine
+       reports only that the partition is held, and software returns it to
+       service on an unverified repair word (review row MB8).
+     - medium
+     - The engine keeps an unverified-repair flag in the power-on domain and
+       sends it on every ISO_STATUS. UNVERIFIED keeps it per partition with
+       the interrupt cause UNVERIFIED_REPAIR (PAR-25a, SES-11, REG-9a).
+     - ``eng_unverified_abort_before``, ``eng_unverified_abort_verify``,
+       ``eng_unverified_abort_after``, ``eng_unverified_link_before``,
+       ``eng_unverified_link_verify``, ``eng_unverified_link_after``,
+       ``eng_unverified_engine``, ``eng_unverified_por``,
+       ``sess_unverified``, ``regs_unverified``, ``top_mem_unverified``
+   * - 48
+     - Four memories and a full ring. Memory 1 is REPAIRED with a new word,
+       memory 2 sends its own word, which replaces the first as the row's
+       word, and an engine reset strikes memory 2's verify pass. The record
+       names the second word, and memory 1 has no record (review row MB7).
+     - medium
+     - A memory whose verify pass has ended holds its prior word or its
+       verified new word, so only the memory in its verify pass can hold an
+       unverified word, which the record reports. The scoreboard checks this
+       rule on the collar's words after every memory session.
+     - ``top_mem_repair_queued``
+   * - 49
+     - A prior repair word with two valid row entries on one row, or two
+       valid IO entries on one bit, is accepted and loaded.
+     - low
+     - Such a word is BAD_DESCRIPTOR, checked as the entry streams, before
+       the partition is touched (MBS-6).
+     - ``sess_mem_bad_desc``, ``top_mem_prior_pairs``, ``top_mem_desc``,
+       ``mbist_model_desc``
+   * - 50
+     - The reservation target, the budget in force less the reserved cost,
+       wraps for one cycle after a commit or a cut lowers the budget, and the
+       solver throttles toward a target above the budget.
+     - medium
+     - The target is computed one bit wider, and a reservation whose cost no
+       longer fits throttles nothing in that cycle (TOK-27).
+     - ``pwr_reserve_lower``, assertion ``a_reserve_target_fits``, proof
+       ``lhs_pwr_deep_budget``
+   * - 51
+     - A link falls while the last memory record of a session waits behind a
+       full ring. Only the session row's unit test covered the outcome.
+     - low
+     - No change of the design (MBS-21). Top-level tests were added.
+     - ``top_mem_fall_central``, ``top_mem_fall_engine``,
+       ``sess_mem_late_link_loss``
+   * - 52
+     - The first form of the fix of row 46 took the memory BIST unit's write
+       into a request stage and wrote it one edge later. A reset asserted
+       just before the capture edge can tear the word in that stage, and the
+       port writes it before the synchronized reset has fallen.
+     - high
+     - The strobe waits two more stages and the write is made only if the
+       synchronized reset, which by then has sampled the edge after the
+       capture, is still high. The unit waits until the port is idle (MBS-3,
+       section 12 of the physical design document).
+     - ``eng_rep_reset``, ``top_mem_repair_race_reset``,
+       ``top_mem_repair_race_reset_d16``, assertion
+       ``a_repair_one_at_a_time``. A simulation has no setup window, so the
+       torn capture itself is shown by the reasoning of the physical design
+       document only.
+
+10 Findings of the launch-off-shift review
+==========================================
+
+A review of the launch-off-shift patterns read the requirements and the whole
+architecture before their RTL was written. Rows 53 and 54 give its findings.
+The specification carries both fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - LOS at divider 4, ORDER FULL_HALF, a window every pattern and the
+       expected signatures slow. The last response bit of a pattern leaves at
+       the next launch edge, so a full signature buffer stalls the engine
+       inside the capture window. The capture then waits out the stall and a
+       restart at divider 16, is no longer at speed, and delay faults go
+       unseen (review row LS1).
+     - medium
+     - In LOS every stall (full signature buffer, missing seed) and the
+       restart after a long stall are taken only after the last capture
+       pulse of a window, before the next load (PAR-35). No rate point lies
+       between a launch edge and the last capture pulse (PAR-34).
+     - ``top_los_stall_expected``, ``top_los_stall_seed``,
+       ``eng_los_stall_speed``, assertions ``a_stall_at_boundary`` and
+       ``a_launch_capture_ready``, proof ``lhs_occ_ports``
+   * - 54
+     - A periodic memory template has the launch bit set, which a memory
+       session ignores, and a queued memory command of the same partition
+       has it clear. The trigger does not merge and a second memory session
+       runs (review row LS2).
+     - medium
+     - A memory command or template stores the launch bit as 0, so the merge
+       rule compares equal values (REG-10, REG-15, TEMPLATE_CMD).
+     - ``top_los_mem_template``, ``regs_launch``, assertion
+       ``a_memory_launch_loc``

@@ -1,11 +1,11 @@
 .. ============================================================================
 .. grading.rst
-.. Stuck-at grading of the scheduler
+.. Stuck-at and transition grading of the scheduler
 .. ============================================================================
 
-##############################################
-Lahnstein-LBIST stuck-at grading of lhs_sched
-##############################################
+############################################################
+Lahnstein-LBIST stuck-at and transition grading of lhs_sched
+############################################################
 
 1 Method
 ========
@@ -14,8 +14,9 @@ The scheduler ``lhs_sched`` is graded as if it were a partition under test by
 one engine. Yosys reads it with its package through ``read_slang``, flattens it
 and maps it to simple gates (``synth``, ``dffunmap``, ``abc -g simple``). kyupy
 reads the gate netlist and simulates every stuck-at fault against the patterns
-that the engine would shift in. ``make grade`` runs every step and fails when a
-target is missed.
+that the engine would shift in, and every transition fault against the same
+patterns launched off capture (LOC) and off shift (LOS). ``make grade`` runs
+every step and fails when a target is missed or a check fails.
 
 1.1 Netlist and scan cells
 --------------------------
@@ -32,19 +33,21 @@ scan configuration.
 =========================  ========  =========================================
 Item                       Value     Note
 =========================  ========  =========================================
-Gates                      39,121    AND 19,556, OR 15,067, NOT 1,808,
-                                     XOR 2,356, MUX 334
-Flops                      1,417     all with asynchronous reset
-Input scan cells           1,706     every input but ``clk_i``, ``rst_ni``
+Gates                      46,339    AND 22,539, OR 17,717, NOT 1,792,
+                                     XOR 2,372, MUX 1,919
+Flops                      1,419     all with asynchronous reset
+Input scan cells           1,994     every input but ``clk_i``, ``rst_ni``
                                      and ``test_en_i``
-Scan cells                 3,123
+Scan cells                 3,413
 Chains                     256       all chain inputs of one engine
-Chain length               13        3,123 cells over 256 chains
-Outputs observed           95
+Chain length               14        3,413 cells over 256 chains
+Outputs observed           97
 =========================  ========  =========================================
 
 Cell ``k`` in netlist order (inputs in port order, then flops) is placed in
-chain ``k / 13`` at position ``k mod 13`` from the scan input.
+chain ``k / 14`` at position ``k mod 14`` from the scan input. As the interface
+specification gives it (section 9.2, PAR-11), the chain input of shift ``s`` of
+a load sits at position ``13 - s`` when the load ends.
 
 1.2 Patterns
 ------------
@@ -52,21 +55,20 @@ chain ``k / 13`` at position ``k mod 13`` from the scan input.
 The patterns are the chain inputs of one session without reseeding, as the
 stimulus PRPG, phase shifter and low-toggle hold of the interface
 specification (section 10.2, Stimulus) produce them from the constant tables of
-``lhs_tables_pkg``. Pattern ``n`` takes the PRPG steps ``13n`` to ``13n + 12``,
+``lhs_tables_pkg``. Pattern ``n`` takes the PRPG steps ``14n`` to ``14n + 13``,
 and the weighting PRPG runs on across the loads. Grading uses PRPG seed
 ``91b7584a2265b1f5`` and weighting seed ``d8f16adf``, drawn from seed 1 of the
 script.
 
-"Captured from the RTL" is taken to mean that the patterns are exactly those
-that ``lhs_stim`` produces. A Python model of the PRPG, phase shifter and hold
-generates them, and ``make grade`` first checks the model bit for bit against a
-simulation of ``lhs_stim`` in the simulator, through the datapath dump
-testbench of the GF(2) checks. The check covers 4 loads (52 steps) in each
-mode. In plain mode the RTL runs one unbroken session, and the PRPG states are
-compared as well. The dump testbench runs low-toggle mode only with reseeding,
-so there every load is reseeded with the model's own start state, which
-reproduces an unbroken session. The 8,192 graded patterns themselves are not
-simulated in RTL.
+In plain mode the graded patterns are captured from the RTL. ``make grade`` runs
+``lhs_stim`` in the simulator through the datapath dump testbench of the GF(2)
+checks for the whole session (8,192 loads of 14 shifts, 114,688 chain inputs)
+and grades the dumped chain inputs. A Python model of the PRPG, phase shifter
+and hold must match the dump bit for bit, PRPG states included. The low-toggle
+modes are graded from the model, which is checked against the RTL on 4 loads
+(56 steps) in each mode. The dump testbench runs low-toggle mode only with
+reseeding, so there every load is reseeded with the model's own start state,
+which reproduces an unbroken session.
 
 X-masking is off (MASK_MODE 0), and aliasing in the compactor and MISR is not
 modeled, so a fault counts as detected when any scan cell or output differs.
@@ -76,9 +78,9 @@ modeled, so a fault counts as detected when any scan cell or output differs.
 
 The fault list holds stuck-at-0 and stuck-at-1 on every line of the netlist,
 stems and fanout branches alike. Tie lines and the clock and reset nets are left
-out, and the lines of ``test_en_i`` stay in. This gives 172,200 faults on
-86,100 lines. Faults that are equivalent through a NOT, AND or OR gate are
-simulated once (99,338 classes), and coverage counts every fault of the full
+out, and the lines of ``test_en_i`` stay in. This gives 205,364 faults on
+102,682 lines. Faults that are equivalent through a NOT, AND or OR gate are
+simulated once (121,268 classes), and coverage counts every fault of the full
 list.
 
 Each fault is injected with kyupy's logic simulator on the fault's fanout cone,
@@ -86,6 +88,77 @@ with all patterns in parallel. The first 512 patterns are run on every fault and
 all 8,192 on the faults left. Named wires that nothing reads are removed from
 the netlist before simulation, because the simulator's scheduler would
 otherwise skip the logic that drives them.
+
+1.4 Transition faults
+---------------------
+
+Transition faults are graded in plain mode, under each launch kind, on the same
+8,192 dumped loads. Every pattern is simulated as two frames, V1 before the
+launch and V2 after it, and the capture takes the response to V2. The following
+table gives how the two frames are formed.
+
+======  ================================  ====================================
+Launch  V1                                V2
+======  ================================  ====================================
+LOC     The load, as for stuck-at faults  Response to V1. Every flop takes its
+                                          next state and every input cell
+                                          keeps its value
+LOS     The load one shift short. The     The load after its last shift,
+        cell at position ``p`` holds the  which is the launch edge (the
+        chain input of shift ``12 - p``   stuck-at load)
+======  ================================  ====================================
+
+In LOS the last cell of a full chain (position 13) holds before the last shift
+what position 0 of the same chain held after the capture of the pattern before.
+That is the next state of a flop, or the unchanged value of an input cell.
+Before the first pattern it holds the flush (interface specification, section
+9.4), whose bit there is 0, because the graded session is taken to start with
+the flush. A chain of fewer than 14 cells takes every V1 value from its chain
+inputs. The dump holds every shift of every load, the last but one included, so
+the dump testbench is unchanged.
+
+A slow-to-rise fault is detected when V1 sets its site to 0, V2 sets it to 1,
+and the site held at 0 under V2 changes a captured flop or an output.
+Slow-to-fall is the same with 1 and 0 swapped. The sites are the lines of the
+stuck-at list, so the list holds 205,364 transition faults. Only faults
+equivalent through a NOT are simulated once (201,780 classes), because the two
+frames at the input and output of an AND or OR gate differ.
+
+kyupy's logic simulator computes both good frames, under LOC through its own
+capture and transfer of the flop states. A fault is then injected as its site
+stuck at the initial value in the patterns whose good frames carry its
+transition, with the fanout-cone simulation of the stuck-at faults. Two checks
+guard this:
+
+- Before the grading, a self-test grades a five-gate circuit with two flops
+  under three LOC and three LOS patterns and compares the frames and the first
+  detecting pattern of all 22 transition faults with values worked out by hand.
+- For each launch kind, 24 detected and 8 undetected faults drawn with the
+  script's seed are simulated again by a direct two-frame simulation. It
+  shifts the chains period by period (flush, loads and carried captures
+  included), evaluates the netlist gate by gate on one bit per pattern, and
+  gives the site under V2 the AND (slow to rise) or OR (slow to fall) of its
+  two good values. The detecting patterns must agree for all 8,192 patterns.
+
+The following table lists what the grading models and what it leaves out.
+
+==================  ==========================================================
+Effect              Treatment
+==================  ==========================================================
+Launch and capture  Launch at the last shift (LOS) or at the first capture
+                    pulse (LOC), capture one clock after the launch
+Delay size          A fault is late by a whole clock or not at all. Path
+                    delays are not modelled
+Previous capture    Carried into the LOS V1 at the last chain position. A
+                    fault effect captured by one pattern is not carried into
+                    the next pattern's V1
+Input cells         Held at the LOC launch and at every capture. The next
+                    state of the registers that they stand for is not modelled
+Observation         Every flop and output at the capture. X-masking and
+                    compactor and MISR aliasing are not modelled
+Scan enable         The at-speed LOS scan enable is taken to reach every cell
+                    in time
+==================  ==========================================================
 
 2 Results
 =========
@@ -97,18 +170,37 @@ each low-toggle mode may lose at most 3 points against plain.
 ============  ======  ======  ======  ======  ======  ========================
 Toggle mode   512     1,024   2,048   4,096   8,192   Requirement
 ============  ======  ======  ======  ======  ======  ========================
-Plain         90.00%  92.54%  94.32%  95.48%  96.34%  90% at 8,192 (met)
-Weight 1/2    91.93%  94.50%  96.21%  97.29%  97.85%  at most 3 points below
+Plain         91.42%  93.83%  95.21%  96.29%  96.87%  90% at 8,192 (met)
+Weight 1/2    92.83%  95.47%  96.85%  97.80%  98.29%  at most 3 points below
                                                       plain (met)
-Weight 1/4    92.62%  95.41%  96.96%  97.94%  98.51%  as weight 1/2 (met)
-Weight 1/8    89.82%  93.95%  96.04%  97.31%  98.06%  as weight 1/2 (met)
+Weight 1/4    92.60%  95.82%  97.27%  98.12%  98.69%  as weight 1/2 (met)
+Weight 1/8    90.17%  94.46%  96.34%  97.45%  98.23%  as weight 1/2 (met)
 ============  ======  ======  ======  ======  ======  ========================
 
-Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.51,
-2.17 and 1.72 points for weights 1/2, 1/4 and 1/8.
+Every low-toggle mode grades above plain mode after 8,192 patterns, by 1.42,
+1.82 and 1.35 points for weights 1/2, 1/4 and 1/8.
 
-These figures were measured on the release 1.0 RTL. ``lhs_sched`` has since
-gained the session kind, and the grading was not run again.
+The following table gives the transition-fault coverage in plain mode, measured
+by the same run of ``make grade``, with the split by direction and the share of
+faults that no pattern launches. The requirements set no target for it.
+
+======  ======  ======  ======  ======  ======  =======  =======  ========
+Launch  512     1,024   2,048   4,096   8,192   Rise     Fall     Never
+                                                                  launched
+======  ======  ======  ======  ======  ======  =======  =======  ========
+LOC     13.35%  15.11%  16.90%  18.54%  19.77%  18.63%   20.91%   74.23%
+LOS     84.97%  90.00%  92.18%  93.67%  94.66%  94.58%   94.74%   0.36%
+======  ======  ======  ======  ======  ======  =======  =======  ========
+
+Under LOC the input cells keep their values at the launch, so only logic in the
+fanout of a flop sees a transition. Most of ``lhs_sched`` computes from its
+inputs (command fields, cost tables, budget and room), and 74.23% of the faults
+never see their transition. LOS launches from every scan cell, inputs included,
+and comes within 2.21 points of the stuck-at coverage.
+
+These figures were measured on the RTL that carries the launch kind through
+the scheduler for launch-off-shift patterns (section 7 of the architecture
+description).
 
 3 Testability of the scheduler
 ==============================
@@ -204,21 +296,29 @@ functional tests run with ``test_en_i`` at 0.
 4 Undetected faults
 ===================
 
-``make grade`` lists, for the undetected faults of each mode, the scan cells
-and outputs in their fanout. In plain mode 6,308 faults are undetected, and a
-fault can reach several points. The following table gives the points reached
-by most of them.
+``make grade`` lists, for the undetected faults of each mode and launch kind,
+the scan cells and outputs in their fanout. In plain mode 6,419 stuck-at faults
+are undetected, and a fault can reach several points. The following table gives
+the points reached by most of them.
 
 ===================  ======  ================================================
 Point                Faults  Logic in the fanin
 ===================  ======  ================================================
-``observe_q``        4,177   Cost compares against RAMP_STEP, the budget in
+``observe_q``        4,193   Cost compares against RAMP_STEP, the budget in
                              force and the room, row and partition selects
-``afford_q``         4,088   Cost compares against the room and the budget
-``free_q``           1,755   Conflict-group decode of busy partitions
-``aged_ahead_q``     1,171   Age-blocking terms
-``fundable_q``       1,074   Cost compares against RAMP_STEP and the budget
+``afford_q``         4,100   Cost compares against the room and the budget
+``free_q``           1,809   Conflict-group decode of busy partitions
+``aged_ahead_q``     1,060   Age-blocking terms
+``fundable_q``       963     Cost compares against RAMP_STEP and the budget
 ===================  ======  ================================================
+
+The undetected LOS transition faults (10,970) reach the same points, led by
+``observe_q`` (6,693), ``afford_q`` (6,083), ``aged_ahead_q`` (2,580),
+``fundable_q`` (2,367) and ``free_q`` (2,272). Of the 164,760 undetected LOC
+transition faults, 87,310 reach the price pipeline registers
+``g_cost.u_cost.bf_q``, which are fed from the command and the cost tables
+alone, and 43,324 reach ``pair_q`` (named ``conflict`` in the netlist), fed
+from the partition fields and the conflict groups.
 
 In a magnitude compare of random values a low-order bit matters only when every
 higher bit matches, so the cost compares are expected to resist random
@@ -228,19 +328,27 @@ random busy bits make that OR almost always true.
 5 Running the grading
 =====================
 
-``make grade`` writes the netlist, the Yosys log and the stimulus simulations to
-``build/grade``. The measured run took 3.5 minutes on a shared machine. The
-script ``dv/grade/lhs_sched_grade.py`` needs kyupy and NumPy. kyupy compiles
-its simulation kernel with numba when numba is installed, as it was for the
-measured run.
+``make grade`` first runs the transition self-test
+(``dv/grade/transition_selftest.py``), then writes the netlist, the Yosys log
+and the stimulus simulations to ``build/grade`` (or the ``BUILD_DIR`` given).
+Two measured runs took 7.7 and 9.6 minutes on a shared machine, synthesis
+included. The stuck-at grading alone had taken 4.6 minutes on the same machine. The scripts need kyupy
+and NumPy. kyupy compiles its simulation kernel with numba when numba is
+installed, as it was for the measured run. ``dv/grade/scan_faults.py`` holds
+the scan chains, the fault simulation and the direct two-frame simulation that
+both scripts use.
 
-The script prints the coverage of each mode after each number of patterns,
-then one line per check, each starting with ``ok`` or ``FAIL``, and exits
-non-zero when any check fails. A missing netlist, constant table or
+The script prints the coverage of each mode, and of each launch kind, after
+each number of patterns, then one line per check, each starting with ``ok`` or
+``FAIL``, and exits non-zero when any check fails. A run without
+``--check-rtl`` grades no transition faults and fails, because their patterns
+come from the RTL dump only. A missing netlist, constant table or
 testbench, a missing held input, a netlist cell that the reader skips, a line
 of a stimulus dump that does not parse, a failed stimulus simulation, a
 mismatch between model and RTL, a bad command line, any exception and a toggle
-mode left ungraded each end in a ``FAIL`` line. The script also takes
-``--modes`` to grade some modes only, which then fails the run, ``--seed`` to
-draw other PRPG and weighting seeds, and ``--hard`` to set how many
-observation points of the undetected faults are listed.
+mode or launch kind left ungraded each end in a ``FAIL`` line, as does a
+disagreement of the self-test or the direct two-frame simulation. The script
+also takes ``--modes`` and ``--launches`` to grade some modes or launch kinds
+only, which then fails the run, ``--seed`` to draw other PRPG and weighting
+seeds and the cross-checked faults, and ``--hard`` to set how many observation
+points of the undetected faults are listed.

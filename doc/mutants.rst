@@ -62,8 +62,12 @@ the table. ``--changed-since C`` keeps only the lines whose text, blanks aside,
 occurs in no RTL file of commit C, so a line that was only moved from one file
 to another does not count as changed. ``--test T`` gives every row of the draw
 the test T with seed 1 in place of its unit's test, for lines that only another
-test of the unit reaches. Such a draw records its command line as a comment
-above the table, so it repeats exactly on the RTL of that day.
+test of the unit reaches. ``--match R`` keeps only the lines whose code the
+regular expression R finds, so that a draw can be aimed at the lines of one
+change where a file holds several. ``--file-limit N`` lets the draw take rows
+from a file until it has N rows in the table, for a change that lands in a file
+that already has 4. Such a draw records its command line as a comment above the
+table, so it repeats exactly on the RTL of that day.
 
 Each row names one test and one seed from a ``tests.list``. It is the unit's
 random test where the unit has one (``regs_random``, ``pwr_random``,
@@ -116,7 +120,8 @@ follows.
 Outcome     Meaning                                              Counted as
 ==========  ===================================================  =============
 killed      the test failed on a check, an assertion or the      passed
-            cycle watchdog
+            cycle watchdog (also where the test is listed as
+            a known failure, since it passed on the product)
 survived    the test passed                                      failed
 time-out    the wall-clock limit of the runner ended the test    failed
 no build    the copy did not compile                             listed apart
@@ -139,6 +144,17 @@ line in the work tree that this line has become. Only where that fails does it
 take the line with the same text nearest to the old number. A row whose text
 is found nowhere is reported as gone, and it then moves to ``left.csv`` with
 the reason.
+
+Two kinds of edit keep a line whose text has changed. A line that a commit
+removes from its file and adds, in the same place of the aligned text, to
+another RTL file of that commit is carried to that file. A line whose only
+change is that some names were replaced, none of the old names being left in
+the code of its file, is renamed (``fail`` became ``fail_i`` when a block
+moved into a unit of its own). The script follows such a line commit by
+commit, applies the row's operator again to the line as it now reads and
+keeps the row's unit, test and seed. A change of any other token, such as an
+operand replaced by another signal that the file still uses, is no rename,
+and the row's line is gone.
 
 5 Results
 =========
@@ -1111,3 +1127,249 @@ waived). The proofs ``fv_mbist_m85`` and ``fv_eng_m108`` (prove) cover
 were run again on the final RTL. Both pass by k-induction. The cover run of
 ``fv_eng_m108`` was not repeated. The table keeps two waivers (m22 and
 m25).
+
+
+18 Split of the memory BIST unit
+================================
+
+The repair flow, first fail and memory result of ``lhs_mbist`` moved into the
+new unit ``lhs_mbist_rep``, whose ports carry the signals that the sequencer
+had used by their own names (``fail_i`` for ``fail``). The rows m83, m85, m86
+and m87 named lines of that flow and were carried to ``lhs_mbist_rep.sv``.
+m86 kept its text, and the other three were renamed. The same change renamed
+the credit sum of ``lhs_mbist_res`` (``credit_d`` for ``credit_next`` and
+``MEM_CREDIT_W`` for ``CREDIT_W``), and m89 was renamed with it. Each of these
+rows keeps its operator, unit and test. The following table gives them.
+
+====  ===================================  ===================================  ===========
+Id    Line before                          Line after                           Operator
+====  ===================================  ===================================  ===========
+m83   ``lhs_mbist.sv`` 647                 ``lhs_mbist_rep.sv`` 191             cond_invert
+m85   ``lhs_mbist.sv`` 635                 ``lhs_mbist_rep.sv`` 179             logic_swap
+m86   ``lhs_mbist.sv`` 658                 ``lhs_mbist_rep.sv`` 202             cond_invert
+m87   ``lhs_mbist.sv`` 676                 ``lhs_mbist_rep.sv`` 220             cond_invert
+m89   ``lhs_mbist_res.sv`` 62              ``lhs_mbist_res.sv`` 59              arith_swap
+====  ===================================  ===================================  ===========
+
+Without the carry, a search for the nearest equal text would have put m85 and
+m87 on lines of the sequencer's next-state logic in ``lhs_mbist.sv`` that read
+``if (en && !hold) begin`` and ``if (bira_idle) begin`` as well, and so on
+other faults. m110 and m114 moved within ``lhs_mbist_res.sv`` with their text.
+
+
+19 Draw on the repair and reset changes
+=======================================
+
+The following changes were made after the split of section 18, each followed
+as it was committed (section 4) and given its rows before any of them ran:
+
+* ``lhs_mbist_cmp`` registers ``mem_rdata_i`` ahead of the compare, one stage
+  of the latency line later.
+* ``lhs_mem_port`` clears its repair port through a copy of the engine reset
+  synchronized on assertion and release, and keeps an unverified-repair flag
+  in the power-on domain that every ISO_STATUS carries.
+* The memory BIST unit writes a new repair word only once the link end has
+  seen the entry of its REPAIR message freed in the up FIFO.
+* ``lhs_regs`` keeps a sticky UNVERIFIED bit per partition with its interrupt.
+* ``lhs_sess_rules`` rejects a PRIOR word with two valid entries on one row or
+  one bit.
+* ``lhs_pwr`` computes the reservation target one bit wider, so that it cannot
+  wrap when a commit or a cut lowers the budget.
+
+The longer latency line rewrote the reset of the background line in
+``lhs_mbist_cmp``, so m90 lost its line and moved to ``left.csv``, and its
+proof ``eq_mbist_cmp_m90.ys`` and disposition were removed with it. Every
+other row kept its line or followed it.
+
+Each draw took its row from the lines changed since the last commit before
+these changes (``0955953``), with ``--match`` keeping the lines of one change
+where a file holds several. ``lhs_regs.sv`` already had 4 rows, so its draw
+used ``--file-limit 5``. The commands are recorded above the table.
+
+.. code-block:: none
+
+   draw.py --add 1 datapath --seed 5 --changed-since 0955953 --match 'rdata'
+     --files 'lhs_mbist_cmp'
+   draw.py --add 1 control --seed 5 --changed-since 0955953
+     --match 'rep_rst_ni|req_' --test eng_rep_reset --files 'lhs_mem_port'
+   draw.py --add 1 control --seed 5 --changed-since 0955953
+     --match 'rep_wait|rep_lost|rep_slot|rep_ahead|rep_passed|rep_msg_freed'
+     --test eng_mem_repair_hold --files 'lhs_eng_link lhs_mbist'
+   draw.py --add 1 datapath --seed 5 --changed-since 0955953
+     --match 'verified|pending|current_|loaded'
+     --test eng_unverified_abort_verify --files 'lhs_mem_port'
+   draw.py --add 1 datapath --seed 5 --file-limit 5 --changed-since 0955953
+     --match 'unverified' --test regs_unverified --files 'lhs_regs'
+   draw.py --add 1 control --seed 5 --changed-since 0955953
+     --test sess_mem_bad_desc --files 'lhs_sess_rules'
+   draw.py --add 1 datapath --seed 5 --changed-since 0955953 --match 'reserve'
+     --test pwr_reserve_lower --files 'lhs_pwr'
+
+The following table gives the new rows and their first run with
+``dv/mutants/run.py``, with the test that each row now names.
+
+====  =====  ========  ============================  ===========  ==============================  ========
+Id    Unit   Class     File and line                 Operator     Test                            Result
+====  =====  ========  ============================  ===========  ==============================  ========
+m116  mbist  datapath  ``lhs_mbist_cmp.sv`` 128      stuck_zero   mbist_random.s1                 killed
+m117  eng    control   ``lhs_mem_port.sv`` 92        logic_swap   eng_unverified_abort_before.s1  left
+m118  eng    control   ``lhs_eng_link.sv`` 679       const_bit    eng_mem_repair_hold.s1          killed
+m119  eng    datapath  ``lhs_mem_port.sv`` 183       stuck_zero   eng_unverified_abort_after.s1   killed
+m120  regs   datapath  ``lhs_regs.sv`` 510           eq_flip      regs_unverified.s1              killed
+m121  sess   control   ``lhs_sess_rules.sv`` 206     logic_swap   sess_mem_bad_desc.s1            killed
+m122  pwr    datapath  ``lhs_pwr.sv`` 474            stuck_zero   pwr_reserve.s1                  killed
+m123  eng    control   ``lhs_mem_port.sv`` 151       logic_swap   eng_rep_reset.s1                killed
+====  =====  ========  ============================  ===========  ==============================  ========
+
+m117 was killed, but its line went when the repair word came to wait in the
+request stage of ``lhs_mem_port`` until the synchronized engine reset has
+sampled the edge after its capture. The row moved to ``left.csv``, and m123
+was drawn in its place with the same command.
+
+Three rows survived the test they were drawn with and were run against the
+other tests of their unit on the listed seeds. Each is killed by a test that
+was already in the list, so the row now names it.
+
+* m117 makes every repair write count as a new word, PRIOR included, so an
+  abort before any new word sets the unverified-repair flag. ``eng_rep_reset``
+  does not read the flag. ``eng_unverified_abort_before`` and
+  ``eng_unverified_link_before`` kill it, and so do the two ``after`` tests.
+* m119 holds the memory of the latest new word at index 0, so the verify pulse
+  of another memory leaves its word counted as unverified. A verify-phase
+  abort sets the flag either way. ``eng_unverified_abort_after`` and
+  ``eng_unverified_link_after`` kill it on both seeds.
+* m122 solves a reservation for a target of 0, so it throttles every running
+  session rather than the newest ones that make room. Of the 27 runs of the
+  token manager's tests only ``pwr_reserve`` kills it, at the first
+  reservation that should leave the oldest session running. The random
+  tests do not check which sessions a reservation throttles.
+
+m123 makes ``rep_busy_o`` high only while a word is in the request stages
+and in the repair register at once, which never happens, so the memory BIST
+unit leaves MBIST_WRITE in the cycle after its write instead of waiting until
+the partition has taken the word. The pass then starts about three cycles
+earlier, still after the write, so it survived every engine unit test on its
+first seed and ``top_mem_repair_queued`` and ``top_mem_repair_race_reset``.
+It is not equivalent, because the start of the pass moves at the ports. The
+handshake now carries the assertion ``a_port_takes_write`` in ``lhs_mbist``
+(the port shows ``rep_busy_i`` in the cycle after every write that no abort
+stops), and ``eng_rep_reset`` seed 1 fails on it with m123 in place.
+
+m118 is caught by the assertion ``a_rep_one_in_fifo`` of ``lhs_eng_link``,
+which ``eng_mem_repair_hold`` runs. The engine's tests listed as known
+failures reported KNOWN where a mutant made them fail, so ``run.py`` now
+counts such a failure as a kill, since its baseline has shown that the test
+passes on the product.
+
+The proofs ``fv_mbist_m85`` and ``fv_eng_m108`` now read ``lhs_mbist_rep.sv``
+and compare ``rep_new_o`` and ``rep_verified_o``. The port's ``rep_busy_i`` is
+a free input of both miters, and in ``fv_eng_m108`` the freed REPAIR entry
+passes from the link end to the unit and is compared as well. The register
+that m85 may change is now ``u_rep.loaded_word_q``, and it must be equal in
+MBIST_WRITE too, since the pass is entered through that state from the load
+that writes the word in both copies. Without that term the induction fails.
+On the RTL of the port's wait, ``fv_mbist_m85`` passed by k-induction in 56
+seconds and ``fv_eng_m108`` in 1 minute 47 seconds. On the RTL before that
+wait, the same miters with m86 and m107 in place of their own rows failed the
+induction on the register comparison. ``eq_sess_check_m13.ys`` was run again
+after the PRIOR check entered ``lhs_sess_rules`` and passes (3 minutes).
+The proofs of m42 and m111 read only files that these changes left alone, and
+the lines of ``lhs_pwr`` that feed the solve of m111 are unchanged, so they
+were not run again.
+
+``make mutants`` ran on the whole table of 105 rows in the run of ``.ci/run``
+on the release 1.1 RTL and ended with ``98 passed, 0 failed``. m13, m42, m85,
+m108 and m111 are listed apart as equivalent and m22 and m25 as waived. Every
+other row was killed, m123 and the four TAP rows m49, m55, m58 and m79
+included, once the TAP testbench tied off the new ``unverified_i`` input of
+``lhs_regs``. The table keeps two waivers (m22 and m25).
+
+
+20 Draw on the launch-off-shift changes
+=======================================
+
+The launch-off-shift changes moved the lines of 34 rows (m03, m04, m07, m13,
+m21, m22, m27 to m29, m32, m36, m38 to m41, m45, m47, m50, m53, m59, m64, m72,
+m100 to m103, m107, m108, m111 to m113 and m120 to m122). ``follow.py``
+carried each to its new line, and each still names its own text, operator,
+unit and test. No row lost its line.
+
+Rows m124 to m133 were drawn on the lines changed since ``7982d83``, the last
+commit before these changes. The files that already had 4 rows were opened
+with ``--file-limit 6``, and ``--match`` kept the lines of the launch kind
+where a file holds other changes. The commands are recorded above the table.
+
+.. code-block:: none
+
+   draw.py --add 2 control --add 1 datapath --seed 7 --file-limit 6
+     --changed-since 7982d83 --test occ_los_sweep --files 'lhs_occ'
+   draw.py --add 1 datapath --seed 7 --file-limit 6 --changed-since 7982d83
+     --match 'launch' --test regs_launch
+     --files 'lhs_regs lhs_regs_* lhs_cmd_queue'
+   draw.py --add 1 datapath --seed 7 --file-limit 6 --changed-since 7982d83
+     --match 'launch|LAUNCH' --test sched_launch --files 'lhs_sched'
+   draw.py --add 1 datapath --seed 7 --file-limit 6 --changed-since 7982d83
+     --match 'launch|LAUNCH' --test pwr_los
+     --files 'lhs_pwr_pricer lhs_pwr_sess lhs_pwr'
+   draw.py --add 1 control --seed 7 --file-limit 6 --changed-since 7982d83
+     --match 'launch|LAUNCH|HALF_FULL' --test sess_launch_order
+     --files 'lhs_sess_rules lhs_sess_row'
+   draw.py --add 1 datapath --seed 7 --file-limit 6 --changed-since 7982d83
+     --match 'launch|los' --test eng_los_stall_speed --files 'lhs_eng_ctrl'
+   draw.py --add 1 datapath --seed 8 --file-limit 6 --changed-since 7982d83
+     --match 'launch|LAUNCH' --test regs_launch
+     --files 'lhs_regs lhs_regs_* lhs_cmd_queue'
+   draw.py --add 1 datapath --seed 8 --file-limit 6 --changed-since 7982d83
+     --match 'launch|LAUNCH|HALF_FULL' --test sess_launch_order
+     --files 'lhs_sess_rules lhs_sess_row lhs_sess_rec'
+
+m127 (``lhs_regs_tmpl.sv`` 50) and m130 (``lhs_sess_row.sv`` 145) assign
+``'0`` to a field of the enum type ``launch_e``, and their copies do not
+build, as for m08 to m10. Both moved to ``left.csv``, and m132 and m133 were
+drawn for the same files and tests with seed 8.
+
+The following table gives the outcome of each row that builds, from
+``python3 dv/mutants/run.py -j 2 --ids m124,m125,m126,m128,m129,m131,m132,m133``,
+which ended with ``8 passed, 0 failed``. Each mutant is a deliberate test bug
+applied to its own copy of the sources, never to the product.
+
+====  =====  ========  ============================  ============  ========================  ======
+Id    Unit   Class     File and line                 Operator      Test                      Result
+====  =====  ========  ============================  ============  ========================  ======
+m124  eng    control   ``lhs_occ.sv`` 228            arith_swap    occ_los_sweep.s1          killed
+m125  eng    control   ``lhs_occ.sv`` 307            cond_invert   occ_los_sweep.s1          killed
+m126  eng    datapath  ``lhs_occ.sv`` 145            const_bit     occ_los_sweep.s1          killed
+m128  sched  datapath  ``lhs_sched.sv`` 152          stuck_zero    sched_launch.s1           killed
+m129  pwr    datapath  ``lhs_pwr_sess.sv`` 276       eq_flip       pwr_los.s1                killed
+m131  eng    datapath  ``lhs_eng_ctrl.sv`` 639       eq_flip       eng_los_stall_speed.s1    killed
+m132  regs   datapath  ``lhs_cmd_queue.sv`` 222      eq_flip       regs_launch.s1            killed
+m133  sess   datapath  ``lhs_sess_row.sv`` 200       ternary_swap  sess_launch_order.s1      killed
+====  =====  ========  ============================  ============  ========================  ======
+
+The following table gives what caught each row.
+
+====  =============================================  ===============================================
+Id    Change                                         Caught by
+====  =============================================  ===============================================
+m124  Launch period shortened by the extra length    Assertion ``a_launch_length_i`` of ``lhs_occ``
+      instead of lengthened
+m125  The launch-period restart applied in every     The clock controller testbench's timing model
+      cycle without a restart, and skipped on one    (``apply_o`` in the launch period)
+m126  A half-rate pulse in the first cycle of every  The timing model (``capture_half_o`` in the
+      LOS window                                     first window cycle)
+m128  LOC plain floor of the start cost at 0         The scheduler testbench's offer cost against
+                                                     its model
+m129  Logic sessions booked as LOC and memory        The token-manager testbench's holding against
+      sessions with the command's launch kind        its model
+m131  Launch periods marked in LOC sessions and      The engine testbench's at-speed check (a
+      not in LOS ones                                full-rate pulse long after the launch edge)
+m132  A trigger merged only with a queued command    The register testbench's queue model (a trigger
+      of the other launch kind                       entered beside a command of its own kind and
+                                                     launch)
+m133  Logic sessions sent as LOC and memory          The session-table testbench's record check
+      sessions with the command's launch kind
+====  =============================================  ===============================================
+
+The 34 moved rows and the equivalence proofs of the earlier sections were not
+run again on the LOS RTL for this section. The table now holds 114 rows and
+keeps two waivers (m22 and m25).

@@ -463,6 +463,22 @@ margin 71.2 ps at ``part_clk_1`` of ``lhs_top``. The report of ``lhs_top``
 lists only its 5,000 worst endpoints, so the failing endpoints before the
 changes of section 7.1 are given as a lower bound.
 
+6.1 Release 1.1
+---------------
+
+The memory BIST closure added the input register of ``mem_rdata_i``, the wait
+for the central read of REPAIR, the synchronized repair path with its request
+stages, the unverified-repair flag, the PRIOR pair check and the reservation
+target without a wrap. ``make synth-lhs_eng`` on that RTL meets ``clk`` by
++94.0 ps (34,274 cells, 8,468 registers, 8,311.5 um2), and ``make
+synth-lhs_core`` meets ``clk_i`` by +125.0 ps (273,455 cells, 55,353
+registers, 42,340.6 um2). The flat synthesis of ``lhs_top`` was not run
+again. Its figures above are an estimate, because it times all 24 engines as
+one netlist with wire loads taken from the area of the whole design, which
+no layout of this block uses. The engine clock is signed off by the layout
+of ``lhs_eng`` alone (section 9), as the requirements' flow gives, and no
+further attempt is made at the flat run.
+
 7 Failing and near-failing paths
 ================================
 
@@ -1031,43 +1047,38 @@ DRC violation, negative slack at either corner or any equivalence proof that
 did not pass.
 
 ``make pnr`` synthesizes, lays out and proves each block in turn, then runs
-the check. The following table gives the results on the final RTL with the
-memory BIST. The ``lhs_core`` column is from a run of ``make pnr`` whose
-layout check passed for both blocks, on the RTL before the change of the
-token manager's commit named in section 6 (the repricing condition in
-``lhs_pwr``, ``lhs_pwr_commit`` and ``lhs_pwr_sess``, and new ramp parameters
-with unchanged defaults). The layout, its equivalence proof
-and ``make gates`` were not run again on ``lhs_core`` after that change. The
-``lhs_eng`` column is from the steps of ``make pnr`` for
-that block alone (``make pnr-synth-lhs_eng pnr-lhs_eng eq-lhs_eng``) on the
-engine RTL of section 7.2, followed by ``syn/check_layout.py`` for
-``lhs_eng``, which passed. ``lhs_core`` is laid out whole, with its units
-flattened, and needs no split. The run times were taken on a shared machine
-under a load of other jobs.
+the check. The following table gives the results on the release 1.1 RTL
+(section 6.1), from the steps of ``make pnr`` for each block
+(``make pnr-synth-BLOCK pnr-BLOCK eq-BLOCK``) followed by
+``syn/check_layout.py``, which passed for both. The engine was laid out on the
+RTL before the last two assertions of the repair port handshake, which
+synthesis leaves out. ``lhs_core`` is laid out whole, with its units
+flattened, and needs no split. The run times were taken on a machine that
+also ran a CI campaign.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             33,321       283,005
-Registers                      8,275        57,937
-Standard cells after layout    41,417       356,291
+Cells at synthesis             34,274       282,531
+Registers                      8,468        57,969
+Standard cells after layout    43,390       350,478
 Macros                         3            0
-Utilization                    42.8%        45.1%
-Signal nets routed             39,964 of    370,101 of
-                               39,964       370,101
+Utilization                    43.0%        44.9%
+Signal nets routed             41,120 of    363,612 of
+                               41,120       363,612
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +425.3       +871.6
-Worst setup slack ``BC`` (ps)  +679.9       +1,483.7
-Worst hold slack ``WC`` (ps)   +66.2        +47.8
-Worst hold slack ``BC`` (ps)   +11.5        +11.6
+Worst setup slack ``WC`` (ps)  +422.2       +1,006.2
+Worst setup slack ``BC`` (ps)  +654.4       +1,501.5
+Worst hold slack ``WC`` (ps)   +60.9        +52.0
+Worst hold slack ``BC`` (ps)   +11.5        +22.7
 Slew, capacitance, fan-out     none         none
 violations
 Equivalence of the routed      proved       proved
 netlist
-Run time: synthesis, layout,   18 s,        94 s,
-equivalence                    241 s,       3,021 s,
-                               63 s         3,301 s
+Run time: synthesis, layout,   204 s,       404 s,
+equivalence                    832 s,       2,653 s,
+                               151 s        1,564 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -1124,25 +1135,25 @@ register that no reset sets (data registers such as the link storage) may
 hold any value that the RTL leaves open, picked once the reset is seen.
 In release 1.0, ``lhs_dma`` and ``lhs_sess`` proved only with it. The
 following table gives the results of the chain of ``lhs_core`` in the run of
-section 9. All 34 proofs passed in 3,301 s of the budget of 3,600 s. The
-machine was heavily loaded by other jobs in that run, and ``lhs_pwr`` alone,
-whose pricing now covers memory sessions, took 2,064 s, against 112 s in
+section 9. All 34 proofs passed in 1,564 s of the budget of 3,600 s, on a
+machine that also ran a CI campaign. ``lhs_pwr`` took 771 s, against 2,064 s
+in the earlier run of the memory BIST RTL under a heavier load and 112 s in
 release 1.0.
 
 ================================  ===========  ===========  ==========
 Proof                             Exit status  Seconds      Result
 ================================  ===========  ===========  ==========
-``layout``                        0            316          proved
-``top``                           0            7            proved
-``lhs_tap``                       0            6            proved
-``lhs_log``                       0            45           proved
-``lhs_sched``                     0            65           proved
-``lhs_regs``                      0            248          proved
-``lhs_sess_link``, 24 variants    0 each       159 in all   proved
-``lhs_pwr``                       0            2,064        proved
-``lhs_dma``                       0            170          proved
-``lhs_sess``                      0            141          proved
-``lhs_sess_check``                0            55           proved
+``layout``                        0            162          proved
+``top``                           0            3            proved
+``lhs_tap``                       0            3            proved
+``lhs_log``                       0            16           proved
+``lhs_sched``                     0            31           proved
+``lhs_regs``                      0            142          proved
+``lhs_sess_link``, 24 variants    0 each       2 to 4 each  proved
+``lhs_pwr``                       0            771          proved
+``lhs_dma``                       0            62           proved
+``lhs_sess``                      0            201          proved
+``lhs_sess_check``                0            88           proved
 ================================  ===========  ===========  ==========
 
 In release 1.0, ``lhs_sess_check`` had given no answer in five attempts of up to
@@ -1192,16 +1203,84 @@ not simulated. The testbench holds ``test_en_i`` high for the first 9 ps
 with its resets (verification plan, section 7.3), which reaches the netlist
 as it does the RTL.
 
-The following table gives the results of ``make gates`` on the memory BIST
-RTL, with the engine of section 7.2 and ``lhs_core`` before the commit change
-of section 6. Its netlists have 33,321 cells (``lhs_eng``) and
-273,864 cells (``lhs_core``).
+The following table gives the results of ``make gates`` on the release 1.1
+RTL (section 6.1). Its netlists have 34,274 cells (``lhs_eng``) and
+273,455 cells (``lhs_core``).
 
 =====================  ========  =============================================
 Test                   Result    Notes
 =====================  ========  =============================================
 Reset from X           passed    0 errors. In the last checked cycle 7,192
                                  bits of data outputs were unknown, none of
-                                 them qualified. 6 s.
-``plain_smoke``        passed    6,041 checks, 1 record, 0 errors. 14 s.
+                                 them qualified.
+``plain_smoke``        passed    6,040 checks, 1 record, 0 errors.
 =====================  ========  =============================================
+
+12 Reset-domain crossings
+=========================
+
+Each engine has two resets on its partition clock. ``part_rst_ni`` resets the
+engine asynchronously through ``lhs_reset_sync``, and ``part_por_ni`` resets
+the partition sequencer ``lhs_iso`` and the repair port of ``lhs_mem_port``,
+whose state must survive an engine reset. A third reset, ``rep_rst_n``, is a
+copy of ``part_rst_ni`` taken through ``lhs_sync`` (reset by ``part_por_ni``),
+so it asserts and releases two or three edges after the pin, always at an
+edge. It clears the repair request stage and the repair registers
+synchronously, so it is a data input there and needs no recovery or removal
+check.
+
+The following table lists every path between these domains and what makes it
+safe. The link crossings between the central clock and the partition clock are
+covered in section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - From
+     - To
+     - Protection
+   * - Engine domain, run, abort and release requests and the engine reset
+       itself
+     - ``lhs_iso`` (power-on domain)
+     - Resampled by ``lhs_sync`` in ``lhs_iso``. Each request is a level held
+       at its safe value by the engine reset.
+   * - ``lhs_iso`` state and flags (power-on domain)
+     - Engine sequencer and link (engine domain)
+     - Resampled by ``lhs_sync`` and one more register in ``lhs_eng``, read as
+       the reset code while the synchronized power-on reset is seen.
+   * - ``part_rst_ni``
+     - ``rep_rst_n``
+     - Two-flop ``lhs_sync`` on the ungated partition clock, reset only by
+       ``part_por_ni``.
+   * - Memory BIST repair request (write, memory, word, new-word flag), verify
+       pulse, sequencer abort and memory START (engine domain)
+     - Repair request stage of ``lhs_mem_port`` (power-on domain, cleared by
+       ``rep_rst_n``)
+     - One register stage on the ungated partition clock, followed by two
+       stages of the write strobe alone. Every input of the repair registers,
+       of the unverified-word bits and of the unverified-repair flag comes from
+       these stages, from ``rep_rst_n`` or from power-on domain flops, so it
+       changes only at edges. The assertion ``a_repair_inputs_at_edges`` and
+       the engine testbench check this across engine resets at sub-cycle
+       offsets.
+   * - Unverified-repair flag (power-on domain)
+     - ISO_STATUS entry of the link (engine domain)
+     - Same clock. The flag changes only at edges and is sampled as ordinary
+       data.
+
+The request stage samples signals that the engine reset clears between edges.
+If the assertion falls inside the setup and hold window of the edge that
+takes a write into that stage, a flop of the stage can take part of the word
+or go metastable. The strobe therefore passes two more stages before the
+repair registers take the word, and the write is made only if ``rep_rst_n`` is
+still high then. At that point ``rep_rst_n`` holds ``part_rst_ni`` as sampled
+one edge after the capture, which is low for every assertion that could reach
+the capture, so such a write is dropped whole. A metastable strobe flop has a
+full cycle to settle before the next stage samples it. The argument assumes
+that an engine reset stays asserted for at least two partition cycles, as the
+release of ``lhs_reset_sync`` already requires. The memory BIST unit waits
+in its WRITE state until the port has made or dropped the write, so no
+operation meets it. A simulation has no setup window, so the torn capture
+itself cannot be shown by a test. The tests check the edge alignment and the
+outcome of resets at every cycle and at three phases within the cycle.

@@ -33,9 +33,33 @@ the register comparisons skip periods that group 15 has not closed.
 
 The active cost of an engine at time ``t`` is the price (TOK-1) of the period
 that contains ``t``, and 0 between periods, so paused, stalled and idle engines
-cost nothing. Prices use the programmed base cost and mode factor. Before the
-first capture pulse of a session the factor is ``max(factor(m), factor(PLAIN))``
-and afterwards ``factor(m)``, following TOK-2 and PAR-26.
+cost nothing. Prices use the programmed base cost and the factor of the
+session's launch kind ``l`` and toggle mode ``m``. Before the first load of a
+session has ended, which the ports show as its first capture pulse, the factor
+is ``max(factor(l, m), factor(LOC, PLAIN))``, and afterwards ``factor(l, m)``,
+following TOK-2 and PAR-26.
+
+A LOS launch period (PAR-32) shows no shift enable before its launch edge, and
+a pause inside it looks the same at the ports. The monitor therefore prices a
+launch period at its launch edge, from its length ``n`` and the divider ``d``
+of the shift period before it, as the following table gives. Until that edge
+the time from the end of the previous period is open, and a user of the
+active cost waits for it to close.
+
+==============================  ===============================================
+Launch period length ``n``      Priced as
+==============================  ===============================================
+``d + DEAD_BEFORE``             One period at divider ``d``
+``16 + DEAD_BEFORE`` or more    Restarted by a throttle or resume (PAR-34). The
+                                last ``16 + DEAD_BEFORE`` cycles at divider 16,
+                                the first ``k`` cycles at ``d``, with ``k`` the
+                                cycles before those but at most
+                                ``d + DEAD_BEFORE - 2`` (the last rate point of
+                                the first try), and the cycles between as a
+                                pause
+Any other length                Restarted by a rate change. The whole period at
+                                the faster of ``d`` and ``n - DEAD_BEFORE``
+==============================  ===============================================
 
 1.2 Ramp at the ports
 ---------------------
@@ -166,6 +190,28 @@ timed from an address step. A memory session is priced at the slowest divider
 that its operation rate at the ports allows. The limit and the pass rule are
 those of section 2.1.
 
+2.5 Cut latency with LOS sessions
+---------------------------------
+
+``cut_latency_los`` is ``cut_latency`` with about 60 % of the sessions running
+LOS patterns, each with its own launch kind's factor. A cut timed from the
+window of a LOS session waits 0 to 48 of its cycles instead of 0 to 8, so it
+can reach the engine anywhere from the window to the next launch edge,
+including the launch period itself. A time inside a launch period that is
+still open is evaluated only once that period has reached its launch edge
+(section 1.1). The limit and the pass rule are those of section 2.1. The test
+also fails unless at least a third of the cuts were timed from a LOS window
+and unless the ports showed at least one restarted launch period.
+
+2.6 Utilization with LOS sessions
+---------------------------------
+
+``utilization_los`` is ``utilization`` with about half of the commands pushed
+as LOS. The start cost that the test expects of each command uses the factor
+of its launch kind with the floor of TOK-3. The pass rules are those of
+section 2.2, and the test also fails when no LOS command was pushed. The
+suite runs it over a 10,000-cycle window.
+
 3 Token cases
 =============
 
@@ -237,7 +283,8 @@ Test                Finding  Case and checks
 =========
 
 The following table gives the figures of the test step of one run of
-``.ci/run`` on the current RTL, in which every test passed. The tests are
+``.ci/run`` on the RTL before LOS patterns were added, in which every test
+passed. The tests are
 registered in ``dv/targets/tests.list`` under the names ``targets_<test>`` and
 run with ``make test`` (``make test TESTS=targets_`` runs them alone). The
 200,000-cycle utilization figure was measured by ``make utilization`` on the
@@ -284,6 +331,30 @@ Test                   Seed   Figure                                            
                               changes of more than one step across a gap of idle
                               cycles, ramp cost rise 160 (RAMP_STEP 1,023)
 =====================  =====  ====================================================  ======
+
+The LOS runs were measured on the LOS RTL in the simulator with ``make test
+TESTS='^targets_(cut_latency_los|utilization_los)$'``, which passed all three
+runs. The following table gives their figures. The other tests of the table
+above were not run again on that RTL for this table. ``make utilization``
+runs ``utilization`` without LOS sessions, so no 200,000-cycle figure with LOS
+sessions is given.
+
+=======================  =====  ==================================================  ======
+Test                     Seed   Figure                                              Result
+=======================  =====  ==================================================  ======
+``cut_latency_los``      1      Worst 37.4 partition cycles over 14 cuts, all 14    pass
+                                above the new budget, 8 timed from a LOS window,
+                                80 LOS sessions, 465 launch periods restarted
+                                (limit 64)
+``cut_latency_los``      2      Worst 36.3 partition cycles over 14 cuts, all 14    pass
+                                above the new budget, 8 timed from a LOS window,
+                                70 LOS sessions, 397 launch periods restarted
+                                (limit 64)
+``utilization_los``      1      88.95 % of the budget over a 10,000-cycle window,   pass
+                                8 to 12 commands waiting, 59 LOS sessions pushed,
+                                20 aged (longest wait 5,292 cycles), all 8 base
+                                costs admitted
+=======================  =====  ==================================================  ======
 
 The 200,000-cycle run takes about 3 minutes, so the suite runs a
 10,000-cycle window. The top-level tests ``top_ramp`` (RAMP_STEP 30) and

@@ -40,11 +40,15 @@ Part                      Function
                           is high and capture on either capture enable. Answers
                           quiesce requests after a random delay, never, or after
                           the timeout. Counts chain-input toggles and books
-                          every pause by where it landed
-``lhs_part_func``         Capture function and X sources of each partition,
-                          shared by the partition models and the reference model
+                          every pause by where it landed. Checks the launch
+                          period and the at-speed captures of LOS sessions
+                          (section 9.1)
+``lhs_part_func``         Capture function, X sources and delay faults of each
+                          partition, shared by the partition models and the
+                          reference model
 ``lhs_ref_model``         Session model: stimulus, chain loads, capture,
-                          masking, compaction, MISR, windows, flush and prices
+                          masking, compaction, MISR, windows, flush and prices,
+                          for LOC and LOS patterns
 ``lhs_scoreboard``        Checks every record in the ring and every chain load
                           against the model
 ``lhs_env``               Resets, software (register programming, queue pushes,
@@ -65,7 +69,8 @@ the compactor into the MISR. It gives the chain contents at every capture, the
 signature of every window, the final signature and the flush result. The
 expected signatures that the design compares are written into memory from the
 model, so a passing record is itself a check. Token prices follow TOK-1 to
-TOK-3.
+TOK-3, with the factor row of the session's launch kind. Section 9.1 gives
+what changes for LOS sessions.
 
 Each partition's capture function is an XOR of a cell, its neighbour in the same
 chain, the same cell of the previous chain and a constant, with one AND term.
@@ -109,7 +114,18 @@ PAR-3, PAR-8, PAR-9               Shift or capture only while the quiesce reques
 PAR-3, PAR-5, PAR-6               Clamp after the acknowledge, release in reverse order
 PAR-9 to PAR-13, section 9.2      Every group shifts once per period at ``floor(g x d / 16)``, chain
                                   inputs stable within a period, divider 4 to 16, no scan enable
-                                  with a capture enable
+                                  with a capture enable. A LOS launch period is checked by PAR-32
+                                  instead
+PAR-32                            All 16 shift enables high together only in the last cycle of the
+                                  last shift period of a load of a LOS session, and that period
+                                  never staggered. Scan enable high through the launch period, which
+                                  lasts ``d + dead_before`` cycles in a session at its target
+                                  divider with no budget fall, commit or reservation since its
+                                  start, and at least the target divider plus ``dead_before`` cycles
+                                  in any other
+PAR-33                            In a LOS session every capture pulse exactly one (full-rate) or two
+                                  (half-rate) partition cycles after the launch edge, with scan
+                                  enable low since that edge
 TOK-22                            Between back-to-back shift periods the divider stays, falls by one
                                   step or returns to 16, and it is never below the command's target
 TOK-9                             Members of a conflict group never run together (quiesce request to
@@ -165,6 +181,10 @@ Section 6.6, MEM-16, MEM-22       One RAS_SESSION report with the severity of it
                                   record
 SES-18, section 7.6               Zero engine fields in a record whose status is neither PASS nor
                                   FAIL
+Section 7.6                       LAUNCH equal to the command's launch kind, 0 for a memory command,
+                                  for every status
+PAR-33                            Pulses of every LOS window exactly those of ORDER, and the next
+                                  shift at least ``dead_after`` + 5 cycles after the last pulse
 ================================  ===================================================================
 
 3 Tests
@@ -342,6 +362,9 @@ top_flush_abort         Six software aborts, each in a random period of the flus
                         held, RELEASE
 ======================  ===================================================================  ==========================
 
+The memory BIST tests are listed in section 8.2 and the LOS tests in
+section 9.2.
+
 In ``top_por_quiesce`` and ``top_por_release`` the wait before each pulse is
 counted from the partition clock edge that enters the sequencer state, and
 the pins are checked just before the pulse starts. The pulse lands 1 to 3
@@ -365,10 +388,11 @@ Launcher            Up to 4 to 10 sessions outstanding, on random free partition
                     with random descriptors (chains of 1 to 300 cells, every mode,
                     mask source, capture order and dead-cycle count, reseeding,
                     flush with and without a broken chain, X sources, a corrupted
-                    window), a second session queued behind a running one, bad
-                    descriptors, read errors on a descriptor, seed, mask or
-                    expected word, partitions that never or only late acknowledge
-                    their quiesce request, and pushes that must be refused
+                    window, LOC or LOS), a second session queued behind a running
+                    one, bad descriptors (LOS with ORDER HALF_FULL among them),
+                    read errors on a descriptor, seed, mask or expected word,
+                    partitions that never or only late acknowledge their quiesce
+                    request, and pushes that must be refused
 Power controller    Requests at random times: level 0 (below most prices at
                     divider 16) two times in five, the others raises and cuts
 Software            Ring service, sometimes held for up to 15,000 cycles so that
@@ -378,12 +402,12 @@ Disturber           Software aborts, engine resets, engine and power-on resets
                     together and the power-on reset alone, each on a partition
                     with one session at a random point of it, and engine resets
                     of idle partitions
-Committer           New base costs, mode factors, level budgets, cap and ramp
-                    step, committed in mid-traffic
+Committer           New base costs, mode factors of both launch kinds, level
+                    budgets, cap and ramp step, committed in mid-traffic
 Debugger            REG_ACCESS traffic through the TAP with APB locked out, and a
                     TAP reset with a write in flight
-Periodic timer      In some epochs one partition runs a template from its timer
-                    for one to four periods
+Periodic timer      In some epochs one partition runs a LOC or LOS template from
+                    its timer for one to four periods
 ==================  ===============================================================
 
 An epoch ends quiet or with a central reset in mid-traffic. A quiet end
@@ -526,6 +550,27 @@ x_order_mode        Capture order crossed with toggle mode                      
 x_mask_reseed       Mask mode crossed with reseeding                             DP-12
 ==================  ===========================================================  ==========================
 
+The scoreboard also samples ``cg_launch`` for every logic record with status
+PASS or FAIL, and ``cg_los_refused`` for every record of a LOS session with
+ORDER HALF_FULL. The following table lists their points. The launch kind and
+ORDER are covered as one point, so LOS with HALF_FULL, which never runs, has
+no bin and needs no cross select. The crosses are built from single points of
+the same group (``cp_launch_mode``, ``cp_launch_mask``, ``cp_launch_reseed``,
+``cp_launch_stalls``, ``cp_launch_throttles``).
+
+====================  =========================================================  ==========================
+Point                 Bins                                                       Rules
+====================  =========================================================  ==========================
+cp_launch             LOC, LOS                                                   Section 7.6
+cp_launch_order       Every ORDER under LOC, FULL, HALF and FULL_HALF under LOS  PAR-14, PAR-33
+x_launch_mode         Launch kind crossed with toggle mode                       TOK-2, DP-7
+x_launch_mask_reseed  Launch kind crossed with mask source and reseeding         DP-9, DP-12, DP-13
+x_launch_stalls       Launch kind crossed with records with and without stalls   PAR-22, PAR-35
+x_launch_throttles    Launch kind crossed with records with and without          TOK-25, PAR-34
+                      throttles
+cp_los_refused        BAD_DESCRIPTOR of a LOS session with ORDER HALF_FULL       SES-8, PAR-36
+====================  =========================================================  ==========================
+
 Memory sessions have points of their own. The scoreboard samples
 ``cg_mem_record`` and ``cg_mem_fault`` for every memory record it checks,
 ``cg_mem_session`` for every session record of a memory session, and
@@ -659,6 +704,10 @@ Proof                        Design and size                     Engine         
 ``lhs_iso``                  ``lhs_iso`` with its input          ``abc pdr``           Unbounded
                              synchronizer, full size
 ``lhs_occ``                  ``lhs_occ``, full size              ``abc pdr``           Unbounded
+``lhs_occ_ports``            ``lhs_occ``, full size, with the    ``abc pdr``           Unbounded
+                             port rules of LOS in the harness
+``lhs_occ_cover``            As ``lhs_occ_ports``, assertions    ``smtbmc yices``      Cover, depth 40
+                             removed
 ``lhs_pwr_unb_acct``         ``lhs_pwr_budget`` with its         ``smtbmc yices``      Unbounded, k-induction
                              handshake, full size                                      of depth 10
 ``lhs_pwr_unb_sess``         ``lhs_pwr_sess``, 24 sessions       ``smtbmc yices``      Unbounded, depth 3
@@ -677,7 +726,11 @@ Proof                        Design and size                     Engine         
 The cover runs ``lhs_pwr_unb_acct_cover``, ``lhs_pwr_unb_sess_cover``,
 ``lhs_pwr_unb_grant_cover`` and ``lhs_pwr_deep_cover`` show that the
 antecedents of the unbounded properties and the cases of section 6.4 are
-reached. Each fails when one of its cover statements is left unreached.
+reached. ``lhs_occ_cover`` shows in the harness of ``lhs_occ_ports`` a launch
+edge after DEAD_BEFORE cycles, each LOS pulse, a LOC half-rate pulse under
+HALF_FULL, a launch period restarted by a new divider and by a pause before
+its edge, and a pause in a LOS window. Each cover run fails when one of its
+cover statements is left unreached.
 
 Yosys reads the design through ``read_slang``, which takes an immediate
 assertion or a clocked assertion of one expression, with no implication or
@@ -685,6 +738,10 @@ sequence. The properties of ``lhs_iso`` and ``lhs_occ`` are therefore written
 with ``LHS_ASSERT_I`` in the assertion block of each module. Under ``FORMAL``
 the macro gives an immediate assertion in a clocked block, and in simulation
 the same expression is a concurrent assertion, so every engine test runs them.
+The port rules of ``lhs_occ_ports`` are immediate assertions of the harness
+(``p_*``), and the clock controller testbench holds each of them as a
+concurrent assertion (``dv/unit/occ/tb_lhs_occ_props.sv``), counted in the
+verdict of every ``occ_*`` test.
 Past values are taken with ``$past``. The token manager's properties are in a
 checker, ``lhs_pwr_props``, that sees only the ports of ``lhs_pwr``. It holds
 each property twice: a one-expression assertion under ``FORMAL`` and a
@@ -730,9 +787,48 @@ The following table lists the properties proved.
      - Sequencing outputs of each state (section 9.1)
    * - ``a_full_pair_i``, ``a_half_pair_i``
      - ``lhs_occ``
-     - The capture pulse of a full-rate pair follows its launch in the next
-       cycle, and that of a half-rate pair two cycles later, whatever the
-       rate input, unless the session stops (PAR-20)
+     - In a LOC session the capture pulse of a full-rate pair follows its
+       launch in the next cycle, and that of a half-rate pair two cycles
+       later, whatever the rate input, unless the session stops (PAR-20).
+       Checked from the seventh edge after a reset, so that no pair can span
+       a reset that falls in the time step of an edge
+   * - ``a_launch_all_groups_i``, ``a_launch_period_quiet_i``,
+       ``a_launch_hold_quiet_i``, ``a_launch_length_i``
+     - ``lhs_occ``
+     - All 16 shift enables high together only in the last cycle of a LOS
+       launch period, no group shifting earlier in it or while it is paused,
+       and its last phase at the divider plus the DEAD_BEFORE extension
+       (PAR-32)
+   * - ``a_los_full_after_i``, ``a_los_half_after_i``,
+       ``a_los_full_follows_i``, ``a_los_half_follows_i``,
+       ``a_los_scan_low_i``
+     - ``lhs_occ``
+     - In a LOS session a full-rate pulse only one cycle and a half-rate
+       pulse only two cycles after a launch edge, each there whenever ORDER
+       has it and the session runs on, and scan enable low from the cycle
+       after the edge (PAR-33)
+   * - ``a_launch_edge_no_rate_i``, ``a_los_first_no_rate_i``,
+       ``a_los_first_runs_i``, ``a_los_second_runs_i``
+     - ``lhs_occ``
+     - No rate point at a launch edge or before the last pulse of its window,
+       and the rate in force unchanged and the window running up to that
+       pulse (PAR-34)
+   * - ``p_all_shift_los``, ``p_edge_scan_low``, ``p_launch_quiet``
+     - ``lhs_occ_ports``
+     - At the ports, all 16 shift enables only at a launch edge of a LOS
+       session with scan enable high there and low in the next cycle, and no
+       shift enable in a launch period before its edge (PAR-32, PAR-33)
+   * - ``p_los_full_after_edge``, ``p_los_half_after_edge``,
+       ``p_los_full_follows``, ``p_los_half_follows``, ``p_capture_scan_low``
+     - ``lhs_occ_ports``
+     - At the ports, a LOS capture pulse one cycle (full) or two (half) after
+       a launch edge and at no other time, always there while the session is
+       live, and scan enable low with every capture pulse (PAR-33)
+   * - ``p_edge_no_rate``, ``p_edge_hold``, ``p_half_no_rate``,
+       ``p_half_hold``
+     - ``lhs_occ_ports``
+     - At the ports, no rate applied, rate change or stop from a launch edge
+       to the last capture pulse, whose own cycle is a rate point (PAR-34)
    * - ``a_shift_needs_scan``, ``a_capture_no_scan``, ``a_one_domain``,
        ``a_hold_paused_i``, ``a_div_range``
      - ``lhs_occ``
@@ -826,8 +922,20 @@ every cycle.
 - ``fv_lhs_iso``: the power-on reset is asserted in the first cycle. Later
   power-on resets, the engine reset, the requests and the acknowledge are free.
 - ``fv_lhs_occ``: the reset is asserted in the first cycle. The capture
-  program is stable while the engine runs, and no operation is offered in the
-  first cycle after reset, while the window table loads.
+  program and the launch kind are held over the whole trace, although the
+  engine holds them only while a session is live, so a change between
+  sessions is left to simulation. No operation is offered in the first cycle
+  after reset, while the window table loads. The operations follow the
+  engine's protocol of the launch period. Only a LOS session offers a launch
+  period, and never as a capture. A LOS session never has ORDER HALF_FULL,
+  which the engine refuses at START. In a LOS session a capture is offered
+  only after a launch period has been taken, and from the cycle after that
+  take it stays offered until it is taken or enable falls. Later resets,
+  enable, the rate request and the operations are otherwise free.
+- ``lhs_occ_ports`` and ``lhs_occ_cover`` use the same harness with two more
+  assumptions: ``op_valid`` is low whenever enable is low, because an abort
+  clears the engine's operation at the edge that drops enable, and every rate
+  requested has a divider of 4 to 16.
 - ``fv_lhs_pwr``: the reset is asserted in the first two cycles only, which
   flushes the request synchronizer and the acknowledge, since these have no
   reset. Resets in mid-traffic are left to simulation (``pwr_reset``). The
@@ -921,8 +1029,8 @@ beyond the depth are covered by the same properties in simulation, in every
 6.5 Status
 ----------
 
-``make formal`` was run on the design described here, and every proof
-passes. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30
+``make formal`` was run on the design before LOS patterns were added, and
+every proof passed. ``lhs_iso`` passes in about a second and ``lhs_occ`` in about 30
 seconds, both unbounded. ``lhs_pwr_budget`` passes to depth 9 in about a
 minute and ``lhs_pwr_grant`` to depth 13. The unbounded token manager proofs
 take 2 to 74 seconds each on a loaded machine. At depth 21 the deep cover
@@ -956,6 +1064,14 @@ commit. ``pwr_confirm`` confirms a raise with ``no_effect`` set.
 The concurrent forms of every property were run in the simulator in the unit
 tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass.
 
+On the LOS RTL the three proofs of the clock controller were run with
+``make formal FORMAL_PROOFS='lhs_occ lhs_occ_ports lhs_occ_cover'``, two at a
+time on a loaded machine, and all three pass. ``lhs_occ`` passed in 52 s and
+``lhs_occ_ports`` in 45 s, both unbounded. ``lhs_occ_cover`` reached its
+seven cover statements at steps 4 to 9 in 3 s. The other proofs, whose
+token-manager harnesses now take the launch kind, were not run for this
+section.
+
 7 Coverage and initial state
 ============================
 
@@ -963,7 +1079,8 @@ tests ``eng_*`` and ``pwr_*`` and in ``top_pwr_handshake``, and all pass.
 --------
 
 ``make coverage`` runs every test of every ``tests.list`` under Verilator with
-line, branch and covergroup coverage, on the seeds of the lists. Each
+line, branch and covergroup coverage, on the seeds of the lists but the two
+soak seeds of section 10.3. Each
 testbench is built once, and all of its tests run from that build. The figures
 are summed over the passing runs and given per module of ``rtl/lhs_top.f``.
 The target is 90 % of the lines and 90 % of the branches of every module.
@@ -990,25 +1107,29 @@ dead-cycle points only for records with status PASS or FAIL. The pause point
 is sampled when an engine's rate in force turns to pause, the cut point for
 every throttle or pause that the token manager sends during a cut, the ring
 point in every cycle in which a finished record waits for room in the ring,
-and the AXI point on every error response. CENTRAL_RESET has no bin, because a
-session live at a central reset leaves no record.
+the AXI point on every error response, and the launch point whenever a
+partition model books a restarted launch period. CENTRAL_RESET has no bin,
+because a session live at a central reset leaves no record.
 
-==================  ===========================================================  ==========================
-Point               Bins                                                         Covergroup
-==================  ===========================================================  ==========================
-cp_record_status    Every status a record can carry: PASS, FAIL,                 ``cg_cover_record``
-                    BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT, SOFTWARE_ABORT,
-                    ENGINE_RESET, INVALID_STATE
-cp_capture_order    Every capture order                                          ``cg_cover_record``
-cp_dead_before      Dead cycles before the pairs, 0 to 7                         ``cg_cover_record``
-cp_dead_after       Dead cycles after the pairs, 0 to 7                          ``cg_cover_record``
-cp_pause_point      Pause in the first load, in an overlapped load and unload,   ``cg_cover_pause``
-                    in the final unload, in a capture window, at a pattern
-                    boundary
-cp_cut_action       Throttle, pause, and pause of the oldest running session     ``cg_cover_cut``
-cp_ring_full        A record held back by a full ring                            ``cg_cover_ring``
-cp_axi_error        SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
-==================  ===========================================================  ==========================
+=====================  ===========================================================  ==========================
+Point                  Bins                                                         Covergroup
+=====================  ===========================================================  ==========================
+cp_record_status       Every status a record can carry: PASS, FAIL,                 ``cg_cover_record``
+                       BAD_DESCRIPTOR, AXI_ERROR, QUIESCE_TIMEOUT, SOFTWARE_ABORT,
+                       ENGINE_RESET, INVALID_STATE
+cp_capture_order       Every capture order                                          ``cg_cover_record``
+cp_dead_before         Dead cycles before the pairs, 0 to 7                         ``cg_cover_record``
+cp_dead_after          Dead cycles after the pairs, 0 to 7                          ``cg_cover_record``
+cp_pause_point         Pause in the first load, in an overlapped load and unload,   ``cg_cover_pause``
+                       in the final unload, in a capture window, at a pattern
+                       boundary
+cp_cut_action          Throttle, pause, and pause of the oldest running session     ``cg_cover_cut``
+cp_ring_full           A record held back by a full ring                            ``cg_cover_ring``
+cp_axi_error           SLVERR and DECERR on reads, SLVERR and DECERR on writes      ``cg_cover_axi``
+cp_launch_period_rate  A LOS launch period restarted by a rate change, and one      ``cg_cover_launch``
+                       restarted after a pause, as the partition model sees them
+                       at the ports
+=====================  ===========================================================  ==========================
 
 7.3 Runs from a random start state
 ----------------------------------
@@ -1054,16 +1175,20 @@ the four-state simulator, so a seed reaches different cases in each.
 7.4 Coverage results
 --------------------
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean clone, from a random start state, on the seeds of the lists, with
-eight runs in parallel, on the final RTL. All 471 runs passed, and line and
-branch points are summed over them. ``top_mem_cover_points`` seed 2, marked
-``known:verilator``, passed in that run. ``top_pause_launch`` seeds 1 and 2
-and ``top_soak`` seeds 2 and 4, which failed in an earlier run on faults of
-the testbench (section 3.2), passed. ``top_soak`` took 1,046 s to 1,385 s
-per seed under Verilator with coverage.
+The figures below come from the ``make coverage`` step of one run of
+``.ci/run`` on a clean clone of the release 1.1 RTL, from a random start
+state, on the seeds of the lists. In that run the testbench of the session
+table did not build under Verilator, so its 53 runs are missing from the
+figures, and the report was made again on the same coverage files with the
+exclusion lines of the memory BIST units corrected after the split of
+``lhs_mbist`` (``dv/coverage/report.py``). 453 runs passed and give the
+figures. ``top_mem_cover_points`` passed both seeds, and
+``top_mem_repair_race_abort_d16``, now marked ``known:verilator``, failed.
 
-The total is 99.9 % of 2,322 lines and 99.3 % of 1,458 branches. Every
+The total is 99.7 % of 2,393 lines and 99.0 % of 1,490 branches. Every
+module of ``rtl/lhs_top.f`` reaches 90 % of both, and every cover point is
+hit. The paragraphs below give the figures of the run before the memory BIST
+closure. The total is 99.9 % of 2,322 lines and 99.3 % of 1,458 branches. Every
 module of ``rtl/lhs_top.f`` reaches 90 % of both, and every line and branch
 of the memory BIST modules (``lhs_mbist``, ``lhs_mbist_cmp``,
 ``lhs_mbist_march``, ``lhs_mbist_res``, ``lhs_bira``, ``lhs_bira_analyzer``,
@@ -1128,11 +1253,16 @@ except for three fields that the model cannot give exactly.
 - In a session ended by software or an engine reset, the number of memory
   records (and TESTED and WRITTEN) must lie between the memories whose
   operations and repair writes all came at least 32 cycles before
-  ``mem_en_o`` fell and the memories whose operations had all issued. After
-  an engine reset, a record without the unverified word is accepted only when
-  the reset came within 16 partition cycles of the word's repair write, the
-  longest time its REPAIR message can take to cross the up link (section 3,
-  MBS-19).
+  ``mem_en_o`` fell and the memories whose operations had all issued.
+
+The collar keeps every word loaded into each memory's repair register, with
+its cycle. At the end of every memory session, aborted ones included, the
+scoreboard checks the rule of MBS-19 on these words: every memory without a
+record holds its PRIOR or its verified new word, only the memory in its
+verify pass can hold an unverified word, and that word is the one that the
+session record reports. A loaded word that the record does not report is a
+failure. A repair write under way when an engine reset is asserted may still
+appear, once and whole, before the reset's fourth edge (PAR-8a).
 
 The repair analyzer has a second, independent check. The testbench of
 ``lhs_bira`` holds its own model of section 11.7 and an exhaustive search over
@@ -1157,7 +1287,11 @@ Tests                           What they cover
                                 extremes, rates at every divider, pause and rate points, stop,
                                 credits, 16 memories
 ``eng_mem*``                    Engine message order and counts, port gating, repair port at an
-                                engine reset, results after a link fall
+                                engine reset, results after a link fall, no new word written
+                                before its REPAIR message is read (``eng_mem_repair_hold``)
+``eng_rep_reset``,              Engine resets at sub-cycle offsets around repair writes, and the
+``eng_unverified_*``            unverified-repair flag after aborts, link falls, engine and
+                                power-on resets and the next memory START
 ``sess_mem_*``, ``dma_mdesc``,  Descriptor streaming and checks, the 4 KB split, START held until
 ``log_memory``                  the last entry, result slot and credits, link loss, records
 ``regs_kind``,                  Command kind, merging, MEM_BASE_COST, memory pricing and start
@@ -1172,10 +1306,25 @@ Tests                           What they cover
                                 fail in each background, a saturated fail count on 65,536 words,
                                 and cuts until a pause and a throttle have reached every phase of
                                 an address step (section 4)
+``top_mem_repair_race_reset``,  An engine reset, and in the other pair a software abort, at every
+``top_mem_repair_race_reset_``  partition cycle from the last operation of the first pass to 30
+``d16``,                        cycles after the new word's repair write, at dividers 4 and 16,
+``top_mem_repair_race_abort``,  with three phases within the cycle for the reset. Every record
+``top_mem_repair_race_abort_``  bit for bit, the collar's words against it, HELD and UNVERIFIED
+``d16``                         (review rows 45, 46 and 52)
+``top_mem_repair_queued``       Four repaired memories behind a full ring, an engine reset or an
+                                abort in a later memory's verify pass (review row 48)
+``top_mem_unverified``          A central reset at each phase of a repair, UNVERIFIED and its
+                                interrupt set exactly when an unverified word stays loaded,
+                                cleared by the next memory START and a power-on reset (row 47)
+``top_mem_fall_central``,       A link fall while the last memory record waits behind a full
+``top_mem_fall_engine``         ring, statuses as MBS-21 gives (row 51)
+``top_mem_prior_pairs``         PRIOR words with two entries on one row or one bit, ending
+                                BAD_DESCRIPTOR with every partition port still (row 49)
 ``top_mem_step_cuts``,          A throttle and a pause at every cycle of an address step at
 ``top_mem_step_cuts_d4``,       dividers 8 and 4, and a pause at every cycle of a 24-cycle step
 ``top_mem_step_cuts_d16``       at divider 16. Each rate change must reach its rate point at the
-                                memory BIST unit within 12 cycles (MBS-15), and THROTTLES must
+                                memory BIST unit within 13 cycles (MBS-15), and THROTTLES must
                                 equal the cuts made
 ``targets_mem_rate``,           Operation rate at divider 4 and at every divider, cut latency
 ``targets_cut_latency_mem``     with memory sessions in the traffic
@@ -1213,3 +1362,374 @@ depth is one step more than the last fail's result needs. The same
 properties run as assertions in every simulation of the analyzer. Comparators
 cut to two row bits and three index bits, planted by hand in a copy that was
 not kept, passed the four-row proof and failed ``lhs_bira_wide`` at step 7.
+
+9 Launch-off-shift
+==================
+
+9.1 Models and checks
+---------------------
+
+A LOS session is checked by the same testbench, reference model and
+scoreboard as a LOC session. The session, command and template words carry
+the launch kind, the token checks price every session with the eight mode
+factors of its launch kind (TOK-2), and the scoreboard checks the LAUNCH bit
+of every record.
+
+The reference model follows PAR-32 and PAR-33. At the launch edge the load
+shifts its last bit in and the previous pattern's last response bit out, and
+every pulse of the window captures from the state after that edge. Before
+the first launch edge of a session the last cell still holds what the chains
+held before the session, so every partition model starts a session from
+chain contents that the model knows (``lhs_part_func.initial_cell``). The
+model predicts every LOS signature and flush result bit for bit, and the
+pulses of every LOS window, which the scoreboard compares with the ports.
+
+Each partition model checks the launch timing at its ports in every test.
+
+- Only the last shift period of a LOS load shifts all 16 groups together, in
+  its last cycle, and that period is never staggered (PAR-32).
+- The launch period of a load of two or more periods starts in the cycle
+  after the period before it, keeps scan enable high and lasts
+  ``d + dead_before`` cycles exactly when the session runs at its target
+  divider with no budget fall, commit or reservation since it started.
+  Otherwise it must last at least the target divider plus ``dead_before``.
+  A longer period is booked as restarted by a rate or, when its length
+  less ``dead_before`` exceeds 40 cycles, by a pause (PAR-34).
+- Every capture pulse of a LOS session comes exactly one (full-rate) or two
+  (half-rate) cycles after the launch edge, with scan enable low since the
+  edge. Any other timing is an at-speed error (PAR-33).
+- The window after a launch edge is priced at the divider that the length of
+  its launch period gives, which is never above the true price.
+
+The capture function holds six delay faults per partition, each a node (one
+cell of one chain) that is slow to rise or slow to fall, drawn from the
+model seed. A capture that comes one domain period after its launch sees such
+a node with the value it had before the launch, when the node has made its
+slow transition since. That is the first capture of a LOS window against the
+launch edge, and the second pulse of a LOC pair against the first. A later
+capture sees the new value. A launch or capture one cycle off therefore gives
+a signature that differs from the model's, which times every capture at
+speed, and the scoreboard fails the record. At the end of a test each partition model
+prints its launch edges, the launch periods timed exactly, those restarted,
+and the slow nodes seen late.
+
+The LOS tests also watch the ports of every partition with a checker of their
+own, written without the model. It requires the 16 shift enables together
+only at a launch edge of a LOS session, each pulse one or two cycles after its
+edge with scan enable low between, exactly the pulses of ORDER in every
+window, and as many launch edges as patterns in every LOS session that
+passes or fails.
+
+``top_los_model_selftest`` checks the LOS parts of the model against other
+formulations. One pattern of two cells with a slow node is worked out by
+hand. 48 random LOS sessions are run cell by cell through a partition
+model's chains, with the flush, the launch edge and the captures in port
+order. With the captures at speed every load, window and signature must equal
+the block-level run, and the run is repeated with every capture late. 24
+random LOC sessions are run the same way with their pairs stretched. The test
+fails unless the late captures change the signature of at least one LOS and
+one LOC session. It also checks the refusal of LOS with
+ORDER HALF_FULL, TOK-1 to TOK-3 in real arithmetic with LOS factors above and
+below the LOC plain factor, and the eight entries and reset values of
+MODE_FACTOR and MODE_FACTOR_IF.
+
+9.2 Tests
+---------
+
+The clock controller has a testbench of its own (``dv/unit/occ``), with a
+timing model of the LOC and LOS enables, rate points and pauses, written from
+the interface specification. It offers operations to ``lhs_occ`` as the
+engine does, from a register, with the next one set up in the cycle after
+each take, and compares every output in every cycle. The port rules of
+``lhs_occ_ports`` run beside it as concurrent assertions, and a cycle
+watchdog fails a controller that stops taking operations or ending a window.
+The following table lists the unit tests of LOS. Each takes its expected
+values from the model of its own testbench.
+
+==========================  ===================================================================
+Tests                       Stimulus and checks
+==========================  ===================================================================
+``occ_loc_grid``,           Every divider, ORDER, ``dead_before`` and ``dead_after`` at a fixed
+``occ_los_grid``            rate, in LOC and in LOS
+``occ_loc_sweep``,          One rate request at every cycle offset from the first take of a
+``occ_los_sweep``           load, through its shift periods (the last one the launch period in
+                            LOS) and its window: a pause resumed at the same divider, a new
+                            divider, and a pause resumed at a new divider
+``occ_loc_random``,         Random sessions, lengths, gaps and rate requests with resets
+``occ_los_random``,         between sessions and in mid-traffic, LOC, LOS or both kinds
+``occ_mixed_random``
+``occ_reset_edge``          ``occ_mixed_random`` with every reset falling and rising in the time
+                            step of a rising clock edge
+``eng_los_basic``,          The engine's basic, order, rate, pause, stall and stall-raise tests
+``eng_los_orders``,         run in LOS (FULL_HALF in place of HALF_FULL). The testbench checks
+``eng_los_rates``,          every launch edge, the at-speed pulses after it and every launch
+``eng_los_pause_capture``,  period length against the rates applied meanwhile, including
+``eng_los_stall``,          periods restarted by a rate
+``eng_los_stall_window``,
+``eng_los_stall_raise``
+``eng_los_refuse``          A LOS START for a HALF_FULL configuration refused with no effect and
+                            the partition left alone (PAR-36). The configuration is sent again
+                            and runs as LOC
+``eng_los_stall_speed``     Divider 4, FULL_HALF, a window every pattern, expected signatures
+                            held back until the buffer is full and then seeds held back. Every
+                            stall must wait until after the window (PAR-35, review row LS1)
+``regs_launch``             LAUNCH of pushes and templates, stored as 0 for memory. A LOC
+                            template beside a queued LOS command and the reverse insert once and
+                            then merge into their own entry, a memory template written with
+                            LAUNCH merges into the queued memory command (review row LS2), and
+                            pushes at a trigger's edge merge only with the same kind and launch
+``regs_factors``            The eight mode factors through reset, shadow writes and commit, and
+                            a LOS entry written in the apply cycle taken by the next commit
+``sched_launch``            LOC and LOS commands priced with their own factor rows and the LOC
+                            plain floor (TOK-3), with start costs chosen so that the headroom
+                            admits only some of them
+``pwr_los``                 Four LOS and two LOC sessions with LOS factors above and below the
+                            LOC ones. The LOC plain floor before the first load, commits of LOS
+                            factors before and after it, and a cut and its release, with every
+                            holding against the testbench's model
+``sess_launch_order``       Every ORDER under both launch kinds on two partitions at once. LOS
+                            with HALF_FULL ends as BAD_DESCRIPTOR before the partition is
+                            touched, and every other case runs with LAUNCH in START and in the
+                            record
+``log_launch``              The LAUNCH bit of a record reaches the ring
+==========================  ===================================================================
+
+The scheduler's random tests also push LOS commands. The following table
+lists the top-level LOS tests. Each takes its expected values from the
+reference model.
+
+==========================  ===================================================================  ======================
+Test                        Stimulus and checks                                                  Rules
+==========================  ===================================================================  ======================
+top_los_model_selftest      The model checks of section 9.1                                      PAR-32, PAR-33, TOK-1
+                                                                                                 to TOK-3
+top_los_shapes              Chain lengths 1 and 2 at dividers 4, 9 and 16 in every allowed       PAR-32, PAR-33
+                            ORDER, dead cycles 0 to 7, one session per partition at a time
+top_los_long                Chains of 1,024 cells at dividers 4 and 16, and one at divider 11    Records, signatures
+                            with an all-masked first pattern
+top_los_features            Per-pattern reseeding with and without PRPG masks, memory masks      DP-7, DP-9, DP-12,
+                            over X sources, all-masked patterns from each mask source, and the   DP-13
+                            three low-toggle weights with the toggle rate within each weight
+top_los_reseed_one          Loads of one cell on partition 2, each a launch period alone of 23   DP-9, DP-13, PAR-32,
+                            cycles at divider 16 (``dead_before`` 7), with a seed pair per       PAR-34
+                            pattern, alone and then beside the reseeding and mask sessions of
+                            ``top_los_features``. Cuts to a level that holds no session follow
+                            its scan enable rise, and at least one must pause a launch period
+top_los_aim,                One session at a time at divider 4 with FULL_HALF, and at divider    PAR-34
+top_los_aim_d7              7 with HALF. Throttles taken in a launch period calibrate the
+                            latency from a budget request to the engine, then a throttle and a
+                            pause are aimed at every cycle from the first of a launch period to
+                            the end of its window, each cycle tried up to twelve times. A
+                            throttle must be seen taken in every cycle of the launch period
+                            before its last, a pause inside a launch period and one after the
+                            last pulse, and a throttle aimed at the window taken after it
+top_los_cut_below           A cut that fits a LOC session of the same base at divider 16 but     TOK-7, TOK-25
+                            not the LOS one. The LOS session pauses with no tokens and no shift
+                            until the budget returns, then passes
+top_los_quiesce             No quiesce acknowledge for a LOS session: QUIESCE_TIMEOUT, held,     PAR-4, PAR-6
+                            no scan. Then RELEASE and a LOS session that passes
+top_los_reset_central,      The central, engine and power-on reset tests with LOS sessions, the  RST-2 to RST-4,
+top_los_reset_engine,       reset placed in the window just after a launch edge, then a new LOS  SES-16, SES-17
+top_los_reset_por           session on the partition
+top_los_half_full           Four LOS descriptors with HALF_FULL at random dividers, every mode,  SES-8, PAR-36
+                            one with the flush: BAD_DESCRIPTOR, partition never quiesced or
+                            moved, BAD_DESCRIPTOR interrupt. The same order under LOC runs, and
+                            a refused partition then runs a LOS session
+top_los_periodic            A LOS template alone. Records and merged triggers add up to the      REG-13 to REG-15
+                            expiries, each record checked with its LAUNCH bit
+top_los_merge               A trigger against a queued command of the other launch kind enters   REG-15, REG-17
+                            once and then merges, both ways, and a LOS trigger against a queued
+                            LOS command merges every time
+top_los_mem_template        A memory template written with KIND and LAUNCH reads back LAUNCH     REG-10, REG-15,
+                            clear, and every trigger merges into the queued memory command,      review row LS2
+                            also when that command was pushed with LAUNCH set
+top_los_mixed               LOC, LOS and memory sessions on every partition with cuts,           TOK-2, TOK-5, TOK-28
+                            conflict groups and commits that move the LOS factors and base       to TOK-30
+                            costs, every session priced with its own launch kind
+top_los_stall_expected,     Divider 4, FULL_HALF, a window every pattern, with the reads of      PAR-22, PAR-35,
+top_los_stall_seed          expected signatures or of seeds held back. Every stall after the     review row LS1
+                            last pulse of a window, at-speed checks clean, signatures equal to
+                            the model
+==========================  ===================================================================  ======================
+
+LOS sessions also run in the soak (section 3.1) and in the target runs
+``targets_cut_latency_los`` and ``targets_utilization_los`` (power targets
+document, sections 2.5 and 2.6).
+
+9.3 Status
+----------
+
+The LOS unit and top-level tests of section 9.2 were run in the simulator on
+the LOS RTL, two at a time, on the seeds of the lists, with the following
+command.
+
+::
+
+   make test JOBS=2 TESTS='^(occ_|eng_los_|regs_launch|regs_factors|sched_launch|pwr_los|sess_launch_order|log_launch|top_los_)'
+
+It ended with ``62 passed, 0 failed`` and two failures of ``top_los_aim``
+and ``top_los_aim_d7``, whose cuts, sent at a central edge chosen without the
+power controller's clock, could never reach the engine in cycle 3 of a
+launch period at divider 4 or cycle 5 at divider 7. The tests now predict the
+edge at which each budget request takes effect from the measured central and
+power clock periods and aim from it, and both pass on seeds 1 and 2 with a
+throttle taken in every launch-period cycle before the last.
+``top_los_reseed_one``, added after that run, was run alone on both seeds
+with ``make test`` and passes. The Verilator runs, the soak with LOS
+traffic and the other tests of the lists were not run on the LOS RTL for this
+section.
+
+10 Continuous integration
+=========================
+
+10.1 Schedule
+-------------
+
+``.ci/run`` installs what the checks need and runs the six targets of the test
+command on every core of the machine. Coverage starts at once, because it holds
+the longest builds and runs, and the other steps run beside it in three phases
+on four cores (``CI_SIDE_JOBS``): lint, elaboration and the tests together,
+then the proofs, then the mutants. A phase that starts after coverage has
+ended takes every core. Each step writes its own log, which is printed when
+the step ends and closes with the step's ``N passed, N failed`` line. A step
+that exits non-zero or prints no such line counts as a failure, and the run
+ends with the time of each step, the total time and the sum of the counts.
+
+The following table gives the work of each phase and the cores that coverage
+keeps while it runs.
+
+========================  ================================================  ==================
+Phase                     Runs at once                                      Cores of coverage
+========================  ================================================  ==================
+Lint, elaboration, tests  Three lint builds, three elaboration checks,      3, then 4 once
+                          four test runs (eight once coverage has ended)    lint has ended
+Proofs                    Four proofs (eight once coverage has ended)       4
+Mutants                   Four mutant runs (eight once coverage has ended)  4
+None                      None                                              8
+========================  ================================================  ==================
+
+``dv/run_tests.py`` reads its number of parallel runs from a file that
+``.ci/run`` rewrites whenever a step starts or ends (``JOBS_FROM``), so the
+last step running takes every core. No share is above the cores, because the
+time limits of runs and proofs are wall-clock times. A Verilator testbench
+build holds one worker but compiles with four processes, so builds run at a
+lower priority (niceness 5). The proofs, whose limits are the tightest, start
+only when the tests have ended, to keep them clear of the builds. The proofs
+of ``FORMAL_FIRST``, the longest, start first. The three lint builds and the
+three elaboration checks each run side by side (``JOBS`` at a time).
+
+``dv/run_tests.py`` puts every testbench in a size class, one for each power
+of two of its source bytes. The top-level and targets testbenches form the
+largest class. A larger class starts first, its builds ahead of its runs,
+and the runs of a class start in the order of their lines in the lists. The
+soak and the other long runs at the head of the top-level and targets lists
+therefore start as soon as their builds end, and the unit testbenches are
+built and run after them, where their short runs fill the last cores.
+
+10.2 Verilator builds
+---------------------
+
+Every Verilator build of ``make coverage`` and ``make test SIM=verilator``
+takes the options of section 7.3 and the settings below (``tools/sim.sh``).
+The first two apply to every testbench. A testbench adds its own options in
+``verilator.f`` beside its file list.
+
+=========================  ====================  ================================================
+Setting                    Testbenches           Reason
+=========================  ====================  ================================================
+Fast code at ``-O1``       Every one             Runs about three times faster than at
+                                                 Verilator's ``-Os``, and compiles in half the
+                                                 time. ``-O2`` compiles twice as long as ``-O1``
+                                                 and runs no faster.
+Slow code at ``-O0``       Every one             Verilator's default, kept
+``-fno-reorder``           Every one             Verilator's time falls from about 280 s to
+                                                 about 115 s of processor time on the top-level
+                                                 testbench, and its runs take about 3 % longer
+``--no-sched-zero-delay``  Top level, targets    Runs about 1.4 times faster
+=========================  ====================  ================================================
+
+A testbench built with ``--no-sched-zero-delay`` must never execute a delay
+of zero. A delay computed at run time, such as ``#(t - $time)``, is made only
+while the aimed time is still ahead. A delay of zero at run time stops the
+run with ``%Error-ZERODLY``, so the run fails and is never passed unseen.
+
+The Verilator lint (``make lint``) runs with Verilator's data-flow optimizer
+off (``-fno-dfg``). Its cycle-breaking pass took about 70 % of the lint of
+``lhs_top``. Without the optimizer the lint gives the same warnings with the
+waivers of ``rtl/lint``, and without them the same warnings but for the
+waived SYNCASYNCNET, which it reports on more nets.
+
+10.3 Runs outside CI
+--------------------
+
+``make test`` and ``make coverage`` leave out seeds 3 and 4 of ``top_soak``
+(``SOAK_OUTSIDE_CI``), which ``make soak`` runs in the simulator and
+``make soak SIM=verilator`` under Verilator with coverage. Each soak seed took
+770 s to 1,385 s under Verilator in two clean-clone runs of CI before the
+builds of section 10.2, and seeds 1 and 2 drive the same random traffic in
+CI. Both seeds are run in both simulators before a release.
+
+10.4 Run time
+-------------
+
+The following table gives the measurements behind section 10.2, made on the
+top-level testbench with coverage on the RTL of release 1.1. The machine was
+shared with other work, so processor times are given beside the load average
+of the time. ``top_commit`` seed 1 is the run.
+
+==================================  ===========================  ============
+Measurement                         Result                       Load average
+==================================  ===========================  ============
+Verilator, default options          203 s wall, of which         1 to 9
+                                    statement reordering 122 s
+Verilator, ``-fno-reorder``         114 s processor time, from   12 to 46
+                                    284 s
+C++ compile, fast code ``-Os``      About 1,860 s processor      45
+C++ compile, fast code ``-O1``      971 s processor              12 to 45
+C++ compile, fast code ``-O2``      2,215 s processor            8 to 17
+Run, ``-Os``                        150 s processor              15
+Run, ``-O1``                        47 to 49 s processor         7 to 40
+Run, ``-O2``                        55 s processor               22
+Run, ``-O1``, no zero-delay         34 to 36 s processor         7 to 40
+Run, the same with                  36 to 37 s processor         7
+``-fno-reorder``
+Run, the same with ``--threads 2``  52 s wall, 101 s processor   13
+Lint of ``lhs_top``, default        355 s                        7
+Lint of ``lhs_top``, ``-fno-dfg``   74 s                         5
+==================================  ===========================  ============
+
+Every run of the table ended with the same checks and records. The coverage
+files of the ``-Os`` and ``-O1`` builds are equal, and so are those with and
+without ``-fno-reorder``. Without zero-delay scheduling two counters of one
+combinational branch of ``lhs_sched`` differ by 16 evaluations of about
+180,000, and every point hit in one run is hit in the other. ``--threads 2`` is not used, because the run
+time goes to the assertions' sampling, the testbench classes and the
+scheduling of their processes, which one thread runs.
+
+The top-level and targets testbenches cannot share one build, because the
+targets testbench selects its test package and leaves out the remote bitbang
+server at compile time (``LHS_TARGETS``). In the simulator a run compiles the
+top-level testbench in under a second, so its time is the simulation itself.
+
+With these builds, under Verilator with coverage and three runs at a time,
+the top-level and targets testbenches built in 372 s and 382 s side by side,
+and the runs took the times below, against those of an earlier clean-clone
+run of CI with the ``-Os`` builds on a loaded machine.
+
+=============================  ==========  ==========
+Run                            Now (s)     Before (s)
+=============================  ==========  ==========
+``top_soak`` seed 1            335         1,430
+``top_soak`` seed 2            400         1,719
+``top_utilization``            189         819
+``targets_utilization``        179         736
+``targets_cut_latency_mem`` 1  171         554
+``targets_cut_latency_mem`` 2  196         648
+=============================  ==========  ==========
+
+Of the 29 top-level and targets runs of that campaign (both soak seeds, the
+targets tests, ``top_commit``, ``top_mem_cover_points``, ``top_utilization``,
+``top_plain_smoke`` and the four repair race tests), 28 passed and
+``top_mem_repair_race_abort_d16``, then marked known under Verilator, failed
+on the cycle that it missed before. The 364 unit runs all passed under
+Verilator with coverage.

@@ -39,15 +39,22 @@ MBS-2
   ``mem_rdata_i`` in cycle ``t + LATENCY``, sampled at the edge that ends that
   cycle, where LATENCY (1 to 4) is the memory's entry field. A read in cycle
   ``t + 1`` of a word written in cycle ``t`` returns the written data. Bits of
-  ``mem_rdata_i`` at and above the memory's width are ignored.
+  ``mem_rdata_i`` at and above the memory's width are ignored. The engine
+  registers ``mem_rdata_i`` at its input before the compare, and LATENCY still
+  counts from the read to the port.
 
 MBS-3
   ``rep_we_o`` is high for one cycle per repair write, with ``rep_id_o`` and
   ``rep_data_o`` valid in that cycle and 0 in every other cycle. It is high
   only while ``mem_en_o`` is high and no operation is issued in that cycle.
   Operations issued from the next cycle on see the new repair. The three
-  repair outputs are reset only by ``part_por_ni[p]``. An engine reset forces
-  their next value to 0, so a write is never cut short within its cycle.
+  repair outputs are reset only by ``part_por_ni[p]``, and an engine reset
+  reaches them as PAR-8a gives. The port writes a word three edges after the
+  memory BIST unit requests it, and only if the synchronized copy of the
+  engine reset has not fallen by then. That copy samples ``part_rst_ni`` one
+  edge after the word is taken, so a reset that could have torn the word
+  drops the write whole. The unit issues no operation until the write has
+  been made or dropped.
 
 MBS-4
   Every memory and repair port output is 0 unless the partition sequencer is
@@ -167,6 +174,8 @@ MBS-6
   - Entry word 1: a valid IO entry ``n`` with ``n >= SPARE_IOS``, or with a bit
     at or above WIDTH.
   - Entry word 1: an entry that is not valid but not 0, or bits 63:48 not 0.
+  - Entry word 1: both row entries valid with one row, or both IO entries
+    valid with one bit index.
 
 MBS-7
   The words are checked as they arrive and are written to the engine as
@@ -221,7 +230,7 @@ Offset  Name               Count  Type   Reset       Description
 IRQ_STATUS and IRQ_ENABLE gain bit 8, RECORD_WRITTEN, set when the write
 response of any record arrives, memory records included. SESSION_DONE and
 SESSION_FAIL are raised for session records only. PART_STATUS gains bit 19,
-KIND, the kind of the row's session. VERSION reads 0x00010001.
+KIND, the kind of the row's session. VERSION reads 0x00010001 in release 1.1.
 
 11.6 Test sequence
 ------------------
@@ -320,7 +329,7 @@ MBS-15
   read left to compare. A new rate is taken at the first rate point after it
   arrives, and the idle cycles that the last step still owes do not delay it. A
   pending rate change therefore holds the next step back until the current
-  step's reads have been compared, at most 12 cycles after its arrival. An
+  step's reads have been compared, at most 13 cycles after its arrival. An
   engine with the start grant that has not issued an operation takes a rate at
   once. The owed idle cycles of the last step still run after a throttle and
   are dropped by a pause.
@@ -335,9 +344,10 @@ MBS-16
 MBS-17
   An abort (section 9) stops the test at the next edge. ``mem_en_o`` and every
   memory output drop with the scan and clock enables. A repair word already
-  loaded stays in the partition. A repair write that the engine presents in
-  the cycle of the abort is dropped whole, so no repair write reaches the
-  partition after ``mem_en_o`` has fallen. Memory results already queued are sent after
+  loaded stays in the partition. A repair write that the port of MBS-3 has
+  not made by the edge after the abort is dropped whole. A write due at that
+  edge is made, with ``mem_en_o`` held high for its cycle, so no repair write
+  reaches the partition after ``mem_en_o`` has fallen. Memory results already queued are sent after
   ABORTED under credit (11.9). An ABORT that arrives after testing has ended has
   no effect, as PAR-28 gives.
 
@@ -362,9 +372,12 @@ MBS-18
 MBS-19
   Before it loads a word other than PRIOR, the engine sends REPAIR
   (``up_kind_e``, payload ``repair_msg_t``: the word and the memory's index in
-  the descriptor) and loads the word only after the message is in the up FIFO.
-  The row keeps the latest REPAIR until the last word of a memory result of
-  that index arrives.
+  the descriptor). It loads the word only once the central side has read the
+  message out of the up FIFO, seen at the engine as the synchronized read
+  pointer passing the message's entry. An engine reset between the send and
+  the read leaves the word unloaded, and a link that falls first ends the
+  session before the word is loaded. The row keeps the latest REPAIR until the
+  last word of a memory result of that index arrives.
 
 MBS-20
   When testing ends, the engine runs the release sequence (PAR-5), then sends
@@ -516,6 +529,8 @@ MBS-25
   is high in the cycle after ``init_i`` when no fail follows.
 
 ``lhs_mbist`` runs 11.6 to 11.9 and owns the seed memory in a memory session.
+The repair load, the verify marking, the REPAIR message and the result words
+sit in its submodule ``lhs_mbist_rep``.
 Its memory and repair outputs are registers, gated by the partition sequencer
 as MBS-4 gives before they reach the ports. The following table lists its
 signals.
@@ -554,9 +569,15 @@ mem_rdata_i         in   64     Memory read data from the port
 rep_we_o            out  1      Repair write request, one cycle
 rep_id_o            out  4
 rep_data_o          out  48
+rep_new_o           out  1      With ``rep_we_o``: the word is not the memory's PRIOR
+rep_verified_o      out  1      One cycle: the verify pass of the current memory ended with no
+                                fail
+rep_busy_i          in   1      The port holds a repair write that it has not yet made or dropped
 rep_msg_valid_o     out  1      REPAIR message waiting, held until taken
 rep_msg_o           out  64     Its payload (``repair_msg_t``)
 rep_msg_ready_i     in   1      The link takes the message at this edge
+rep_msg_freed_i     in   1      The up FIFO entry of the last REPAIR message has been read
+                                centrally
 credit_i            in   1      MEM_CRED received
 credit_count_i      in   8      Its count
 res_valid_o         out  1      A MEM_RESULT word waiting, held until taken

@@ -176,7 +176,8 @@ Beat  Bits     Field           Description
 0     16       PASS            Every signature window matched
 0     17       FLUSH_PASS      The chain-integrity flush passed
 0     18       FLUSH_RUN       The flush was run
-0     31:19    Reserved        0
+0     19       LAUNCH          Launch kind of the session: 0 LOC, 1 LOS
+0     31:20    Reserved        0
 0     52:32    PATTERNS        Patterns run
 0     63:53    Reserved        0
 1     31:0     CYCLES          Partition cycles of the session

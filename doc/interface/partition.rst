@@ -90,6 +90,16 @@ PAR-8
   edges. RELEASE has no effect until the engine reset has ended. An engine reset
   while the sequencer is IDLE leaves the partition alone.
 
+PAR-8a
+  The repair port of a memory session (section 11) is not cleared by
+  ``part_rst_ni`` directly. Its registers are reset only by ``part_por_ni``, and
+  the engine reset reaches them through a copy of ``part_rst_ni`` that is
+  synchronized to ``part_clk_i`` on assertion as well as release. A repair write
+  under way when the engine reset is asserted is therefore either made whole,
+  in one cycle with the ``rep_id_o`` and ``rep_data_o`` that the engine
+  requested, or not made at all. ``rep_we_o`` is low from the fourth edge after
+  the assertion at the latest and stays low until the reset has ended.
+
 PAR-9
   ``part_por_ni`` low returns the sequencer to IDLE with every sequencing output
   and every scan and capture enable low. A session that was live is aborted with
@@ -142,8 +152,10 @@ PAR-13
 9.3 Capture window
 ------------------
 
-After the last shift period of every pattern load, ``scan_en_o`` falls and the
-capture window runs. Descriptor word 1 programs it with the number of dead cycles
+In a launch-off-capture (LOC) session, after the last shift period of every
+pattern load, ``scan_en_o`` falls and the capture window runs. A launch-off-shift
+(LOS) session changes the last shift period and the window as section 9.3.1
+gives. Descriptor word 1 programs it with the number of dead cycles
 before the pairs (0 to 7), the order of the launch-off-capture pairs and the
 number of dead cycles after them (0 to 7). A full-rate pair is two
 ``capture_full_o`` pulses on consecutive cycles. A half-rate pair is two
@@ -171,6 +183,74 @@ PAR-15
   Without a stall or pause, the next shift period starts in cycle W+5, where W
   is the last cycle of the window, so cycles W+1 to W+4 are idle. After the
   flush, the first load starts after 3 idle cycles with ``scan_en_o`` high.
+
+9.3.1 Launch-off-shift patterns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A session runs LOS patterns when its START has LAUNCH set (payload bit 8). Seeds,
+the PRPG, the phase shifter, low-toggle hold, X-masking, compaction, signature
+windows, the flush and the final unload are the same as in LOC. Only the last
+shift period of each pattern load and the capture window after it change. In the
+following table the window cycles are counted from 1, the first cycle after the
+launch edge.
+
+============  ====  ======================================================
+Order         Code  LOS window
+============  ====  ======================================================
+FULL          0     ``capture_full_o`` in cycle 1
+HALF          1     ``capture_half_o`` in cycle 2, cycle 1 without a pulse
+FULL_HALF     2     ``capture_full_o`` in cycle 1, ``capture_half_o`` in cycle 2
+HALF_FULL     3     Not allowed (PAR-36)
+============  ====  ======================================================
+
+PAR-32
+  The last shift period of every load of a LOS session is the launch period. It
+  lasts ``d + dead_before`` cycles, where ``d`` is the divider in force in its
+  first cycle, with ``scan_en_o`` high in every cycle and ``chain_in_o`` as
+  PAR-11 gives for the load's last shift period. Every ``shift_en_o[g]`` is high
+  in the last cycle of the period only, all 16 together, and low in its other
+  cycles. The edge that ends that cycle is the launch edge. The engine samples
+  every chain output at it (PAR-10). The earlier shift periods of the load keep
+  the stagger of 9.2, and a load of one shift period is a launch period alone.
+  The flush and the final unload have no launch period.
+
+PAR-33
+  The LOS window starts in the cycle after the launch edge, with ``scan_en_o``
+  low from its first cycle until the first cycle of the next shift period. Its
+  pulses are those of the table above, each a single pulse, so every
+  ``capture_full_o`` pulse is one partition cycle after the launch edge and every
+  ``capture_half_o`` pulse two. ``dead_after`` cycles without a pulse follow the
+  last pulse, and the next shift period starts as PAR-15 gives. ``dead_before``
+  adds no cycle to the window.
+
+PAR-34
+  The rate points of a LOS session are those of PAR-19, with these changes. Every
+  cycle of a launch period but its last is a rate point, and its last cycle is
+  not. A rate taken in a launch period that changes the divider or pauses
+  ends the period at the end of the cycle in which it is taken. The period then
+  starts again in the next cycle, or in the cycle after the resume for a
+  pause, and again lasts ``d + dead_before`` cycles at the divider then in
+  force, with the same chain inputs and no PRPG step, and ends with the launch
+  edge. A rate taken in cycle ``k`` of the first try (counted from 0) therefore
+  gives a launch period of ``k + 1 + d' + dead_before`` cycles in all, plus the
+  paused cycles, where ``d'`` is the new divider. While paused there, ``scan_en_o`` stays high and every shift and
+  capture enable is low. In the window, the cycle of the last capture pulse and
+  every later cycle are rate points, and no earlier cycle is. No rate, pause or
+  stall therefore falls between a launch edge and the last capture pulse of its
+  window.
+
+PAR-35
+  In a LOS session the stalls of PAR-22 (a missing seed, no free signature
+  buffer entry) and the self-pause after a stall of ``d + 2`` cycles are taken
+  only at the pattern boundary after a window, before the first shift period of
+  the next load. The restart after such a pause begins with a whole shift
+  period, so it never falls between a launch edge and its captures.
+
+PAR-36
+  A START with LAUNCH set whose configuration has ORDER HALF_FULL is answered as
+  PAR-23 gives for a START that does not match its configuration. The
+  configuration is dropped, and the partition is left alone. The central descriptor check refuses such a session before
+  the partition is touched, so it arrives only after a fault.
 
 9.4 Flush
 ---------
@@ -254,7 +334,8 @@ SEED           Written to the seed memory if its tag matches the configuration
 EXPECTED       Written to the signature buffer if its tag matches the configuration
 START          Starts the session if a complete configuration with the same tag and
                of the kind in payload bit 7 (KIND) has arrived. Payload bits 1:0
-               are the toggle mode of a logic command
+               are the toggle mode of a logic command and bit 8 (LAUNCH) its
+               launch kind, 0 in a memory START
 SET_RATE       Applied if a session is live and its tag and epoch match, else
                confirmed with ``no_effect`` set
 ABORT          Aborts a live session with the same tag, else answered with ABORTED
@@ -280,8 +361,22 @@ PAR-24
 
 PAR-25
   ISO_STATUS carries the sequencer state and its flags (live, held, timeout,
-  engine reset). It is sent for every state change, once each time the link comes
-  up, and once for every RELEASE.
+  engine reset) and the unverified-repair flag of PAR-25a in payload bit 12. It
+  is sent for every change of these, once each time the link comes up, and once
+  for every RELEASE.
+
+PAR-25a
+  The unverified-repair flag is set when a live session is aborted for any cause
+  of PAR-28 while a memory of the partition holds a new repair word that is not
+  verified. A word is new when it is not the memory's PRIOR word, it counts only
+  once ``rep_we_o`` has carried it to the partition, and it is verified when the
+  verify pass of its memory ends with no fail. A write of the memory's PRIOR
+  word makes the memory's word verified again. The flag is set before the held
+  state is first reported after the abort, also when that report follows the
+  return of the link. An engine reset never sets the flag and clears neither
+  the flag nor the engine's note of an unverified word, so an abort of a later
+  session sets the flag while that word is still loaded. Only ``part_por_ni``
+  and the START of the next memory session clear the flag.
 
 PAR-26
   UP_LOADED is sent once per session, at the start of the first capture window,
@@ -383,7 +478,9 @@ Bits       Field
 11         Partition held
 12         Quiesce timeout flag
 13         Engine reset flag
-15:14      Zero
+14         Launch kind of the last session started (1 LOS, 0 after a memory
+           session), unchanged by a refused START
+15         Zero
 36:16      Pattern counter
 47:37      Zero
 111:48     Stimulus PRPG state, bit 48 holding PRPG bit 0

@@ -82,7 +82,7 @@ are marked, and their values in force are read at the same offset plus 0x600.
 Offset  Name              Count  Type   Reset       Description
 ======  ================  =====  =====  ==========  ==============================================
 0x000   ID                1      RO     0x4C485342  Block identifier
-0x004   VERSION           1      RO     0x00010001  Register map version
+0x004   VERSION           1      RO     0x00010002  Register map version
 0x008   CTRL              1      RW     0x00000000  Control
 0x00C   STATUS            1      RO     0x00000040  Status
 0x010   IRQ_STATUS        1      W1C    0x00000000  Sticky interrupt causes
@@ -107,12 +107,13 @@ Offset  Name              Count  Type   Reset       Description
 0x05C   TRIG_DROPPED      1      RO     0x00000000  Periodic triggers dropped
 0x060   LEVEL_BUDGET      8      RW     0x000003FF  Budget of each level (shadow)
 0x080   BASE_COST         24     RW     0x00000040  Base cost of each partition (shadow)
-0x0E0   MODE_FACTOR       4      RW     0x00000008  Toggle-mode factors (shadow)
+0x0E0   MODE_FACTOR       8      RW     0x00000008  Toggle-mode factors (shadow)
 0x100   CGROUP            8      RW     0x00000000  Conflict group member masks
 0x120   RING_BASE         1      RW     0x00000000  Record ring base address
 0x124   RING_SIZE         1      RW     0x00000000  Record ring size in records
 0x128   RING_HEAD         1      RO     0x00000000  Record ring head
 0x12C   RING_TAIL         1      RW     0x00000000  Record ring tail
+0x130   UNVERIFIED        1      W1C    0x00000000  Partitions reported with an unverified repair
 0x140   MEM_BASE_COST     24     RW     0x00000040  Memory session cost of each partition (shadow)
 0x200   TEMPLATE_CMD      24     RW     0x00100000  Periodic command template
 0x280   TEMPLATE_ADDR     24     RW     0x00000000  Periodic descriptor address
@@ -123,12 +124,15 @@ Offset  Name              Count  Type   Reset       Description
 0x654   BUDGET_CAP_IF     1      RO     0x000003FF  Budget cap in force
 0x660   LEVEL_BUDGET_IF   8      RO     0x000003FF  Level budgets in force
 0x680   BASE_COST_IF      24     RO     0x00000040  Base costs in force
-0x6E0   MODE_FACTOR_IF    4      RO     0x00000008  Toggle-mode factors in force
+0x6E0   MODE_FACTOR_IF    8      RO     0x00000008  Toggle-mode factors in force
 0x740   MEM_BASE_COST_IF  24     RO     0x00000040  Memory base costs in force
 ======  ================  =====  =====  ==========  ==============================================
 
-The reset values of MODE_FACTOR and MODE_FACTOR_IF are 8, 4, 2 and 1 for modes 0
-to 3 (plain, and low-toggle with weights 1/2, 1/4 and 1/8). The reset value of
+MODE_FACTOR and MODE_FACTOR_IF entry ``n`` holds factor[launch][mode] with
+launch ``n / 4`` and mode ``n mod 4``, so entries 0 to 3 price launch-off-capture
+(LOC) sessions and entries 4 to 7 launch-off-shift (LOS) sessions. The reset
+values are 8, 4, 2 and 1 for modes 0 to 3 (plain, and low-toggle with weights
+1/2, 1/4 and 1/8), for both launch kinds. The reset value of
 STATUS shows an empty queue, and that of QUEUE_STATUS likewise. The per-partition
 registers are placed in blocks of 32 words, so the 24 periods start at 0x400
 rather than after the held tokens. MEM_BASE_COST, added in release 1.1, fills
@@ -143,14 +147,16 @@ element.
 4.3.1 VERSION
 ~~~~~~~~~~~~~
 
-VERSION gives the release of the register map. It reads 0x00010001 for release
-1.1, which this document describes. Release 1.1 adds memory sessions (section
-11) and keeps every field of release 1.0 in place.
+VERSION gives the release of the register map. It reads 0x00010002 for release
+1.2, which this document describes. Release 1.1 added memory sessions (section
+11), and release 1.2 adds launch-off-shift patterns (LAUNCH in CMD_PUSH and
+TEMPLATE_CMD, eight entries of MODE_FACTOR and MODE_FACTOR_IF). Each keeps every
+field of the release before it in place.
 
 =====  ========  ====  =====  ===================================================================
 Bits   Field     Type  Reset  Description
 =====  ========  ====  =====  ===================================================================
-15:0   MINOR     RO    1      Minor release. Raised for additions that keep every field in place
+15:0   MINOR     RO    2      Minor release. Raised for additions that keep every field in place
 31:16  MAJOR     RO    1      Major release. Raised when a field moves or changes its meaning
 =====  ========  ====  =====  ===================================================================
 
@@ -183,20 +189,21 @@ Bits   Field            Type  Reset  Description
 4.3.4 IRQ_STATUS
 ~~~~~~~~~~~~~~~~
 
-====  ================  ====  =====  ============================================================
-Bits  Field             Type  Reset  Description
-====  ================  ====  =====  ============================================================
-0     SESSION_DONE      W1C   0      A session ended and its record was written
-1     SESSION_FAIL      W1C   0      A session ended with a status other than PASS
-2     BAD_DESCRIPTOR    W1C   0      A descriptor failed its checks
-3     QUIESCE_TIMEOUT   W1C   0      A partition did not acknowledge its quiesce request
-4     UNFUNDABLE        W1C   0      A queued command can never be admitted
-5     RECORD_LOST       W1C   0      A record write got an AXI error
-6     PUSH_REFUSED      W1C   0      A CMD_PUSH write was refused
-7     TRIGGER_DROPPED   W1C   0      A periodic trigger found the queue full
-8     RECORD_WRITTEN    W1C   0      The write response of a record arrived, memory records
-                                     included (MBS-24)
-====  ================  ====  =====  ============================================================
+====  =================  ====  =====  ============================================================
+Bits  Field              Type  Reset  Description
+====  =================  ====  =====  ============================================================
+0     SESSION_DONE       W1C   0      A session ended and its record was written
+1     SESSION_FAIL       W1C   0      A session ended with a status other than PASS
+2     BAD_DESCRIPTOR     W1C   0      A descriptor failed its checks
+3     QUIESCE_TIMEOUT    W1C   0      A partition did not acknowledge its quiesce request
+4     UNFUNDABLE         W1C   0      A queued command can never be admitted
+5     RECORD_LOST        W1C   0      A record write got an AXI error
+6     PUSH_REFUSED       W1C   0      A CMD_PUSH write was refused
+7     TRIGGER_DROPPED    W1C   0      A periodic trigger found the queue full
+8     RECORD_WRITTEN     W1C   0      The write response of a record arrived, memory records
+                                      included (MBS-24)
+9     UNVERIFIED_REPAIR  W1C   0      An engine reported an unverified repair word (REG-9a)
+====  =================  ====  =====  ============================================================
 
 4.3.5 IRQ_ENABLE
 ~~~~~~~~~~~~~~~~
@@ -204,7 +211,7 @@ Bits  Field             Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
 Bits  Field     Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
-8:0   ENABLE    RW    0      Enable of each IRQ_STATUS bit
+9:0   ENABLE    RW    0      Enable of each IRQ_STATUS bit
 ====  ========  ====  =====  ====================================================================
 
 4.3.6 FAULT_STATUS
@@ -248,6 +255,8 @@ Bits   Field     Type  Reset  Description
 9:8    MODE      WO    0      Toggle mode: 0 plain, 1 weight 1/2, 2 weight 1/4, 3 weight 1/8.
                               Not used for the price of a memory command
 12     KIND      WO    0      Session kind: 0 logic, 1 memory (section 11)
+13     LAUNCH    WO    0      Launch kind of a logic session: 0 launch-off-capture (LOC),
+                              1 launch-off-shift (LOS). Stored as 0 when KIND is 1
 20:16  DIV       WO    0      Target shift divider, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
@@ -408,7 +417,8 @@ Bits  Field     Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
 Bits  Field     Type  Reset  Description
 ====  ========  ====  =====  ====================================================================
-3:0   EIGHTHS   RW    8      Factor of toggle mode ``n`` in eighths (reset 8, 4, 2, 1)
+3:0   EIGHTHS   RW    8      Factor of entry ``n`` (launch ``n / 4``, toggle mode ``n mod 4``)
+                             in eighths (reset 8, 4, 2, 1, 8, 4, 2, 1)
 ====  ========  ====  =====  ====================================================================
 
 4.3.27 CGROUP
@@ -456,7 +466,17 @@ Bits  Field     Type  Reset  Description
 15:0  INDEX     RW    0      Index of the next record software reads
 ====  ========  ====  =====  ====================================================================
 
-4.3.32 MEM_BASE_COST
+4.3.32 UNVERIFIED
+~~~~~~~~~~~~~~~~~
+
+====  ========  ====  =====  ====================================================================
+Bits  Field     Type  Reset  Description
+====  ========  ====  =====  ====================================================================
+23:0  MASK      W1C   0      Bit ``p`` is set when partition ``p`` reports an unverified repair
+                             word (REG-9a)
+====  ========  ====  =====  ====================================================================
+
+4.3.33 MEM_BASE_COST
 ~~~~~~~~~~~~~~~~~~~~
 
 ====  ========  ====  =====  ====================================================================
@@ -465,7 +485,7 @@ Bits  Field     Type  Reset  Description
 9:0   TOKENS    RW    64     Cost of a memory session of partition ``n`` at divider 16 (MBS-8)
 ====  ========  ====  =====  ====================================================================
 
-4.3.33 TEMPLATE_CMD
+4.3.34 TEMPLATE_CMD
 ~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -474,10 +494,12 @@ Bits   Field     Type  Reset  Description
 9:8    MODE      RW    0      Toggle mode of partition ``n``'s periodic command
 12     KIND      RW    0      Session kind of partition ``n``'s periodic command: 0 logic,
                               1 memory
+13     LAUNCH    RW    0      Launch kind of partition ``n``'s periodic logic command: 0 LOC,
+                              1 LOS. A write with KIND set stores 0
 20:16  DIV       RW    16     Target divider of partition ``n``'s periodic command, 4 to 16
 =====  ========  ====  =====  ===================================================================
 
-4.3.34 TEMPLATE_ADDR
+4.3.35 TEMPLATE_ADDR
 ~~~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -486,7 +508,7 @@ Bits   Field     Type  Reset  Description
 31:6   ADDR      RW    0      Bits 31:6 of partition ``n``'s periodic descriptor address
 =====  ========  ====  =====  ===================================================================
 
-4.3.35 PART_STATUS
+4.3.36 PART_STATUS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -503,7 +525,7 @@ Bits   Field     Type  Reset  Description
 19     KIND      RO    0      Session kind of the row: 0 logic, 1 memory
 =====  ========  ====  =====  ===================================================================
 
-4.3.36 PART_TOKENS
+4.3.37 PART_TOKENS
 ~~~~~~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -512,7 +534,7 @@ Bits   Field     Type  Reset  Description
 12:0   TOKENS    RO    0      Tokens held by partition ``n``, as the token manager counts them
 =====  ========  ====  =====  ===================================================================
 
-4.3.37 PERIOD
+4.3.38 PERIOD
 ~~~~~~~~~~~~~
 
 =====  ========  ====  =====  ===================================================================
@@ -541,17 +563,28 @@ REG-9
   A CMD_PUSH write refused under REG-4 sets PUSH_REFUSED. A push refused because of
   the TAP lock sets nothing.
 
+REG-9a
+  Every ISO_STATUS message of partition ``p`` whose ``unverified`` bit (payload
+  bit 12) is 1 sets UNVERIFIED bit ``p`` and IRQ_STATUS.UNVERIFIED_REPAIR,
+  whatever its tag and whether or not the bit is already set. Both are set at
+  the rising edge after the one at which the same message sets PART_STATUS.HELD
+  (SES-11). An ISO_STATUS with ``unverified`` = 0 clears nothing. The engine
+  sets this bit while a memory of the partition may hold a repair word that
+  was loaded and never verified (section 11), so software must not return
+  the partition to service before it has tested that memory again.
+
 4.5 Command queue
 -----------------
 
 The queue holds up to 16 session commands in entries 0 to 15. Each command holds
-a partition, a session kind, a toggle mode, a target divider and a descriptor
-address. The scheduler admits commands from it in age order and removes each
+a partition, a session kind, a launch kind, a toggle mode, a target divider and a
+descriptor address. The scheduler admits commands from it in age order and removes each
 admitted entry.
 
 REG-10
-  A CMD_PUSH write that is not refused enters a command with the PART, KIND, MODE
-  and DIV fields of the write and the address in CMD_ADDR at that edge. It takes
+  A CMD_PUSH write that is not refused enters a command with the PART, KIND,
+  LAUNCH, MODE and DIV fields of the write and the address in CMD_ADDR at that
+  edge. A memory command (KIND 1) holds LAUNCH 0 whatever was written. It takes
   the lowest-numbered free entry. The new entry is younger than every entry present.
   An entry freed at an execution edge can be taken again from the next edge on.
 
@@ -585,16 +618,18 @@ REG-14
   reaches the queue at the second rising edge after its expiry.
 
 REG-15
-  A trigger for a partition that already has a queued entry of the same kind as
-  its template, or whose trigger is still pending, is merged: it adds no entry
-  and increments TRIG_MERGED. A queued entry of the other kind does not merge
-  it, so a partition can hold a logic and a memory command together. Entries
+  A trigger for a partition that already has a queued entry of the same kind and
+  launch kind as its template, or whose trigger is still pending, is merged: it
+  adds no entry and increments TRIG_MERGED. A queued entry of the other kind or
+  launch kind does not merge it, so a partition can hold a LOC, a LOS and a
+  memory command together. A memory template and a memory command both hold
+  LAUNCH 0, so their launch kinds always compare equal. Entries
   that leave the queue at the same edge (by admission or cancel) do not count as
   queued.
 
 REG-16
   A trigger that is not merged takes the highest-numbered free entry, with the
-  template's kind, mode, divider and address. If no entry is free it is
+  template's kind, launch kind, mode, divider and address. If no entry is free it is
   dropped, increments TRIG_DROPPED and sets IRQ_STATUS.TRIGGER_DROPPED.
 
 REG-17
@@ -602,7 +637,8 @@ REG-17
   if two entries are free, and the push is the older of the two. With one entry
   free the push takes it and the trigger is dropped. A trigger for the partition
   of a push at the same edge merges into it when the push has the template's
-  kind. A push of the other kind does not merge it.
+  kind and launch kind. A push of the other kind or launch kind does not merge
+  it.
 
 4.7 Shadow tables and commit
 ----------------------------

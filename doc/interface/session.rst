@@ -103,8 +103,9 @@ SES-5
   all 4 x MASK_COUNT MASK beats (memory mask mode, otherwise none) are in the FIFO,
   and only while the session is not paused. In a memory session the CONFIG
   words are the 4 + 2 x COUNT descriptor words, and START follows the last
-  entry word (MBS-7). Its payload holds the command's toggle mode in bits 1:0,
-  its target divider in bits 6:2 and its KIND in bit 7. The other bits are 0.
+  entry word (MBS-7). Its payload (``start_msg_t``) holds the command's toggle
+  mode in bits 1:0, its target divider in bits 6:2, its KIND in bit 7 and its
+  LAUNCH in bit 8. The other bits are 0.
 
 SES-6
   A SET_RATE that the token manager issues before START is in the FIFO is not
@@ -124,8 +125,8 @@ SES-7
 The descriptor is checked word by word as its beats arrive. A descriptor that
 fails any check, or whose read returns an error, ends the session before the
 partition is touched: no CONFIG, START or stream read is issued for it. The
-following table lists every check. MODE is the toggle mode of the session
-command, and the fields are those of section 6.1.
+following table lists every check. MODE and LAUNCH are the toggle mode and the launch kind of
+the session command, and the fields are those of section 6.1.
 
 ====  ================================================================================
 Word  The descriptor fails when
@@ -138,6 +139,7 @@ Word  The descriptor fails when
 0     MASK_MODE is 3
 0     MASK_MODE is 1 and MASK_COUNT is 0 or above 64
 1     Bits 63:8 are not 0
+1     LAUNCH of the command is LOS and ORDER is HALF_FULL
 2     PRPG_SEED is 0
 3     Bits 63:32 are not 0
 3     MODE is not plain and WEIGHT_SEED is 0
@@ -153,8 +155,12 @@ MASK_SEED outside mask PRPG mode, MASK_COUNT and MASK_ADDR outside memory mask
 mode, and SEED_ADDR without RESEED.
 
 A memory command's descriptor is checked by the rules of MBS-6 instead, one
-word at a time as it arrives. The first word that fails ends the session at
-once, and the words before it may already be in the down FIFO. Words of the
+word at a time as it arrives. Besides those rules, an entry's word 1 (PRIOR)
+fails when both of its row entries are valid and hold the same row, or both
+of its IO entries are valid and hold the same bit index. An entry that is not
+valid is never compared, and a row entry and an IO entry of equal value do
+not match. The first word that fails ends the session at once, and the words
+before it may already be in the down FIFO. Words of the
 first read past the descriptor's end are not checked, and an error response on
 them is ignored. The session record of a memory session that ends here has the
 layout of section 11.10 with every count 0.
@@ -214,7 +220,11 @@ SES-10
 SES-11
   Every ISO_STATUS, whatever its tag, sets HELD to its ``held`` bit and ISO to
   its ``state``. Every ABORTED with ``no_effect`` = 0, whatever its tag, sets
-  HELD.
+  HELD. Every ISO_STATUS whose ``unverified`` bit (payload bit 12) is 1,
+  whatever its tag and the row's state, sets the partition's UNVERIFIED bit
+  (REG-9a). This includes the report that an engine sends when its link comes
+  up after a central reset, so a partition aborted with a loaded repair word
+  that was never verified is shown again once the session row is lost.
 
 7.5 Session end and aborts
 --------------------------
@@ -302,6 +312,7 @@ Field           PASS and FAIL                               Every other status
 PART            The partition                               The partition
 STATUS          Section 7.5                                 Section 7.5
 TAG             The session's tag                           The session's tag
+LAUNCH          The command's launch kind                   The command's launch kind
 Other fields    The engine's four RESULT words              0
 ==============  ==========================================  ==============================
 
@@ -309,7 +320,9 @@ SES-18
   DONE ends the session. The status is the STATUS field of the first RESULT word
   when that is PASS or FAIL and exactly four RESULT words arrived before DONE, and
   INVALID_STATE otherwise. With PASS or FAIL the record's other fields are the
-  RESULT words unchanged, apart from PART, STATUS and TAG. In a memory session
+  RESULT words unchanged, apart from PART, STATUS, TAG and LAUNCH. Memory
+  records and the session record of a memory session have no LAUNCH field
+  (section 11.10). In a memory session
   the status is INVALID_STATE unless exactly one RESULT word arrived before
   DONE, and otherwise follows MBS-23 once every counted result is written.
 

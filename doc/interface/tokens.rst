@@ -21,14 +21,18 @@ refer to section 4. Tables "in force" are the ones read back through the
 8.1 Pricing
 -----------
 
-A session of partition ``p`` in toggle mode ``m`` shifting at divider ``d`` costs
+A logic session of partition ``p`` with launch kind ``l`` in toggle mode ``m``
+shifting at divider ``d`` costs
 
 .. code-block:: text
 
-   price(p, m, d) = ceil(base[p] x factor(m) x rate(d) / 128)
+   price(p, l, m, d) = ceil(base[p] x factor(l, m) x rate(d) / 128)
 
-where ``base[p]`` is BASE_COST ``p`` (0 to 1,023), ``factor(m)`` is MODE_FACTOR of
-mode ``m`` in eighths (0 to 15) and ``rate(d) = ceil(256 / d)``. The following
+where ``base[p]`` is BASE_COST ``p`` (0 to 1,023), ``factor(l, m)`` is MODE_FACTOR
+entry ``4l + m`` in eighths (0 to 15) and ``rate(d) = ceil(256 / d)``. Launch
+kind 0 is launch-off-capture (LOC) and 1 launch-off-shift (LOS). Where this
+section writes ``price(p, m, d)`` or ``factor(m)``, the session's own launch kind
+is meant. The following
 table gives ``rate(d)``.
 
 =======  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
@@ -43,13 +47,13 @@ TOK-1
 
 TOK-2
   From its admission until the engine reports its first load complete
-  (UP_LOADED), a session is priced with ``max(factor(m), factor(PLAIN))``,
-  because a chain-integrity flush runs in plain mode. From UP_LOADED on it is
-  priced with ``factor(m)``.
+  (UP_LOADED), a session is priced with ``max(factor(l, m), factor(LOC, PLAIN))``,
+  because a chain-integrity flush runs in plain mode with staggered shifts and no
+  launch edge. From UP_LOADED on it is priced with ``factor(l, m)``.
 
 TOK-3
-  The start cost of a command is ``price(p, m, 16)`` with the factor of TOK-2,
-  that is ``ceil(base[p] x max(factor(m), factor(PLAIN)) / 8)``.
+  The start cost of a command is ``price(p, l, m, 16)`` with the factor of TOK-2,
+  that is ``ceil(base[p] x max(factor(l, m), factor(LOC, PLAIN)) / 8)``.
 
 TOK-3a
   A memory session (section 11) is priced as MBS-8 gives. A session has the
@@ -340,7 +344,11 @@ TOK-26
 TOK-27
   A reservation (TOK-15, TOK-16) with cost ``C`` throttles sessions as a cut to
   ``B - C`` would (TOK-25), where ``B`` is the budget in force, but never pauses a
-  session. Other grants of classes 1 and 2 go on.
+  session. Other grants of classes 1 and 2 go on. ``C`` is checked against
+  ``B`` one cycle ahead, so in the cycle after a commit or a cut lowers ``B``
+  below ``C`` the reservation still stops grants but throttles nothing, and it
+  ends at the next edge (TOK-14). The target ``B - C`` is therefore never
+  above ``B``.
 
 8.8 Commit
 ----------
