@@ -27,16 +27,14 @@ where they are marked.
        in the default simulator. The cause, a difference in how the two
        simulators run a part of the model or of the hand computation, was
        not found. The top-level LOS tests, whose expected values come from
-       the same model, were not yet judged under Verilator when this was
-       seen
-   * - ``top_mem_repair_race_abort_d16`` seed 1 under Verilator
-     - The test aims a software abort at every cycle from the end of the
-       first pass to 30 cycles after the repair write at divider 16, and
-       retries a cycle that it missed at most eight times. In Verilator,
-       whose random stream differs, no try reached cycle 23 after the first
-       pass. Each session it ran was checked and passed. The aim is not
-       exact because the abort follows the central clock, so a seed can
-       miss a cycle. It passes in the default simulator.
+       the same model, pass under Verilator. Seed 2 differs in bits 1:0
+       (276f55f3a5213d03 against 276f55f3a5213d00). The difference lies in
+       the last unloaded cells, so the hand computation or the model's
+       slow-node case is the likely place
+
+``top_mem_repair_race_abort_d16`` passed under Verilator in the last
+``.ci/run`` and is no longer marked. Its aim retries a missed cycle at most
+eight times, so another random stream can still miss a cycle.
 
 ``top_mem_cover_points`` now aims its cuts at each phase of an address step
 and passed both seeds in both simulators in the last coverage run, so it is
@@ -109,28 +107,34 @@ LOS patterns (interface specification, sections 9.3.1 and 8) are built in the
 RTL and run at the top level with their unit tests, top-level tests, target
 runs, cover points, mutants and proofs. The following items are open.
 
-- Synthesis, layout, the equivalence proofs and ``make gates`` ran on the
-  LOS RTL before two later changes that alter no logic: the register map
-  version constant raised from 1.1 to 1.2, and the launch kind of the session
-  row declared ahead of its first use. They were not run again after those.
-  The physical design document still describes the release 1.1 layouts and
-  does not yet time the at-speed scan enable of LOS (PAR-33) as its own
-  path. The layouts met every clock with it in place (README).
+- The physical design document times the at-speed scan enable of LOS
+  (PAR-33) only through the layout figures of ``lhs_eng``, which met every
+  clock with it in place. It is not yet listed as a path of its own.
 - Soak seeds 3 and 4 (``make soak``) passed on the LOS RTL in the default
   simulator only. Seed 3 first failed in the testbench: its register check
   after a central reset in mid-traffic expected UNVERIFIED at 0, although an
   engine reports its unverified-repair flag again when its link returns. The
   check now accepts the bits of partitions given a repair session, and seed
   3 passed with it.
-- The equivalence proofs of the mutant campaign (``dv/mutants/proofs``) were
-  not run again on the LOS RTL. The token-manager proofs passed on the LOS
-  pricing RTL before its last formatting commit.
 - A signature mismatch was seen once in an early version of
   ``top_los_features`` seed 1 (one-cell loads at divider 16, reseeding, PRPG
   masks, DEAD_BEFORE 7), before the test's random mix changed. It was not
   reproduced in the directed runs of ``top_los_reseed_one`` or in any later
   run, and no cause was found in the RTL or in the model. The directed test
-  stays in the suite.
+  stays in the suite. ``top_los_features``, ``top_los_shapes``,
+  ``top_los_reseed_one`` and ``top_los_mixed`` later passed seeds 3 to 60 in
+  the default simulator (232 runs), none of them outside CI's seeds under
+  Verilator.
+- The proofs of ``lhs_occ`` do not forbid a full-rate capture pulse in a LOS
+  window of ORDER HALF or a half-rate one under ORDER FULL. Only the
+  partition model checks the pulses against ORDER in simulation.
+- ``top_los_aim`` asserts a throttle in every cycle of the launch period, but
+  pauses in the launch period, pauses after the last pulse and throttles in
+  the window are asserted only as at least one each, and the cycles that
+  their aims missed are only logged. No aimed run uses ORDER FULL or
+  divider 16.
+- ``top_los_long`` runs chains of 1,024 cells in three combinations of
+  divider and ORDER, not every ORDER at every divider.
 - ``make utilization`` measures the 200,000-cycle window without LOS
   sessions. With LOS sessions only the 10,000-cycle window of
   ``targets_utilization_los`` is measured.
@@ -207,20 +211,10 @@ The following checks run with limits that the reader should know.
   closed, later than the lag of its check, so that a window begun after a
   change of RAMP_STEP saw its cost rise from 0 (seeds 2 and 4). The four
   soak seeds have passed under Verilator in the two coverage runs since.
-- The 60-minute figure of ``.ci/run`` is not shown. On the release 1.1 RTL
-  its one clean-clone run took 4,972 s (83 minutes) while layouts and other
-  campaigns shared the cores. The Verilator builds and runs were then made
-  faster (verification plan, section 10): the top-level testbench builds in
-  about 6 minutes instead of 17, and a soak seed with coverage runs in 335 s
-  to 400 s instead of 1,430 s to 1,719 s, both measured with other work on
-  the machine. Two clean-clone runs were started on the final RTL, one before
-  and one after the launch-off-shift merge, but they overlapped, the first was
-  stopped, and the second did not end within the time available. In it the
-  simulator runs ``top_soak`` seeds 1 and 2 and ``targets_cut_latency`` seed 2
-  reached the 900 s run limit while both runs loaded the machine. Run alone
-  afterwards with ``make test``, they passed in 666 s to 823 s (soak) and
-  368 s, still with other work on the machine. A run alone is still to be
-  made.
+- ``.ci/run`` on a clean clone took 32 minutes 13 s on eight cores on the
+  final RTL, while a synthesis and layout run and some default-simulator
+  runs shared the machine at the lowest priority. Soak seeds 3 and 4 run in
+  ``make soak`` outside it (verification plan, section 10).
 - Engine paths move by up to about 100 ps between synthesis runs of the same
   RTL (physical design document, section 6).
 
@@ -267,6 +261,13 @@ The following checks run with limits that the reader should know.
   token manager harnesses of ``dv/formal``, which repeat the environment of
   ``fv_lhs_pwr`` and the port lists of the units they drive, and for the two
   sessions of the engine testbench's basic test.
+- The duplicates tool lists repeats added with LOS and the memory BIST
+  closure that were not merged: the trigger-edge push written four times in
+  the register testbench, the setup of the directed scenarios of the
+  scheduler testbench, the ``main`` function shared by
+  ``dv/grade/transition_selftest.py`` and ``dv/grade/lhs_sched_grade.py``,
+  the fork per partition of the session-table testbench, and the port
+  harness shared by the ``lhs_occ`` unit testbench and its formal harness.
 - ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
   prefix sums of the parallel cut solver (physical design document,
   section 8). This share was counted on release 1.0.

@@ -1370,6 +1370,24 @@ m133  Logic sessions sent as LOC and memory          The session-table testbench
       sessions with the command's launch kind
 ====  =============================================  ===============================================
 
-The 34 moved rows and the equivalence proofs of the earlier sections were not
-run again on the LOS RTL for this section. The table now holds 114 rows and
-keeps two waivers (m22 and m25).
+The table now holds 114 rows and keeps two waivers (m22 and m25).
+``follow.py`` finds every row on its line in the final RTL, the equivalent
+rows included. The 34 moved rows were not run again alone, but the final
+``make mutants`` of ``.ci/run`` passed with every row killed, equivalent or
+waived (106 results, 0 failed).
+
+The following table gives the equivalence proofs run again on the final RTL.
+Each passed.
+
+======  ====================================================  =========
+Row     Proof                                                 Result
+======  ====================================================  =========
+m13     ``eq_sess_check_m13.ys``                              proved
+m42     ``fv_link_serve_stop``, then ``fv_link_m42``          proved
+m85     ``fv_mbist_m85``                                      proved
+m108    ``fv_eng_m108``                                       proved
+m111    ``eq_pwr_solve_m111.ys``, then ABC's ``dprove``      proved
+======  ====================================================  =========
+
+The cover task of ``fv_link_m42`` reached its points at steps 11, 11 and 27,
+as before. The cover task of ``fv_eng_m108`` was not run again.

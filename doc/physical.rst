@@ -479,6 +479,20 @@ no layout of this block uses. The engine clock is signed off by the layout
 of ``lhs_eng`` alone (section 9), as the requirements' flow gives, and no
 further attempt is made at the flat run.
 
+6.2 Launch-off-shift
+--------------------
+
+Launch-off-shift patterns added the launch period and LOS window of
+``lhs_occ``, the launch bit of the engine's control, configuration and link,
+the eight toggle-mode factors of the pricer and the launch field of the
+session row and record. ``make synth-lhs_eng`` on the final RTL meets ``clk``
+by +96.4 ps (34,510 cells, 8,482 registers, 8,330.5 um2), and ``make
+synth-lhs_core`` meets ``clk_i`` by +134.5 ps (274,844 cells, 55,613
+registers, 42,528.8 um2). The scan enable that falls after the launch edge
+(PAR-33) leaves ``lhs_occ`` from a register, as the LOC scan enable does, and
+is timed by the layout of section 9 with the other partition outputs. The
+flat synthesis of ``lhs_top`` was not run on this RTL.
+
 7 Failing and near-failing paths
 ================================
 
@@ -1047,38 +1061,35 @@ DRC violation, negative slack at either corner or any equivalence proof that
 did not pass.
 
 ``make pnr`` synthesizes, lays out and proves each block in turn, then runs
-the check. The following table gives the results on the release 1.1 RTL
-(section 6.1), from the steps of ``make pnr`` for each block
-(``make pnr-synth-BLOCK pnr-BLOCK eq-BLOCK``) followed by
-``syn/check_layout.py``, which passed for both. The engine was laid out on the
-RTL before the last two assertions of the repair port handshake, which
-synthesis leaves out. ``lhs_core`` is laid out whole, with its units
-flattened, and needs no split. The run times were taken on a machine that
-also ran a CI campaign.
+the check. The following table gives the results of one ``make pnr`` on the
+final RTL with launch-off-shift patterns (section 6.2), which passed the check
+for both blocks. ``lhs_core`` is laid out whole, with its units flattened, and
+needs no split. The run times were taken while a CI campaign shared the
+machine.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             34,274       282,531
-Registers                      8,468        57,969
-Standard cells after layout    43,390       350,478
+Cells at synthesis             34,510       285,014
+Registers                      8,482        58,229
+Standard cells after layout    43,024       353,945
 Macros                         3            0
-Utilization                    43.0%        44.9%
-Signal nets routed             41,120 of    363,612 of
-                               41,120       363,612
+Utilization                    42.9%        44.9%
+Signal nets routed             41,426 of    366,535 of
+                               41,426       366,535
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +422.2       +1,006.2
-Worst setup slack ``BC`` (ps)  +654.4       +1,501.5
-Worst hold slack ``WC`` (ps)   +60.9        +52.0
-Worst hold slack ``BC`` (ps)   +11.5        +22.7
+Worst setup slack ``WC`` (ps)  +468.1       +943.2
+Worst setup slack ``BC`` (ps)  +680.6       +1,497.8
+Worst hold slack ``WC`` (ps)   +60.9        +50.1
+Worst hold slack ``BC`` (ps)   +11.4        +17.7
 Slew, capacitance, fan-out     none         none
 violations
-Equivalence of the routed      proved       proved
-netlist
-Run time: synthesis, layout,   204 s,       404 s,
-equivalence                    832 s,       2,653 s,
-                               151 s        1,564 s
+Equivalence of the routed      proved       proved, 34
+netlist                                     of 34 proofs
+Run time: synthesis, layout,   11 s,        90 s,
+equivalence                    127 s,       485 s,
+                               38 s         242 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -1203,9 +1214,9 @@ not simulated. The testbench holds ``test_en_i`` high for the first 9 ps
 with its resets (verification plan, section 7.3), which reaches the netlist
 as it does the RTL.
 
-The following table gives the results of ``make gates`` on the release 1.1
-RTL (section 6.1). Its netlists have 34,274 cells (``lhs_eng``) and
-273,455 cells (``lhs_core``).
+The following table gives the results of ``make gates`` on the final RTL
+with launch-off-shift patterns (section 6.2). Its netlists have 34,510 cells
+(``lhs_eng``) and 274,844 cells (``lhs_core``).
 
 =====================  ========  =============================================
 Test                   Result    Notes
@@ -1213,7 +1224,7 @@ Test                   Result    Notes
 Reset from X           passed    0 errors. In the last checked cycle 7,192
                                  bits of data outputs were unknown, none of
                                  them qualified.
-``plain_smoke``        passed    6,040 checks, 1 record, 0 errors.
+``plain_smoke``        passed    6,063 checks, 1 record, 0 errors.
 =====================  ========  =============================================
 
 12 Reset-domain crossings

@@ -1183,7 +1183,11 @@ figures, and the report was made again on the same coverage files with the
 exclusion lines of the memory BIST units corrected after the split of
 ``lhs_mbist`` (``dv/coverage/report.py``). 453 runs passed and give the
 figures. ``top_mem_cover_points`` passed both seeds, and
-``top_mem_repair_race_abort_d16``, now marked ``known:verilator``, failed.
+``top_mem_repair_race_abort_d16``, then marked ``known:verilator``, failed.
+In the last ``.ci/run``, on the final RTL with LOS patterns, 574 runs passed
+with the session table's testbench built, the total was 99.8 % of 2,454
+lines and 99.3 % of 1,508 branches, every module of ``rtl/lhs_top.f`` reached
+90 % of both and every cover point was hit (section 10).
 
 The total is 99.7 % of 2,393 lines and 99.0 % of 1,490 branches. Every
 module of ``rtl/lhs_top.f`` reaches 90 % of both, and every cover point is
@@ -1733,3 +1737,25 @@ targets tests, ``top_commit``, ``top_mem_cover_points``, ``top_utilization``,
 ``top_mem_repair_race_abort_d16``, then marked known under Verilator, failed
 on the cycle that it missed before. The 364 unit runs all passed under
 Verilator with coverage.
+
+One ``.ci/run`` on a clean clone of the final RTL with LOS patterns, with an
+empty HOME on eight cores, took 32 minutes 13 s and ended with ``1457 passed,
+0 failed``. The steps took the times below. Coverage ran beside the others
+from the start, so the total is its time. A synthesis and layout run and some
+default-simulator runs shared the machine at the lowest priority.
+
+=========  ============  ========================================
+Step       Time (s)      Result
+=========  ============  ========================================
+lint       72            3 passed
+elab       5             3 passed
+test       1,203         576 passed
+formal     372           21 passed
+mutants    179           106 passed
+coverage   1,923         748 passed, 574 runs, 2 known failures
+=========  ============  ========================================
+
+``top_soak`` seeds 1 and 2 took 158 s and 164 s in the simulator, and the two
+known failures were the seeds of ``top_los_model_selftest`` under Verilator.
+``top_mem_repair_race_abort_d16`` passed under Verilator and is no longer
+marked known.

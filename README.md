@@ -102,12 +102,15 @@ given in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 is commit f084af1, and release 1.1 is commit 4ea7d25. Release 1.1
-adds memory BIST with repair under the same scheduler, token manager,
-sequencer, link and DMA. Software sees a partition left on an unverified
-repair word in the sticky UNVERIFIED register and its interrupt cause.
+Release 1.0 is commit f084af1. Release 1.1 is the memory BIST with repair
+and its closure, under the same scheduler, token manager, sequencer, link and
+DMA. Software sees a partition left on an unverified repair word in the
+sticky UNVERIFIED register and its interrupt cause. Its closure reached main
+together with the launch-off-shift patterns below, so no commit holds release
+1.1 alone, and the documents' figures for the release 1.1 RTL were measured
+on a tree that is not on main.
 
-The main branch after release 1.1 adds launch-off-shift patterns: a launch
+The main branch also holds launch-off-shift patterns: a launch
 kind per logic session in CMD_PUSH and the periodic templates, eight
 toggle-mode factors (four per launch kind), the launch period and the
 at-speed capture window in the clock controller, and the launch kind in the
@@ -122,11 +125,12 @@ run marked as a known failure under Verilator.
 ## Measured results
 
 The following figures were measured by the make targets named, on the RTL
-with launch-off-shift patterns. The synthesis of `lhs_core`, the layouts,
-their equivalence proofs and `make gates` ran before two changes that alter no
-logic (the VERSION constant raised to 1.2 and a declaration moved in the
-session row), and the test figures come from a full `make test` on the RTL
-before those two changes.
+with launch-off-shift patterns. The synthesis, layout, equivalence and gate
+figures and the `.ci/run` figures were taken on the final RTL of this
+release. The target, toggle and grading figures come from runs on the same
+RTL before two changes that alter no logic (the VERSION constant raised to
+1.2 and a declaration moved in the session row), and `.ci/run` passed every
+one of those tests again on the final RTL.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
@@ -143,17 +147,17 @@ before those two changes.
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.87 % | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.35 to 1.82 points above plain) | `make grade` |
 | Transition-fault coverage of `lhs_sched`, plain mode, 8,192 patterns | none given | LOC 19.77 %, LOS 94.66 % | `make grade` |
-| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.8 % of lines and 99.3 % of branches, every cover point hit, the LOS points included (748 runs passed; `top_los_model_selftest` failed under Verilator and is now marked known there) | `make coverage` |
-| Proofs of `lhs_iso`, `lhs_occ`, the token manager and `lhs_bira` | pass | 21 proofs listed. On this RTL the three of `lhs_occ` (two unbounded, one cover run to depth 40) and the 13 of the token manager passed; the 5 of `lhs_iso` and `lhs_bira`, whose RTL did not change, last passed on release 1.1 | `make formal` |
+| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.8 % of lines (2,450 of 2,454) and 99.3 % of branches (1,498 of 1,508), every cover point hit, the LOS points included (574 runs passed; the two seeds of `top_los_model_selftest` failed under Verilator, where they are marked known) | `make coverage` (in `.ci/run`) |
+| Proofs of `lhs_iso`, `lhs_occ`, the token manager and `lhs_bira` | pass | all 21 proofs pass on the final RTL: `lhs_iso`, the three of `lhs_occ` (two unbounded, one cover run to depth 40), the 13 of the token manager and the four of `lhs_bira` | `make formal` (in `.ci/run`) |
 | Mutants | every one killed, at most two waived | 113 rows: 106 killed, 5 equivalent (proved), 2 waived | `make mutants` |
-| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +96.4 ps, `lhs_core` +122.1 ps | `make synth-lhs_eng`, `make synth-lhs_core` |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +96.4 ps, `lhs_core` +134.5 ps | `make synth-lhs_eng`, `make synth-lhs_core` |
 | Flat synthesis of `lhs_top`, an estimate only (see below) | none | missed on partition clocks in four runs, -44.8 ps at best and -136.6 ps in the last, all on the RTL before the memory BIST closure and not run again | `make synth-lhs_top` |
 | `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +468.1 ps, +11.4 ps, 0 | `make pnr` |
-| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +869.8 ps, +23.8 ps, 0 | `make pnr` |
+| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +943.2 ps, +17.7 ps, 0 | `make pnr` |
 | Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 of 34 proofs) | `make pnr` |
 | Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass: every control output known after reset from X, `plain_smoke` passes | `make gates` |
 | Protocol models | no error | all three pass (release 1.1 RTL; the link protocols did not change) | `make model` |
-| `.ci/run` on a clean clone, eight cores | 60 minutes | not shown: no run alone was made on this RTL (`doc/known_issues.rst`, section 5) | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | 60 minutes | 32 minutes 13 s, 1,457 checks passed, 0 failed | `.ci/run` |
 
 The flat synthesis of `lhs_top` times the 24 engines and the central
 controller as one netlist and estimates every wire from the area of the whole
