@@ -28,9 +28,8 @@ where they are marked.
        simulators run a part of the model or of the hand computation, was
        not found. The top-level LOS tests, whose expected values come from
        the same model, pass under Verilator. Seed 2 differs in bits 1:0
-       (276f55f3a5213d03 against 276f55f3a5213d00). The difference lies in
-       the last unloaded cells, so the hand computation or the model's
-       slow-node case is the likely place
+       (276f55f3a5213d03 against 276f55f3a5213d00). Which of the two values
+       is right by the specification was not decided
 
 ``top_mem_repair_race_abort_d16`` passed under Verilator in the last
 ``.ci/run`` and is no longer marked. Its aim retries a missed cycle at most
@@ -123,7 +122,7 @@ runs, cover points, mutants and proofs. The following items are open.
   run, and no cause was found in the RTL or in the model. The directed test
   stays in the suite. ``top_los_features``, ``top_los_shapes``,
   ``top_los_reseed_one`` and ``top_los_mixed`` later passed seeds 3 to 60 in
-  the default simulator (232 runs), none of them outside CI's seeds under
+  the default simulator (232 runs). Those seeds were not run under
   Verilator.
 - The proofs of ``lhs_occ`` do not forbid a full-rate capture pulse in a LOS
   window of ORDER HALF or a half-rate one under ORDER FULL. Only the
