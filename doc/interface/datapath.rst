@@ -90,9 +90,9 @@ DP-5
   first sets the chain inputs from the current stimulus PRPG state ``P`` and
   weighting state ``W`` (DP-6, DP-7), then advances both registers once (DP-1).
   Shift period ``k`` of a load therefore takes the PRPG state ``k`` steps after
-  the state at the load's start. Between steps, during the flush and during the
-  final unload the chain inputs hold their value. After an engine reset they are
-  0.
+  the state at the load's start. No step is given during the flush or the final
+  unload. ``chain_in_o`` at the port follows PAR-11. After an engine reset the
+  chain inputs are 0.
 
 DP-6
   The fresh value of chain ``c`` is

@@ -46,7 +46,11 @@ MBS-2
 MBS-3
   ``rep_we_o`` is high for one cycle per repair write, with ``rep_id_o`` and
   ``rep_data_o`` valid in that cycle and 0 in every other cycle. It is high
-  only while ``mem_en_o`` is high and no operation is issued in that cycle.
+  only while ``mem_en_o`` is high and no operation is issued in that cycle,
+  except for a write that an engine reset does not drop (PAR-8a). ``mem_en_o``
+  falls at the assertion (MBS-4), and that write is made up to three edges
+  later with ``mem_en_o`` low. The partition takes a repair write on
+  ``rep_we_o`` alone.
   Operations issued from the next cycle on see the new repair. The three
   repair outputs are reset only by ``part_por_ni[p]``, and an engine reset
   reaches them as PAR-8a gives. The port writes a word three edges after the
@@ -250,11 +254,15 @@ memories in descriptor order. For each memory it does the following.
 4. Otherwise the engine sends REPAIR (11.9) with the new word, loads it and runs
    the verify pass, the same algorithm again. With no fail the memory is
    REPAIRED.
-5. Each fail of the verify pass is classified. A fail in a row that the new
-   word assigned marks that spare row bad. Otherwise each failing bit at an IO
+5. Each fail of the verify pass is classified. A fail in the row of a valid
+   row entry of the new word, PRIOR's entries included, is a fail of that
+   spare row and of no IO, because the spare row wins (11.1). It marks the
+   spare row bad when the new word assigned it, and makes the memory
+   UNREPAIRABLE when PRIOR assigned it. Only a fail in no such row is
+   classified by its bits at the new word's IOs. Each failing bit at an IO
    that the new word assigned marks that spare IO bad as a whole, even when a
-   free spare row could take the failing row. A fail in a row or IO
-   that PRIOR assigned makes the memory UNREPAIRABLE. If the pass marked a
+   free spare row could take the failing row, and a failing bit at an IO that
+   PRIOR assigned makes the memory UNREPAIRABLE. If the pass marked a
    spare bad that was not bad before and no fail was in a spare of PRIOR, the
    engine loads PRIOR again and returns to step 2 (a rerun), with every bad
    spare left out of the analysis. Otherwise the memory is UNREPAIRABLE.

@@ -181,12 +181,13 @@ Beat  Bits     Field           Description
 0     52:32    PATTERNS        Patterns run
 0     63:53    Reserved        0
 1     31:0     CYCLES          Partition cycles of the session
-1     47:32    THROTTLES       Rate changes applied
+1     47:32    THROTTLES       Throttles and pauses taken (9.7)
 1     63:48    STALLS          Stalls at pattern and window boundaries
 2     20:0     FAIL_WINDOW     First failing window, all ones if none
 2     41:21    WINDOWS         Signature windows compared
 2     47:42    Reserved        0
-2     55:48    FLUSH_CHAIN     Lowest failing chain of the flush
+2     55:48    FLUSH_CHAIN     Lowest failing chain of the flush, 0 when it passed or
+                               did not run
 2     63:56    Reserved        0
 3     63:0     SIGNATURE       Final MISR signature
 ====  =======  ==============  ===============================================================

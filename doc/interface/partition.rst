@@ -88,7 +88,11 @@ PAR-8
   enables are low, from the assertion on. If the sequencer is in any state other
   than IDLE or HELD, it enters HELD with the engine-reset flag set within three
   edges. RELEASE has no effect until the engine reset has ended. An engine reset
-  while the sequencer is IDLE leaves the partition alone.
+  while the sequencer is IDLE leaves the partition alone, unless the engine took
+  a START just before the assertion. ``quiesce_req_o`` can then rise one or two
+  edges after the assertion, and the sequencer enters HELD with the engine-reset
+  flag within three edges, as from any other state. The session ends with status
+  ENGINE_RESET.
 
 PAR-8a
   The repair port of a memory session (section 11) is not cleared by
@@ -103,8 +107,9 @@ PAR-8a
 PAR-9
   ``part_por_ni`` low returns the sequencer to IDLE with every sequencing output
   and every scan and capture enable low. A session that was live is aborted with
-  status INVALID_STATE, and the sequencer enters HELD once the power-on reset has
-  ended. A session whose release sequence of PAR-5 has started has compared every
+  status INVALID_STATE. Once the power-on reset has ended, the sequencer spends
+  one cycle in QUIESCE (``quiesce_req_o`` alone high), or in ACK_WAIT when the
+  acknowledge is still seen high, and then enters HELD. A session whose release sequence of PAR-5 has started has compared every
   window, so it is not aborted. The power-on reset ends the release sequence, the
   sequencer stays in IDLE, and the session ends with its record and DONE as
   PAR-27 gives, as it does for an ABORT in that phase (PAR-28).
@@ -133,9 +138,9 @@ PAR-10
   edge, before the shift.
 
 PAR-11
-  ``chain_in_o`` changes only in the first cycle of a shift period and is the same
-  in every cycle of the period, so every group of a period shifts in the same
-  values. The value shifted in during shift period ``k`` of a load
+  Within a shift period ``chain_in_o`` keeps the value it has in the period's
+  first cycle, so every group of a period shifts in the same values. In cycles
+  between shift periods it is free. The value shifted in during shift period ``k`` of a load
   (``k`` = 0 to L - 1) sits in cell ``L - 1 - k`` when the load ends, with cell 0
   next to the scan input.
 
@@ -394,7 +399,10 @@ PAR-28
   going down while live, or a START while live) stops every enable at the next
   edge, takes the sequencer to HELD and then sends ABORTED with the status in
   payload bits 3:0 (SOFTWARE_ABORT, QUIESCE_TIMEOUT, INVALID_STATE or
-  CENTRAL_RESET) and ``no_effect`` in bit 4. When the link is down the ABORTED message is dropped,
+  CENTRAL_RESET) and ``no_effect`` in bit 4. The status is SOFTWARE_ABORT for an
+  ABORT, QUIESCE_TIMEOUT for a quiesce timeout, CENTRAL_RESET for the link going
+  down, and INVALID_STATE for every other cause, a lost acknowledge (PAR-7)
+  included. When the link is down the ABORTED message is dropped,
   and the held state is reported by ISO_STATUS when the link comes back up. An
   ABORT that arrives once every window has been compared (the release sequence
   of PAR-5 has started) has no effect. The session ends with DONE, and the
@@ -420,12 +428,15 @@ pass            No signature window failed and, when the flush ran, the flush
                 passed
 flush_run       The descriptor's flush bit
 flush_pass      The flush ran and every chain passed
-flush_chain     Lowest failing chain of the flush, 0 when it passed
+flush_chain     Lowest failing chain of the flush, 0 when it passed or did
+                not run
 cycles          Cycles from the one after the start grant is decoded to the last
                 cycle of the final unload, pauses and stalls included, saturating
 throttles       Rates taken from SET_RATE that paused the engine or raised its
                 divider, counted over the same cycles as ``cycles`` and
-                saturating at 65,535
+                saturating at 65,535. A resume is never counted, so the
+                return at divider 16 after a pause or after the engine's own
+                pause at a stall (PAR-22) is not a throttle
 stalls          Stalls at pattern boundaries (PAR-22), each counted once,
                 saturating at 65,535
 windows         Signature windows closed
@@ -448,8 +459,8 @@ PAR-30
   PRPG value as the chain inputs and then advances the PRPG, so the chain inputs
   of load period ``k`` come from the PRPG value ``k`` steps after the load's
   start value (the seed in reseed mode, else the value left by the previous
-  load). There is no step during the flush or the final unload, where the chain
-  inputs keep their last value.
+  load). There is no step during the flush or the final unload, where the
+  stimulus keeps its chain inputs and the port follows PAR-11.
 
 PAR-31
   The MISR takes the outputs captured during an unload shift period in the last

@@ -75,7 +75,8 @@ handshake on ``pwr_req_i`` and ``pwr_ack_o``. It must hold ``pwr_level_i`` stabl
 from before it raises ``pwr_req_i`` until it sees ``pwr_ack_o`` high, and may
 raise a new request only after ``pwr_ack_o`` has fallen. The budget of a level
 is ``min(LEVEL_BUDGET[level], BUDGET_CAP)`` under the tables in force. After
-reset the acknowledged level is 0.
+reset the acknowledged level is 0, so sessions are admitted under level 0's
+budget (1,023 tokens under the reset tables) until the first request.
 
 A central reset ends the handshake in progress and drops ``pwr_ack_o`` (RST-1).
 The controller must therefore keep a request that is high when ``rst_ni`` falls
