@@ -56,6 +56,17 @@ def number(text):
     return int(text, 0)
 
 
+def resets(text, count):
+    """Reset value of each entry. A cell holds one value for every entry or
+    one value per entry, separated by spaces."""
+    values = [number(word) for word in text.split()]
+    if len(values) == 1:
+        return values * count
+    if len(values) != count:
+        sys.exit(f"reset '{text}' gives {len(values)} values for {count} entries")
+    return values
+
+
 def load(path):
     lines = path.read_text().splitlines()
     registers = []
@@ -63,10 +74,11 @@ def load(path):
     for heading, rows in parse_tables(lines):
         if heading.endswith("Register map"):
             for offset, name, count, access, reset, _ in rows:
-                registers.append((name, number(offset), int(count), access, number(reset)))
+                registers.append((name, number(offset), int(count), access,
+                                  resets(reset, int(count))))
         match = re.fullmatch(r"4\.3\.\d+ (\w+)", heading)
         if match:
-            fields[match.group(1)] = [(bits, field, access, number(reset))
+            fields[match.group(1)] = [(bits, field, access, reset)
                                       for bits, field, access, reset, _ in rows]
     if not registers:
         sys.exit(f"no register map found in {path}")
@@ -80,18 +92,21 @@ def bit_range(bits):
 
 
 def check_resets(registers, fields):
-    """Stops when a register's reset value differs from its fields' resets."""
-    for name, _, _, _, reset in registers:
+    """Stops when an entry's reset value differs from its fields' resets."""
+    for name, _, count, _, reset in registers:
         if name not in fields:
             continue
-        composed = 0
-        for bits, field, _, value in fields[name]:
+        composed = [0] * count
+        for bits, field, _, text in fields[name]:
             high, low = bit_range(bits)
-            if value >> (high - low + 1):
-                sys.exit(f"{name}.{field}: reset {value} does not fit bits {bits}")
-            composed |= value << low
-        if composed != reset:
-            sys.exit(f"{name}: map reset 0x{reset:08X}, fields give 0x{composed:08X}")
+            for n, value in enumerate(resets(text, count)):
+                if value >> (high - low + 1):
+                    sys.exit(f"{name}.{field}: reset {value} does not fit bits {bits}")
+                composed[n] |= value << low
+        for n in range(count):
+            if composed[n] != reset[n]:
+                sys.exit(f"{name}[{n}]: map reset 0x{reset[n]:08X}, "
+                         f"fields give 0x{composed[n]:08X}")
 
 
 def fields_of(name, fields):
@@ -130,7 +145,11 @@ def render(registers, fields):
             out.append(f"#define {prefix + '_COUNT':<40} {count}u")
         else:
             out.append(f"#define {prefix + '_OFFSET':<40} 0x{offset:03X}u")
-        out.append(f"#define {prefix + '_RESET':<40} 0x{reset:08X}u")
+        if len(set(reset)) == 1:
+            out.append(f"#define {prefix + '_RESET':<40} 0x{reset[0]:08X}u")
+        else:
+            for n, value in enumerate(reset):
+                out.append(f"#define {prefix + f'_RESET_{n}':<40} 0x{value:08X}u")
         for bits, field, _, _ in fields_of(name, fields):
             high, low = bit_range(bits)
             mask = ((1 << (high - low + 1)) - 1) << low

@@ -160,7 +160,7 @@
 
 /* BUDGET: RO */
 #define LHS_BUDGET_OFFSET                        0x040u
-#define LHS_BUDGET_RESET                         0x00000000u
+#define LHS_BUDGET_RESET                         0x03FF03FFu
 #define LHS_BUDGET_IN_FORCE_SHIFT                0u
 #define LHS_BUDGET_IN_FORCE_MASK                 0x000003FFu
 #define LHS_BUDGET_ACKED_SHIFT                   16u
@@ -227,7 +227,14 @@
 /* MODE_FACTOR: RW */
 #define LHS_MODE_FACTOR_OFFSET(n)                (0x0E0u + 4u * (n))
 #define LHS_MODE_FACTOR_COUNT                    8u
-#define LHS_MODE_FACTOR_RESET                    0x00000008u
+#define LHS_MODE_FACTOR_RESET_0                  0x00000008u
+#define LHS_MODE_FACTOR_RESET_1                  0x00000004u
+#define LHS_MODE_FACTOR_RESET_2                  0x00000002u
+#define LHS_MODE_FACTOR_RESET_3                  0x00000001u
+#define LHS_MODE_FACTOR_RESET_4                  0x00000008u
+#define LHS_MODE_FACTOR_RESET_5                  0x00000004u
+#define LHS_MODE_FACTOR_RESET_6                  0x00000002u
+#define LHS_MODE_FACTOR_RESET_7                  0x00000001u
 #define LHS_MODE_FACTOR_EIGHTHS_SHIFT            0u
 #define LHS_MODE_FACTOR_EIGHTHS_MASK             0x0000000Fu
 
@@ -359,7 +366,14 @@
 /* MODE_FACTOR_IF: RO */
 #define LHS_MODE_FACTOR_IF_OFFSET(n)             (0x6E0u + 4u * (n))
 #define LHS_MODE_FACTOR_IF_COUNT                 8u
-#define LHS_MODE_FACTOR_IF_RESET                 0x00000008u
+#define LHS_MODE_FACTOR_IF_RESET_0               0x00000008u
+#define LHS_MODE_FACTOR_IF_RESET_1               0x00000004u
+#define LHS_MODE_FACTOR_IF_RESET_2               0x00000002u
+#define LHS_MODE_FACTOR_IF_RESET_3               0x00000001u
+#define LHS_MODE_FACTOR_IF_RESET_4               0x00000008u
+#define LHS_MODE_FACTOR_IF_RESET_5               0x00000004u
+#define LHS_MODE_FACTOR_IF_RESET_6               0x00000002u
+#define LHS_MODE_FACTOR_IF_RESET_7               0x00000001u
 #define LHS_MODE_FACTOR_IF_EIGHTHS_SHIFT         0u
 #define LHS_MODE_FACTOR_IF_EIGHTHS_MASK          0x0000000Fu
 

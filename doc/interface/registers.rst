@@ -75,58 +75,60 @@ WO (write only, the write is an action).
 ----------------
 
 The following table lists every register. An entry with a count above one is an
-array whose element ``n`` sits at the given offset plus ``4n``. Shadow registers
-are marked, and their values in force are read at the same offset plus 0x600.
+array whose element ``n`` sits at the given offset plus ``4n``. An array whose
+elements reset to different values lists them in order, element 0 first. Shadow
+registers are marked, and their values in force are read at the same offset plus
+0x600.
 
-======  ================  =====  =====  ==========  ==============================================
-Offset  Name              Count  Type   Reset       Description
-======  ================  =====  =====  ==========  ==============================================
-0x000   ID                1      RO     0x4C485342  Block identifier
-0x004   VERSION           1      RO     0x00010002  Register map version
-0x008   CTRL              1      RW     0x00000000  Control
-0x00C   STATUS            1      RO     0x00000040  Status
-0x010   IRQ_STATUS        1      W1C    0x00000000  Sticky interrupt causes
-0x014   IRQ_ENABLE        1      RW     0x00000000  Interrupt enables
-0x018   FAULT_STATUS      1      W1C    0x00000000  Sticky fault causes
-0x01C   FAULT_ENABLE      1      RW     0x0000000F  Fault enables
-0x020   CMD_ADDR          1      RW     0x00000000  Descriptor address for the next push
-0x024   CMD_PUSH          1      WO     0x00000000  Push a session command
-0x028   CMD_CANCEL        1      WO     0x00000000  Cancel the queued commands of a partition
-0x02C   QUEUE_STATUS      1      RO     0x00000200  Queue fill level
-0x030   ABORT             1      WO     0x00000000  Abort the session of a partition
-0x034   RELEASE           1      WO     0x00000000  Release a held partition
-0x038   HELD              1      RO     0x00000000  Held partitions
-0x03C   ACTIVE            1      RO     0x00000000  Partitions with a session
-0x040   BUDGET            1      RO     0x00000000  Budget state
-0x044   HELD_TOTAL        1      RO     0x00000000  Tokens held by all sessions
-0x048   COMMIT            1      W1S    0x00000000  Commit the shadow tables
-0x04C   WAIT_BOUND        1      RW     0x00100000  Aging bound of queued commands
-0x050   RAMP_STEP         1      RW     0x000003FF  Ramp step per window (shadow)
-0x054   BUDGET_CAP        1      RW     0x000003FF  Software budget cap (shadow)
-0x058   TRIG_MERGED       1      RO     0x00000000  Periodic triggers merged
-0x05C   TRIG_DROPPED      1      RO     0x00000000  Periodic triggers dropped
-0x060   LEVEL_BUDGET      8      RW     0x000003FF  Budget of each level (shadow)
-0x080   BASE_COST         24     RW     0x00000040  Base cost of each partition (shadow)
-0x0E0   MODE_FACTOR       8      RW     0x00000008  Toggle-mode factors (shadow)
-0x100   CGROUP            8      RW     0x00000000  Conflict group member masks
-0x120   RING_BASE         1      RW     0x00000000  Record ring base address
-0x124   RING_SIZE         1      RW     0x00000000  Record ring size in records
-0x128   RING_HEAD         1      RO     0x00000000  Record ring head
-0x12C   RING_TAIL         1      RW     0x00000000  Record ring tail
-0x130   UNVERIFIED        1      W1C    0x00000000  Partitions reported with an unverified repair
-0x140   MEM_BASE_COST     24     RW     0x00000040  Memory session cost of each partition (shadow)
-0x200   TEMPLATE_CMD      24     RW     0x00100000  Periodic command template
-0x280   TEMPLATE_ADDR     24     RW     0x00000000  Periodic descriptor address
-0x300   PART_STATUS       24     RO     0x00000000  Session table row of each partition
-0x380   PART_TOKENS       24     RO     0x00000000  Tokens held by each partition
-0x400   PERIOD            24     RW     0x00000000  Periodic timer period
-0x650   RAMP_STEP_IF      1      RO     0x000003FF  Ramp step in force
-0x654   BUDGET_CAP_IF     1      RO     0x000003FF  Budget cap in force
-0x660   LEVEL_BUDGET_IF   8      RO     0x000003FF  Level budgets in force
-0x680   BASE_COST_IF      24     RO     0x00000040  Base costs in force
-0x6E0   MODE_FACTOR_IF    8      RO     0x00000008  Toggle-mode factors in force
-0x740   MEM_BASE_COST_IF  24     RO     0x00000040  Memory base costs in force
-======  ================  =====  =====  ==========  ==============================================
+======  ================  =====  =====  ===============  ==============================================
+Offset  Name              Count  Type   Reset            Description
+======  ================  =====  =====  ===============  ==============================================
+0x000   ID                1      RO     0x4C485342       Block identifier
+0x004   VERSION           1      RO     0x00010002       Register map version
+0x008   CTRL              1      RW     0x00000000       Control
+0x00C   STATUS            1      RO     0x00000040       Status
+0x010   IRQ_STATUS        1      W1C    0x00000000       Sticky interrupt causes
+0x014   IRQ_ENABLE        1      RW     0x00000000       Interrupt enables
+0x018   FAULT_STATUS      1      W1C    0x00000000       Sticky fault causes
+0x01C   FAULT_ENABLE      1      RW     0x0000000F       Fault enables
+0x020   CMD_ADDR          1      RW     0x00000000       Descriptor address for the next push
+0x024   CMD_PUSH          1      WO     0x00000000       Push a session command
+0x028   CMD_CANCEL        1      WO     0x00000000       Cancel the queued commands of a partition
+0x02C   QUEUE_STATUS      1      RO     0x00000200       Queue fill level
+0x030   ABORT             1      WO     0x00000000       Abort the session of a partition
+0x034   RELEASE           1      WO     0x00000000       Release a held partition
+0x038   HELD              1      RO     0x00000000       Held partitions
+0x03C   ACTIVE            1      RO     0x00000000       Partitions with a session
+0x040   BUDGET            1      RO     0x03FF03FF       Budget state
+0x044   HELD_TOTAL        1      RO     0x00000000       Tokens held by all sessions
+0x048   COMMIT            1      W1S    0x00000000       Commit the shadow tables
+0x04C   WAIT_BOUND        1      RW     0x00100000       Aging bound of queued commands
+0x050   RAMP_STEP         1      RW     0x000003FF       Ramp step per window (shadow)
+0x054   BUDGET_CAP        1      RW     0x000003FF       Software budget cap (shadow)
+0x058   TRIG_MERGED       1      RO     0x00000000       Periodic triggers merged
+0x05C   TRIG_DROPPED      1      RO     0x00000000       Periodic triggers dropped
+0x060   LEVEL_BUDGET      8      RW     0x000003FF       Budget of each level (shadow)
+0x080   BASE_COST         24     RW     0x00000040       Base cost of each partition (shadow)
+0x0E0   MODE_FACTOR       8      RW     8 4 2 1 8 4 2 1  Toggle-mode factors (shadow)
+0x100   CGROUP            8      RW     0x00000000       Conflict group member masks
+0x120   RING_BASE         1      RW     0x00000000       Record ring base address
+0x124   RING_SIZE         1      RW     0x00000000       Record ring size in records
+0x128   RING_HEAD         1      RO     0x00000000       Record ring head
+0x12C   RING_TAIL         1      RW     0x00000000       Record ring tail
+0x130   UNVERIFIED        1      W1C    0x00000000       Partitions reported with an unverified repair
+0x140   MEM_BASE_COST     24     RW     0x00000040       Memory session cost of each partition (shadow)
+0x200   TEMPLATE_CMD      24     RW     0x00100000       Periodic command template
+0x280   TEMPLATE_ADDR     24     RW     0x00000000       Periodic descriptor address
+0x300   PART_STATUS       24     RO     0x00000000       Session table row of each partition
+0x380   PART_TOKENS       24     RO     0x00000000       Tokens held by each partition
+0x400   PERIOD            24     RW     0x00000000       Periodic timer period
+0x650   RAMP_STEP_IF      1      RO     0x000003FF       Ramp step in force
+0x654   BUDGET_CAP_IF     1      RO     0x000003FF       Budget cap in force
+0x660   LEVEL_BUDGET_IF   8      RO     0x000003FF       Level budgets in force
+0x680   BASE_COST_IF      24     RO     0x00000040       Base costs in force
+0x6E0   MODE_FACTOR_IF    8      RO     8 4 2 1 8 4 2 1  Toggle-mode factors in force
+0x740   MEM_BASE_COST_IF  24     RO     0x00000040       Memory base costs in force
+======  ================  =====  =====  ===============  ==============================================
 
 MODE_FACTOR and MODE_FACTOR_IF entry ``n`` holds factor[launch][mode] with
 launch ``n / 4`` and mode ``n mod 4``, so entries 0 to 3 price launch-off-capture
@@ -322,12 +324,15 @@ Bits  Field     Type  Reset  Description
 =====  ==========  ====  =====  =================================================================
 Bits   Field       Type  Reset  Description
 =====  ==========  ====  =====  =================================================================
-9:0    IN_FORCE    RO    0      Budget in force, in tokens
-25:16  ACKED       RO    0      Acknowledged budget, in tokens
+9:0    IN_FORCE    RO    1023   Budget in force, in tokens
+25:16  ACKED       RO    1023   Acknowledged budget, in tokens
 30:28  LEVEL       RO    0      Last budget level requested by the power controller. It changes
                                 at edge 3 of the request (counted as in TOK-6), for a cut as
                                 for a rise, while ACKED changes at the acknowledge
 =====  ==========  ====  =====  =================================================================
+
+After reset the acknowledged level is 0 (section 8.2), so both budgets read
+LEVEL_BUDGET entry 0 under the reset tables, which is 1,023.
 
 4.3.17 HELD_TOTAL
 ~~~~~~~~~~~~~~~~~
@@ -414,12 +419,13 @@ Bits  Field     Type  Reset  Description
 4.3.26 MODE_FACTOR
 ~~~~~~~~~~~~~~~~~~
 
-====  ========  ====  =====  ====================================================================
-Bits  Field     Type  Reset  Description
-====  ========  ====  =====  ====================================================================
-3:0   EIGHTHS   RW    8      Factor of entry ``n`` (launch ``n / 4``, toggle mode ``n mod 4``)
-                             in eighths (reset 8, 4, 2, 1, 8, 4, 2, 1)
-====  ========  ====  =====  ====================================================================
+====  ========  ====  ===============  ======================================================
+Bits  Field     Type  Reset            Description
+====  ========  ====  ===============  ======================================================
+3:0   EIGHTHS   RW    8 4 2 1 8 4 2 1  Factor of entry ``n`` (launch ``n / 4``, toggle mode
+                                       ``n mod 4``) in eighths. The reset column gives
+                                       entries 0 to 7
+====  ========  ====  ===============  ======================================================
 
 4.3.27 CGROUP
 ~~~~~~~~~~~~~
