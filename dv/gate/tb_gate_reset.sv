@@ -184,8 +184,19 @@ module tb_gate_reset;
   logic                  capture_half;
   logic [NUM_CHAINS-1:0] chain_in;
   logic [NUM_CHAINS-1:0] chain_out;
+  logic                  mem_en;
+  logic [ MEM_IDX_W-1:0] mem_id;
+  logic [MEM_ADDR_W-1:0] mem_addr;
+  logic                  mem_we;
+  logic                  mem_re;
+  logic [MEM_DATA_W-1:0] mem_wdata;
+  logic [MEM_DATA_W-1:0] mem_rdata;
+  logic                  rep_we;
+  logic [ MEM_IDX_W-1:0] rep_id;
+  logic [  REPAIR_W-1:0] rep_data;
 
   assign chain_out = '0;
+  assign mem_rdata = {(MEM_DATA_W / 16) {16'h5A3C}};
 
   lhs_eng u_eng (
     .clk_i          (part_clk),
@@ -209,7 +220,17 @@ module tb_gate_reset;
     .capture_full_o (capture_full),
     .capture_half_o (capture_half),
     .chain_in_o     (chain_in),
-    .chain_out_i    (chain_out)
+    .chain_out_i    (chain_out),
+    .mem_en_o       (mem_en),
+    .mem_id_o       (mem_id),
+    .mem_addr_o     (mem_addr),
+    .mem_we_o       (mem_we),
+    .mem_re_o       (mem_re),
+    .mem_wdata_o    (mem_wdata),
+    .mem_rdata_i    (mem_rdata),
+    .rep_we_o       (rep_we),
+    .rep_id_o       (rep_id),
+    .rep_data_o     (rep_data)
   );
 
   // ===========================================================================
@@ -293,6 +314,18 @@ module tb_gate_reset;
     control("eng capture_full_o", 512'(capture_full), 1);
     control("eng capture_half_o", 512'(capture_half), 1);
     data("eng chain_in_o", 512'(chain_in), NUM_CHAINS, scan_en);
+
+    // Memory BIST and repair ports. The id is meaningful while the memory
+    // enable is high, the address and write data only with a read or write.
+    control("eng mem_en_o", 512'(mem_en), 1);
+    control("eng mem_we_o", 512'(mem_we), 1);
+    control("eng mem_re_o", 512'(mem_re), 1);
+    data("eng mem_id_o", 512'(mem_id), MEM_IDX_W, mem_en);
+    data("eng mem_addr_o", 512'(mem_addr), MEM_ADDR_W, mem_we | mem_re);
+    data("eng mem_wdata_o", 512'(mem_wdata), MEM_DATA_W, mem_we | mem_re);
+    control("eng rep_we_o", 512'(rep_we), 1);
+    data("eng rep_id_o", 512'(rep_id), MEM_IDX_W, rep_we);
+    data("eng rep_data_o", 512'(rep_data), REPAIR_W, rep_we);
   endtask
 
   // ===========================================================================
