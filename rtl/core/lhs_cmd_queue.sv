@@ -146,7 +146,7 @@ module lhs_cmd_queue
   logic [  PART_W-1:0] pick_part;
   logic                trig_valid_q;
   logic [  PART_W-1:0] trig_part_q;
-  logic                pend_merge;
+  logic [NUM_PART-1:0] pend_merge;
   logic [NUM_PART-1:0] pick_mask;
 
   always_comb begin
@@ -175,7 +175,7 @@ module lhs_cmd_queue
   assign pending_d  = (pending_q & ~pick_mask) | expire;
 
   // An expiry that finds its partition still pending folds into that trigger
-  assign pend_merge = |(expire & pending_q & ~pick_mask);
+  assign pend_merge = expire & pending_q & ~pick_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,29 +286,44 @@ module lhs_cmd_queue
   // Counters
   // ===========================================================================
 
-  logic [15:0] merged_q;
-  logic [15:0] dropped_q;
-  logic [ 1:0] merge_count;
-  logic [15:0] merged_inc1;
-  logic [15:0] merged_inc2;
+  localparam int unsigned MERGE_COUNT_W = $clog2(NUM_PART + 1);
 
-  assign merge_count = 2'(pend_merge) + 2'(trig_merge);
+  logic [     NUM_PART-1:0] pend_merge_q;
+  logic [MERGE_COUNT_W-1:0] pend_count;
+  logic [             15:0] merged_q;
+  logic [             15:0] merged_d;
+  logic [             16:0] merged_sum;
+  logic [             16:0] merged_sum_more;
+  logic [             15:0] merged_base;
+  logic [             15:0] merged_more;
+  logic [             15:0] dropped_q;
 
-  // Both saturating sums come from the counter alone, and the merge count,
+  // Any number of partitions can merge an expiry into a pending trigger at one
+  // edge. Their flags are registered ahead of the population count to keep it
+  // off the trigger pick, so these merges reach TRIG_MERGED a cycle later.
+  always_comb begin
+    pend_count = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      pend_count = pend_count + MERGE_COUNT_W'(pend_merge_q[p]);
+    end
+  end
+
+  // Both saturating sums come from registers alone, and the queue merge,
   // which arrives late behind a push, only selects one
-  assign merged_inc1 = (merged_q == 16'hFFFF) ? 16'hFFFF : merged_q + 16'd1;
-  assign merged_inc2 = (merged_q >= 16'hFFFE) ? 16'hFFFF : merged_q + 16'd2;
+  assign merged_sum      = 17'(merged_q) + 17'(pend_count);
+  assign merged_sum_more = 17'(merged_q) + 17'(pend_count) + 17'd1;
+  assign merged_base     = merged_sum[16] ? 16'hFFFF : merged_sum[15:0];
+  assign merged_more     = merged_sum_more[16] ? 16'hFFFF : merged_sum_more[15:0];
+  assign merged_d        = trig_merge ? merged_more : merged_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merged_q  <= '0;
-      dropped_q <= '0;
+      pend_merge_q <= '0;
+      merged_q     <= '0;
+      dropped_q    <= '0;
     end else begin
-      unique case (merge_count)
-        2'd1:    merged_q <= merged_inc1;
-        2'd2:    merged_q <= merged_inc2;
-        default: ;
-      endcase
+      pend_merge_q <= pend_merge;
+      merged_q     <= merged_d;
       if (trig_drop && (dropped_q != 16'hFFFF)) begin
         dropped_q <= dropped_q + 16'd1;
       end
@@ -346,9 +361,29 @@ module lhs_cmd_queue
   `LHS_ASSERT(a_inflight_valid, (q_inflight_i & ~valid_q) == '0, clk_i, rst_ni)
   `LHS_ASSERT(a_alloc_visible, (alloc_q & ~valid_q) == '0, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  logic [2:0] trig_outcome;
+
+  assign trig_outcome = {trig_merge, trig_insert, trig_drop};
+`endif
+
+  // Every served trigger has exactly one outcome, and TRIG_MERGED only climbs
+  `LHS_ASSERT(a_trigger_outcome, trig_valid_q ? $onehot(trig_outcome) : (trig_outcome == '0),
+              clk_i, rst_ni)
+  `LHS_ASSERT(
+      a_merged_step,
+      (merged_d == 16'hFFFF) || (17'(merged_d) == 17'(merged_q) + 17'(pend_count) + 17'(trig_merge)),
+      clk_i, rst_ni)
+  `LHS_ASSERT(a_merged_no_wrap, merged_d >= merged_q, clk_i, rst_ni)
+
   `LHS_COVER(c_push_and_trigger, push_i && trig_insert, clk_i, rst_ni)
   `LHS_COVER(c_trigger_merge, trig_merge, clk_i, rst_ni)
-  `LHS_COVER(c_pending_merge, pend_merge, clk_i, rst_ni)
+  `LHS_COVER(c_pending_merge, pend_merge != '0, clk_i, rst_ni)
+  `LHS_COVER(c_pending_merge_many, !$onehot0(pend_merge), clk_i, rst_ni)
+  `LHS_COVER(c_merge_both, (pend_count > MERGE_COUNT_W'(1)) && trig_merge, clk_i, rst_ni)
+  `LHS_COVER(c_merged_clamp,
+             (merged_q != 16'hFFFF) && (merged_d == 16'hFFFF) && (pend_count > MERGE_COUNT_W'(1)),
+             clk_i, rst_ni)
   `LHS_COVER(c_trigger_drop, trig_drop, clk_i, rst_ni)
   `LHS_COVER(c_cancel_blocked, cancel_conflict_o && (cancel_match != '0), clk_i, rst_ni)
 

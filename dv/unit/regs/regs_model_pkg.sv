@@ -444,6 +444,11 @@ package regs_model_pkg;
       return 0;
     endfunction
 
+    // TRIG_MERGED and TRIG_DROPPED after n more triggers, saturating at 0xFFFF
+    function bit [15:0] count_add(bit [15:0] count, int n);
+      return (int'(count) + n > 'hFFFF) ? 16'hFFFF : 16'(int'(count) + n);
+    endfunction
+
     function void remove(int idx);
       q_valid[idx] = 0;
     endfunction

@@ -1206,6 +1206,228 @@ module tb_lhs_regs;
     triggers_on = 0;
   endtask
 
+  // Starts the timers of parts one APB write apart, stops them hold cycles
+  // later and returns their expiries by REG-13
+  task automatic run_timers(input int parts[$], input int periods[$], input int hold,
+                            output int total);
+    longint written[$];
+    total = 0;
+    foreach (parts[k]) begin
+      apb_write(PERIOD + 4 * parts[k], 32'(periods[k]), 4'hF, 0);
+      written.push_back(last_exec_cycle);
+    end
+    idle(hold);
+    foreach (parts[k]) begin
+      apb_write(PERIOD + 4 * parts[k], 32'd0, 4'hF, 0);
+      total += expiries(written[k], last_exec_cycle, periods[k]);
+    end
+    idle(30);
+  endtask
+
+  function automatic int all_inserts();
+    int count = 0;
+    foreach (trigger_inserts[p]) count += trigger_inserts[p];
+    return count;
+  endfunction
+
+  // Trigger counters as last read, for the sum of one case
+  int merged_seen;
+  int dropped_seen;
+
+  // Reads both trigger counters against their expected values and checks
+  // that entries, merges and drops add up to the expiries
+  task automatic check_trigger_counts(string label, int total, int inserts,
+                                      bit [15:0] merged_expect, bit [15:0] dropped_expect);
+    bit [31:0] merged;
+    bit [31:0] dropped;
+    int        merged_step;
+    int        dropped_step;
+    model.merged  = merged_expect;
+    model.dropped = dropped_expect;
+    apb_read(TRIG_MERGED, merged, 0);
+    apb_read(TRIG_DROPPED, dropped, 0);
+    merged_step  = int'(merged[15:0]) - merged_seen;
+    dropped_step = int'(dropped[15:0]) - dropped_seen;
+    merged_seen  = int'(merged[15:0]);
+    dropped_seen = int'(dropped[15:0]);
+    $display("merge_many: %s: %0d expiries, %0d entries, TRIG_MERGED +%0d, TRIG_DROPPED +%0d",
+             label, total, inserts, merged_step, dropped_step);
+    if (merged[15:0] !== merged_expect || dropped[15:0] !== dropped_expect) begin
+      fail($sformatf("%s: TRIG_MERGED %0d and TRIG_DROPPED %0d, expected %0d and %0d", label,
+                     merged[15:0], dropped[15:0], merged_expect, dropped_expect));
+    end
+    if (merged[15:0] != 16'hFFFF && inserts + merged_step + dropped_step != total) begin
+      fail($sformatf("%s: %0d entries, %0d merged and %0d dropped for %0d expiries", label,
+                     inserts, merged_step, dropped_step, total));
+    end
+  endtask
+
+  // One no-drop case: an empty queue and a timer per partition, so each
+  // partition gets exactly one entry and every later expiry merges
+  task automatic merge_case(string label, int parts[$], int periods[$], int hold);
+    bit [15:0] merged_before;
+    bit [15:0] dropped_before;
+    int        inserts;
+    int        total;
+    merged_before  = model.merged;
+    dropped_before = model.dropped;
+    inserts        = all_inserts();
+    run_timers(parts, periods, hold, total);
+    inserts = all_inserts() - inserts;
+    if (inserts != parts.size()) begin
+      fail($sformatf("%s: %0d trigger entries, expected %0d", label, inserts, parts.size()));
+    end
+    check_trigger_counts(label, total, inserts, model.count_add(merged_before, total - parts.size()),
+                         dropped_before);
+    drain_queue();
+    idle(3);
+  endtask
+
+  task automatic test_merge_many();
+    bit [31:0] d;
+    bit [15:0] merged_before;
+    bit [15:0] dropped_before;
+    int        inserts;
+    int        total;
+    int        merging;
+    int        dropping;
+    int        hold;
+    int        parts[$];
+    int        periods[$];
+    do_reset();
+    idle(2);
+    inflight_tb = '0;
+    triggers_on = 1;
+    foreach (trigger_inserts[p]) trigger_inserts[p] = 0;
+    apb_read(TRIG_MERGED, d, 0);
+    merged_seen = int'(d);
+    apb_read(TRIG_DROPPED, d, 0);
+    dropped_seen = int'(d);
+
+    // Templates of one kind per partition
+    for (int p = 0; p < NUM_PART; p++) begin
+      apb_write(TEMPLATE_ADR + 4 * p, 32'h5000_0000 + 32'(p) * 64, 4'hF, 0);
+      apb_write(TEMPLATE_CMD + 4 * p, push_word(0, p % 4, 4 + p % 13, int'(p % 5 == 4), p % 2),
+                4'hF, 0);
+    end
+
+    // Several timers at PERIOD 1 and 2
+    merge_case("four at PERIOD 1", '{2, 9, 14, 21}, '{1, 1, 1, 1}, 60);
+    merge_case("three at PERIOD 1", '{4, 5, 6}, '{1, 1, 1}, 60);
+    merge_case("four at PERIOD 2", '{0, 7, 15, 23}, '{2, 2, 2, 2}, 60);
+    merge_case("six at PERIOD 1 to 3", '{1, 3, 10, 11, 19, 22}, '{1, 2, 3, 1, 2, 3}, 90);
+
+    // A full queue holds entries for partitions 3 and 8, but none for 17. The
+    // trigger of 17 is served within three cycles, before its next expiry, so
+    // each of its expiries is dropped once and every other expiry merges.
+    merged_before  = model.merged;
+    dropped_before = model.dropped;
+    apb_write(CMD_PUSH, push_word(3, 0, 8, int'(model.value[TEMPLATE_CMD + 4 * 3][12]),
+                                  int'(model.value[TEMPLATE_CMD + 4 * 3][13])), 4'hF, 0);
+    apb_write(CMD_PUSH, push_word(8, 1, 9, int'(model.value[TEMPLATE_CMD + 4 * 8][12]),
+                                  int'(model.value[TEMPLATE_CMD + 4 * 8][13])), 4'hF, 0);
+    for (int p = 0; p < NUM_PART && model.q_count() < QUEUE_DEPTH; p++) begin
+      if (p != 3 && p != 8 && p != 17) apb_write(CMD_PUSH, push_word(p, 0, 8), 4'hF, 0);
+    end
+    apb_read(QUEUE_STATUS, d, 0);
+    if (d[8] !== 1'b1) fail("queue not full before the drop case");
+    inserts = all_inserts();
+    begin
+      longint written[3];
+      int     drop_parts[3] = '{3, 8, 17};
+      int     drop_periods[3] = '{1, 1, 7};
+      foreach (drop_parts[k]) begin
+        apb_write(PERIOD + 4 * drop_parts[k], 32'(drop_periods[k]), 4'hF, 0);
+        written[k] = last_exec_cycle;
+      end
+      idle(80);
+      merging  = 0;
+      dropping = 0;
+      foreach (drop_parts[k]) begin
+        apb_write(PERIOD + 4 * drop_parts[k], 32'd0, 4'hF, 0);
+        if (k < 2) merging += expiries(written[k], last_exec_cycle, drop_periods[k]);
+        else dropping = expiries(written[k], last_exec_cycle, drop_periods[k]);
+      end
+      idle(30);
+    end
+    inserts = all_inserts() - inserts;
+    if (inserts != 0) fail($sformatf("%0d trigger entries in a full queue", inserts));
+    check_trigger_counts("full queue", merging + dropping, inserts,
+                         model.count_add(merged_before, merging),
+                         model.count_add(dropped_before, dropping));
+    model.value[IRQ_STATUS][7] = 1'b1;
+    apb_read(IRQ_STATUS, d, 0);
+    if (d[7] !== 1'b1) fail("TRIGGER_DROPPED status after the drop case");
+    apb_write(IRQ_STATUS, 32'h3FF);
+    model.value[IRQ_STATUS] = '0;
+    drain_queue();
+    idle(3);
+
+    // Sixteen timers at PERIOD 1 fill the queue and stay below 0xFFFF
+    for (int p = 0; p < QUEUE_DEPTH; p++) begin
+      parts.push_back(p);
+      periods.push_back(1);
+    end
+    hold = (16'hFFFF - int'(model.merged)) / QUEUE_DEPTH - 120;
+    if (hold < 100) fail("no room below 0xFFFF for the saturation case");
+    merged_before  = model.merged;
+    dropped_before = model.dropped;
+    inserts        = all_inserts();
+    run_timers(parts, periods, hold, total);
+    inserts = all_inserts() - inserts;
+    if (inserts != QUEUE_DEPTH) fail($sformatf("%0d trigger entries, expected 16", inserts));
+    if (int'(merged_before) + total - inserts >= 'hFFFF) fail("saturation case hit 0xFFFF early");
+    check_trigger_counts("sixteen below 0xFFFF", total, inserts,
+                         model.count_add(merged_before, total - inserts), dropped_before);
+
+    // The other eight timers have no entry beside the full queue, so only
+    // pending merges cross 0xFFFF. They stop more than eight cycles apart, so
+    // one trigger is served and dropped in every cycle from the first expiry
+    // to the last stop.
+    merged_before  = model.merged;
+    dropped_before = model.dropped;
+    inserts        = all_inserts();
+    begin
+      longint written[NUM_PART];
+      longint first_expiry;
+      total = 0;
+      for (int p = QUEUE_DEPTH; p < NUM_PART; p++) begin
+        apb_write(PERIOD + 4 * p, 32'd1, 4'hF, 0);
+        written[p] = last_exec_cycle;
+      end
+      first_expiry = written[QUEUE_DEPTH] + 2;
+      idle(300);
+      for (int p = QUEUE_DEPTH; p < NUM_PART; p++) begin
+        apb_write(PERIOD + 4 * p, 32'd0, 4'hF, 0);
+        total += expiries(written[p], last_exec_cycle, 1);
+        idle(12);
+      end
+      dropping = int'(last_exec_cycle - first_expiry);
+      idle(20);
+    end
+    inserts = all_inserts() - inserts;
+    if (inserts != 0) fail($sformatf("%0d trigger entries in a full queue", inserts));
+    check_trigger_counts("eight crossing 0xFFFF", total, inserts,
+                         model.count_add(merged_before, total - dropping),
+                         model.count_add(dropped_before, dropping));
+    if (model.merged != 16'hFFFF) fail("saturation case did not reach 0xFFFF");
+    apb_write(IRQ_STATUS, 32'h3FF);
+
+    // Sixteen merges a cycle, one of them into the queue, hold 0xFFFF
+    merged_before  = model.merged;
+    dropped_before = model.dropped;
+    inserts        = all_inserts();
+    run_timers(parts, periods, 100, total);
+    inserts = all_inserts() - inserts;
+    if (inserts != 0) fail($sformatf("%0d trigger entries beside queued commands", inserts));
+    check_trigger_counts("sixteen at 0xFFFF", total, inserts, model.count_add(merged_before, total),
+                         dropped_before);
+
+    drain_queue();
+    idle(3);
+    triggers_on = 0;
+  endtask
+
   // Eight factor entries, launch n / 4 and mode n mod 4
   task automatic test_factors();
     bit [31:0]         d;
@@ -1557,6 +1779,7 @@ module tb_lhs_regs;
     if (name == "periodic" || name == "all") test_periodic();
     if (name == "kind" || name == "all") test_kind();
     if (name == "launch" || name == "all") test_launch();
+    if (name == "merge_many" || name == "all") test_merge_many();
     if (name == "commit" || name == "all") test_commit();
     if (name == "factors" || name == "all") test_factors();
     if (name == "lock" || name == "all") test_lock();
