@@ -631,7 +631,8 @@ REG-15
   memory command together. A memory template and a memory command both hold
   LAUNCH 0, so their launch kinds always compare equal. Entries
   that leave the queue at the same edge (by admission or cancel) do not count as
-  queued.
+  queued. Every merge of an edge is counted, and TRIG_MERGED shows a merge into
+  a pending trigger one cycle later than a merge into a queued entry.
 
 REG-16
   A trigger that is not merged takes the highest-numbered free entry, with the
