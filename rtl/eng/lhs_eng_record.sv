@@ -142,10 +142,12 @@ module lhs_eng_record
   // Records
   // ===========================================================================
 
+  // The flush check holds its result until the next flush starts, so a
+  // session that runs none takes chain 0 instead of an earlier session's
   always_comb begin
     record_o             = '0;
     record_o.signature   = misr_i;
-    record_o.flush_chain = flush_chain_i;
+    record_o.flush_chain = flush_run_i ? flush_chain_i : '0;
     record_o.windows     = windows_i;
     record_o.fail_window = fail_window_i;
     record_o.stalls      = stalls_q;
@@ -169,5 +171,8 @@ module lhs_eng_record
 
   `LHS_ASSERT(a_cycles_low_max, cycles_low_max_q == (cycles_q[CYCLES_W/2-1:0] == '1), clk_i, rst_ni)
   `LHS_ASSERT(a_stall_at_boundary, stall_active_q |-> $past(arm_i), clk_i, rst_ni)
+  `LHS_ASSERT(a_flush_chain_failed,
+              !record_o.flush_run || record_o.flush_pass |-> record_o.flush_chain == '0, clk_i,
+              rst_ni)
 
 endmodule

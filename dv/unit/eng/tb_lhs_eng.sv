@@ -1161,6 +1161,8 @@ module tb_lhs_eng;
     check(r.tag == tag, "record tag");
     check(r.patterns == PATTERN_W'(s.patterns), $sformatf("patterns %0d", r.patterns));
     check(r.flush_run == s.flush, "flush run flag");
+    check(s.flush || (!r.flush_pass && r.flush_chain == 8'd0), $sformatf(
+          "flush pass %0d and chain %0d without a flush", r.flush_pass, r.flush_chain));
     check(r.throttles == 16'(throttles), $sformatf("throttles %0d, expected %0d",
                                                     r.throttles, throttles));
     check((r.stalls != 0) == stalls_expected, $sformatf("stalls %0d", r.stalls));
@@ -2200,6 +2202,43 @@ module tb_lhs_eng;
     stuck_enable = 1'b0;
   endtask
 
+  // A failed flush, then sessions without one on the same partition, with
+  // the chain repaired and then broken again, and a clean flush at the end
+  task automatic test_flush_stale();
+    session_t    s;
+    lhs_record_t r;
+    s = '{len: 6, patterns: 3, flush: 1, reseed: 0, window_exp: 0,
+          ord: CAPTURE_FULL, db: 0, da: 0};
+    tag          = 4'd4;
+    stuck_enable = 1'b1;
+    stuck_chain  = $urandom_range(1, NUM_CHAINS - 1);
+    load_session(s);
+    start_session(s, TOGGLE_PLAIN);
+    wait_end(100000);
+    check_record(s, 0, 1'b0);
+    r = record();
+    check(r.flush_run && !r.flush_pass && r.flush_chain == 8'(stuck_chain), $sformatf(
+          "flush fails at chain %0d (reported %0d)", stuck_chain, r.flush_chain));
+    eng_cycles(50);
+
+    for (int unsigned k = 0; k < 3; k++) begin
+      s = '{len: $urandom_range(2, MAX_LEN), patterns: 2, flush: (k == 2), reseed: 0,
+            window_exp: 0, ord: CAPTURE_FULL, db: 0, da: 0};
+      tag          = 4'(k + 5);
+      stuck_enable = (k == 1);
+      load_session(s);
+      start_session(s, TOGGLE_PLAIN);
+      wait_end(100000);
+      check_record(s, 0, 1'b0);
+      r = record();
+      check(r.flush_run == s.flush && r.flush_pass == s.flush && r.flush_chain == 8'd0,
+            $sformatf("session %0d after the failed flush: run %0d pass %0d chain %0d", k + 2,
+                      r.flush_run, r.flush_pass, r.flush_chain));
+      eng_cycles(50);
+    end
+    stuck_enable = 1'b0;
+  endtask
+
   // Aborts at random points of the flush, plain, while paused and after a
   // resume. A short session first leaves its last stimulus on the chain
   // inputs, so that any fall back to it during the flush is visible.
@@ -2341,6 +2380,7 @@ module tb_lhs_eng;
       "central_reset": test_central_reset();
       "flush_fault":   test_flush_fault();
       "flush_abort":   test_flush_abort();
+      "flush_stale":   test_flush_stale();
       "por_reset":     test_por_reset();
       "por_iso":       test_por_iso();
       "mem":           test_mem();
