@@ -45,6 +45,7 @@ module lhs_tap
   tap_state_e            state;
   logic       [IR_W-1:0] ir_shift_q;
   logic       [IR_W-1:0] ir_q;
+  logic                  lock_q;
 
   lhs_tap_ctrl u_tap_ctrl (
     .tck_i  (tck_i),
@@ -53,16 +54,27 @@ module lhs_tap
     .state_o(state)
   );
 
+  // The register lock gets a flop of its own, loaded at the same edge as ir_q,
+  // because it crosses into the central domain. A decode of ir_q can pulse
+  // while its bits settle (0x09 to 0x00, for one), and the synchronizer there
+  // could catch the pulse.
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       ir_shift_q <= IR_CAPTURE;
       ir_q       <= IR_IDCODE;
+      lock_q     <= 1'b0;
     end else begin
       unique case (state)
-        TAP_RESET:      ir_q <= IR_IDCODE;
+        TAP_RESET: begin
+          ir_q   <= IR_IDCODE;
+          lock_q <= 1'b0;
+        end
         TAP_CAPTURE_IR: ir_shift_q <= IR_CAPTURE;
         TAP_SHIFT_IR:   ir_shift_q <= {tdi_i, ir_shift_q[IR_W-1:1]};
-        TAP_UPDATE_IR:  ir_q <= ir_shift_q;
+        TAP_UPDATE_IR: begin
+          ir_q   <= ir_shift_q;
+          lock_q <= ir_shift_q == IR_REG_ACCESS;
+        end
         default:        ;
       endcase
     end
@@ -200,7 +212,7 @@ module lhs_tap
   lhs_sync u_lock_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .d_i   (sel_reg),
+    .d_i   (lock_q),
     .q_o   (lock_sync)
   );
 
@@ -303,6 +315,7 @@ module lhs_tap
   // Assertions
   // ===========================================================================
 
+  `LHS_ASSERT(a_lock_is_reg_access, lock_q == sel_reg, tck_i, trst_ni)
   `LHS_ASSERT(a_start_idle, !start || !busy_q, tck_i, trst_ni)
   `LHS_ASSERT(a_error_with_valid, !error_q || valid_q, tck_i, trst_ni)
   `LHS_ASSERT(a_done_expected, !tap_done_i || issued_q, clk_i, rst_ni)

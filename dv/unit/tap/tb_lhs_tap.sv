@@ -30,6 +30,8 @@ module tb_lhs_tap;
   localparam int          ADDR_CGROUP    = 'h100;
   localparam int          ADDR_RING_TAIL = 'h12C;
   localparam real         TCK_HALF       = 10.0;
+  localparam real         CLK_HALF       = 1.667;
+  localparam real         LOCK_DELAY     = 3 * 2 * CLK_HALF;
 
   // ===========================================================================
   // Clocks, resets and DUT
@@ -44,7 +46,7 @@ module tb_lhs_tap;
   logic tdo;
   logic tdo_en;
 
-  always #1.667 clk = !clk;
+  always #(CLK_HALF) clk = !clk;
 
   // Resets are asserted at time zero, ahead of the rising edge that a
   // simulator may give every clock at time zero
@@ -215,6 +217,12 @@ module tb_lhs_tap;
   // TAP driver
   // ===========================================================================
 
+  // Instruction as the driver tasks leave it, and the time it took effect.
+  // During a TMS reset the change is left open until the reset is done.
+  logic [4:0] ir_current = IR_IDCODE;
+  real        ir_changed = 0.0;
+  bit         ir_settling = 0;
+
   task automatic tck_cycle(input logic tms_v, input logic tdi_v, output logic tdo_v);
     tms = tms_v;
     tdi = tdi_v;
@@ -232,7 +240,24 @@ module tb_lhs_tap;
 
   task automatic tms_reset();
     logic unused;
+    ir_settling = 1;
     repeat (5) tck_cycle(1'b1, 1'b0, unused);
+    tck_cycle(1'b0, 1'b0, unused);
+    ir_current  = IR_IDCODE;
+    ir_changed  = $realtime;
+    ir_settling = 0;
+  endtask
+
+  // TRST pulse from Run-Test/Idle, back to Run-Test/Idle. TCK keeps running
+  // while TRST is low so that the reset spans a clock edge. Under Verilator a
+  // reset between two edges trips the lhs_sync check that looks back one edge.
+  task automatic trst_pulse();
+    logic unused;
+    trst_n     = 1'b0;
+    ir_current = IR_IDCODE;
+    ir_changed = $realtime;
+    tck_idle(2);
+    trst_n = 1'b1;
     tck_cycle(1'b0, 1'b0, unused);
   endtask
 
@@ -247,7 +272,16 @@ module tb_lhs_tap;
       tck_cycle(i == 4, value[i], captured[i]);
     end
     tck_cycle(1'b1, 1'b0, unused);
-    tck_cycle(1'b0, 1'b0, unused);
+
+    // Update-IR to Run-Test/Idle, the edge at which the instruction changes
+    tms = 1'b0;
+    tdi = 1'b0;
+    #(TCK_HALF);
+    tck        = 1'b1;
+    ir_current = value;
+    ir_changed = $realtime;
+    #(TCK_HALF);
+    tck = 1'b0;
   endtask
 
   task automatic set_ir(logic [4:0] value);
@@ -628,6 +662,90 @@ module tb_lhs_tap;
     set_ir(IR_IDCODE);
   endtask
 
+  // The registers must see the lock from three central cycles after an
+  // instruction change on, exactly while REG_ACCESS is current
+  bit lock_checked = 0;
+  int lock_samples[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (lock_checked && !ir_settling && ($realtime - ir_changed) > LOCK_DELAY) begin
+      lock_samples[tap_lock === 1'b1]++;
+      if (tap_lock !== (ir_current == IR_REG_ACCESS)) begin
+        fail($sformatf("lock %b with instruction %02h since %0.3f ns", tap_lock, ir_current,
+                       ir_changed));
+      end
+    end
+  end
+
+  localparam int LOCK_TMS_RESET = 32;
+  localparam int LOCK_TRST = 33;
+
+  // Instruction changes into and out of REG_ACCESS, among them pairs of codes
+  // that straddle it (0x09 to 0x00, 0x18 to IDCODE at a TAP reset). Each is
+  // followed by an APB write and read of CGROUP[0], then a data scan, which
+  // under REG_ACCESS writes CGROUP[1].
+  task automatic test_lock();
+    int           steps [$];
+    logic [31:0]  cgroup;
+    logic [31:0]  v;
+    logic [127:0] dout;
+    bit           locked;
+
+    steps = '{IR_REG_ACCESS, IR_SIB_SELECT, 'h00, IR_REG_ACCESS, 'h18, LOCK_TMS_RESET,
+              IR_REG_ACCESS, LOCK_TRST, 'h18, IR_REG_ACCESS, 'h0A, IR_REG_ACCESS, 'h0C,
+              IR_REG_ACCESS, IR_BYPASS, IR_SIB_SELECT, LOCK_TMS_RESET, 'h18, LOCK_TRST,
+              IR_IDCODE, IR_REG_ACCESS, IR_SIB_SELECT, IR_REG_ACCESS, 'h00};
+    repeat (40) begin
+      int pick = $urandom_range(0, 19);
+      if (pick < 8) begin
+        steps.push_back(IR_REG_ACCESS);
+      end else if (pick < 10) begin
+        steps.push_back(LOCK_TMS_RESET);
+      end else if (pick < 11) begin
+        steps.push_back(LOCK_TRST);
+      end else begin
+        steps.push_back($urandom_range(0, 31));
+      end
+    end
+
+    cgroup = 32'h0012_3456;
+    apb(1, ADDR_CGROUP, cgroup);
+    expect_eq("CGROUP[0] write before the lock", 64'(last_err), 64'h0);
+    lock_checked = 1;
+
+    foreach (steps[k]) begin
+      if (steps[k] == LOCK_TMS_RESET) begin
+        tms_reset();
+      end else if (steps[k] == LOCK_TRST) begin
+        trst_pulse();
+      end else begin
+        set_ir(5'(steps[k]));
+      end
+
+      locked = ir_current == IR_REG_ACCESS;
+      v      = 32'($urandom()) & 32'h00FF_FFFF;
+      apb(1, ADDR_CGROUP, v);
+      expect_eq($sformatf("step %0d, IR %02h: APB write PSLVERR", k, ir_current),
+                64'(last_err), 64'(locked));
+      if (!locked) cgroup = v;
+      apb(0, ADDR_CGROUP, 0);
+      expect_eq($sformatf("step %0d, IR %02h: APB read PSLVERR", k, ir_current),
+                64'(last_err), 64'(locked));
+      if (!locked) begin
+        expect_eq($sformatf("step %0d: CGROUP[0] over APB", k), 64'(last_rdata), 64'(cgroup));
+      end
+
+      shift_dr(locked ? REG_DR_BITS : 8, reg_dr(1, ADDR_CGROUP + 4, v), dout);
+      tck_idle(8);
+    end
+
+    lock_checked = 0;
+    $display("lock samples: %0d free, %0d locked", lock_samples[0], lock_samples[1]);
+    checks++;
+    if (lock_samples[0] < 100 || lock_samples[1] < 100) fail("too few lock samples");
+    set_ir(IR_IDCODE);
+  endtask
+
   task automatic test_sib();
     logic [127:0] dout;
     logic [127:0] din;
@@ -803,6 +921,7 @@ module tb_lhs_tap;
     if (name == "tap_reset" || name == "all") test_tap_reset();
     if (name == "central_reset" || name == "all") test_central_reset();
     if (name == "sib" || name == "all") test_sib();
+    if (name == "lock" || name == "all") test_lock();
     if (name == "openocd") test_openocd();
     tck_idle(4);
     if (checks < 2) fail($sformatf("only %0d checks ran", checks));
