@@ -227,8 +227,10 @@ module lhs_eng
   // That reset can strike while the binary state code is being sampled and
   // tear it, so the view takes one more stage and reads the reset code while
   // the synchronized power-on reset is seen. The view lags the sequencer by
-  // three cycles.
-  localparam int unsigned ISO_VIEW_W = 8;
+  // three cycles. Only flops are sampled, and the held and live flags are
+  // decoded from the sampled state, because a decode in front of the
+  // synchronizer can pulse when that reset strikes.
+  localparam int unsigned ISO_VIEW_W = 6;
 
   logic     [ISO_VIEW_W-1:0] iso_sample;
   logic     [ISO_VIEW_W-1:0] iso_sample_q;
@@ -242,7 +244,7 @@ module lhs_eng
   ) u_iso_view (
     .clk_i (clk_i),
     .rst_ni(rst_n),
-    .d_i   ({iso_live, iso_held, iso_timeout, iso_engine_reset, iso_state}),
+    .d_i   ({iso_timeout, iso_engine_reset, iso_state}),
     .q_o   (iso_sample)
   );
 
@@ -269,11 +271,11 @@ module lhs_eng
   always_comb begin
     iso_status              = '0;
     iso_status.unverified   = unverified;
-    iso_status.live         = iso_view[7];
-    iso_status.held         = iso_view[6];
     iso_status.timeout      = iso_view[5];
     iso_status.engine_reset = iso_view[4];
     iso_status.state        = iso_state_e'(iso_view[3:0]);
+    iso_status.held         = iso_status.state == ISO_HELD;
+    iso_status.live         = (iso_status.state != ISO_IDLE) && (iso_status.state != ISO_HELD);
   end
 
   // ===========================================================================
@@ -774,10 +776,10 @@ module lhs_eng
 
   // Sequencer view, as a torn sample would break it
   `LHS_ASSERT(a_iso_view_code, iso_view[3:0] <= 4'(ISO_ACK_WAIT), clk_i, rst_n)
-  `LHS_ASSERT(a_iso_view_held, iso_status.held == (iso_status.state == ISO_HELD), clk_i, rst_n)
-  `LHS_ASSERT(a_iso_view_live,
-              iso_status.live == ((iso_status.state != ISO_IDLE) && (iso_status.state != ISO_HELD)),
-              clk_i, rst_n)
+  `LHS_ASSERT(a_iso_view_held, iso_por_n && $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3)
+                               |-> iso_status.held == $past(iso_held, 3), clk_i, rst_n)
+  `LHS_ASSERT(a_iso_view_live, iso_por_n && $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3)
+                               |-> iso_status.live == $past(iso_live, 3), clk_i, rst_n)
   `LHS_ASSERT(a_iso_view_flags, iso_status.timeout || iso_status.engine_reset |-> iso_status.held,
               clk_i, rst_n)
 
