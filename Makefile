@@ -90,10 +90,16 @@ FORMAT_CHECK    = folders=$$(sed -e 's/^-F *//' $$list | xargs -n1 dirname | \
                     sed -e "s|^|$$(dirname $$list)/|" | sort -u); \
                   $(FORMATTER) --verify --inplace $$($(RTL_SOURCES))
 
+# Every synchronizer input of the build is driven by a flop, a port or a
+# constant, never by logic that could pulse while its inputs settle
+SYNC_CHECK      = python3 rtl/lint/sync_inputs.py --top $$top --file-list $$list \
+                    --file-list rtl/macros/files.f --out $(BUILD_DIR)/lint/sync_$$top
+
 PARAMS_OF_REST  = params=$$(echo $$rest | tr ',' ' ' | sed -e 's/\([^ ]*=[^ ]*\)/-G\1/g')
 BUILD_CMD_LINT  = list=$$rest; $(NO_INLINE_WAIVERS) && ( $(FORMAT_CHECK) ) && \
                   $(call LINT_VERILATOR,$$list,$$top,) && \
-                  $(call LINT_SLANG,$$list,$$top,)
+                  $(call LINT_SLANG,$$list,$$top,) && \
+                  $(SYNC_CHECK)
 COMMON_CMD_LINT = $(PARAMS_OF_REST); \
                   $(call LINT_VERILATOR,rtl/lhs_common.f,$$top,$$params) && \
                   $(call LINT_SLANG,rtl/lhs_common.f,$$top,$$params)
@@ -109,7 +115,8 @@ COMMON_CMD_ELAB = $(PARAMS_OF_REST); \
 
 help:
 	@echo "Targets:"
-	@echo "  lint          formatting, Verilator -Wall and slang on every shipped build"
+	@echo "  lint          formatting, Verilator -Wall, slang and the synchronizer input"
+	@echo "                check on every shipped build"
 	@echo "  lint-common   the same on each wrapper of rtl/common alone"
 	@echo "  format        format the RTL as rtl/lint/verible.flags sets"
 	@echo "  tools-check   fail if a tool that the checks need is not on PATH"
@@ -137,8 +144,10 @@ help:
 	@echo "Builds: $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))"
 	@echo "Outputs go to BUILD_DIR ($(BUILD_DIR)). Tool commands are in tools/tools.mk."
 
+# The findings of the synchronizer input check are repeated below the summary
 lint:
-	$(call run_checks,lint,$(BUILD_DIR)/lint,$(BUILDS),$(BUILD_CMD_LINT))
+	$(call run_checks,lint,$(BUILD_DIR)/lint,$(BUILDS),$(BUILD_CMD_LINT)) || \
+	  { grep -h -e '^sync input:' -e '^sync check:' $(BUILD_DIR)/lint/*.log; false; }
 
 # Fails when a tool that the checks need is not on PATH
 tools-check:
