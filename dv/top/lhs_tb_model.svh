@@ -64,6 +64,9 @@ class lhs_ref_model;
     s.exp_toggles        = 0;
     s.exp_masked_unloads = 0;
     s.exp_x_leak   = 1'b0;
+
+    // exp_flush_pass is 1 unless a flush ran and failed, which is what the
+    // session's PASS needs. The record's FLUSH_PASS is 0 without the flush.
     s.exp_flush_pass  = !(s.flush && s.broken_chain >= 0);
     s.exp_flush_chain = s.exp_flush_pass ? 8'h0 : 8'(s.broken_chain);
     s.exp_signature   = '0;

@@ -37,5 +37,6 @@ package lhs_tb_pkg;
   `include "lhs_tb_tests_mem_repair.svh"
   `include "lhs_tb_soak.svh"
   `include "lhs_tb_los_selftest.svh"
+  `include "lhs_tb_tests_counts.svh"
 
 endpackage

@@ -334,15 +334,12 @@ class lhs_scoreboard;
                $sformatf("%s: patterns %0d, expected %0d", who, rec.patterns, s.pattern_count));
       tb_check(rec.flush_run == s.flush,
                $sformatf("%s: flush_run %0d, expected %0d", who, rec.flush_run, s.flush));
-      if (s.flush) begin
-        tb_check(rec.flush_pass == s.exp_flush_pass,
-                 $sformatf("%s: flush_pass %0d, expected %0d", who, rec.flush_pass, s.exp_flush_pass));
-        if (!s.exp_flush_pass) begin
-          tb_check(rec.flush_chain == s.exp_flush_chain,
-                   $sformatf("%s: flush_chain %0d, expected %0d", who, rec.flush_chain,
-                             s.exp_flush_chain));
-        end
-      end
+      // Section 9.7: a session without the flush reads FLUSH_PASS 0 and FLUSH_CHAIN 0
+      tb_check(rec.flush_pass == (s.flush && s.exp_flush_pass),
+               $sformatf("%s: flush_pass %0d, expected %0d", who, rec.flush_pass,
+                         s.flush && s.exp_flush_pass));
+      tb_check(rec.flush_chain == s.exp_flush_chain,
+               $sformatf("%s: flush_chain %0d, expected %0d", who, rec.flush_chain, s.exp_flush_chain));
       tb_check(rec.windows == PATTERN_W'(s.exp_windows.size()),
                $sformatf("%s: windows %0d, expected %0d", who, rec.windows, s.exp_windows.size()));
       if (s.corrupt_window < 0) begin

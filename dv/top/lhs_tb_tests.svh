@@ -94,6 +94,8 @@ class lhs_test_base;
       "flush_abort":    return lhs_soak_test(name, env);
       "mem_repair_race",
       "mem_repair_queued": return lhs_mem_repair_test(name, env);
+      "flush_stale",
+      "trig_merged":    return lhs_counts_test(name, env);
       default:          return lhs_more_test(name, env);
     endcase
   endfunction
