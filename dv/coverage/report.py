@@ -24,6 +24,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 POINT_NAME = re.compile(r"^(?:(cg_\w+)\.)?((?:cp|x)_\w+)$")
+EXCLUSION = re.compile(r'^(\S+)\s+(\S+)\s+("[^"]+"|[^"\s]+)\s+(\S.*)$')
 
 
 # =============================================================================
@@ -45,18 +46,22 @@ def read_filelist(path, seen=None):
 
 
 def read_exclusions(path, files, problems):
-    """FILE FIRST[-LAST] REASON lines. A line without a reason is refused."""
+    """FILE FIRST[-LAST] TEXT REASON lines. TEXT must stand on line FIRST."""
     ranges = defaultdict(list)
+    if not path.is_file():
+        problems.append(f"{path}: no exclusion file")
+        return ranges
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip()
         if not text:
             continue
-        words = text.split(None, 2)
-        where = f"{path.relative_to(ROOT)}:{number}"
-        if len(words) < 3:
-            problems.append(f"{where}: exclusion without a reason")
+        where = f"{os.path.relpath(path, ROOT)}:{number}"
+        match = EXCLUSION.match(text)
+        if not match:
+            problems.append(f"{where}: not FILE FIRST[-LAST] TEXT REASON")
             continue
-        name, span, _reason = words
+        name, span, mark, _reason = match.groups()
+        mark = mark.strip('"')
         if name not in files:
             problems.append(f"{where}: {name} is not a file of the shipped build")
             continue
@@ -65,6 +70,13 @@ def read_exclusions(path, files, problems):
             first, last = int(first), int(last or first)
         except ValueError:
             problems.append(f"{where}: bad line range '{span}'")
+            continue
+        source = files[name].read_text().splitlines()
+        if not 1 <= first <= last <= len(source):
+            problems.append(f"{where}: {name} has no lines {span}")
+            continue
+        if mark not in source[first - 1]:
+            problems.append(f"{where}: {name} line {first} does not hold '{mark}'")
             continue
         ranges[name].append((first, last))
     return ranges
