@@ -12,7 +12,8 @@ module tb_lhs_link_fifo;
   // Clocks, resets and the pair under test
   // ===========================================================================
 
-  // Each clock can be held low for a while to model a stopped domain
+  // Each clock can be held low for a while to model a stopped domain, or
+  // stalled for a few cycles inside the resynchronization
   logic    wr_clk;
   logic    rd_clk;
   logic    wr_rst_n;
@@ -21,12 +22,14 @@ module tb_lhs_link_fifo;
   realtime rd_half   = 1.0;
   bit      wr_clk_on = 1'b1;
   bit      rd_clk_on = 1'b1;
+  bit      wr_stall  = 1'b0;
+  bit      rd_stall  = 1'b0;
 
   initial begin
     wr_clk = 1'b0;
     forever begin
       #(wr_half);
-      if (wr_clk_on || wr_clk) begin
+      if ((wr_clk_on && !wr_stall) || wr_clk) begin
         wr_clk = ~wr_clk;
       end
     end
@@ -36,7 +39,7 @@ module tb_lhs_link_fifo;
     rd_clk = 1'b0;
     forever begin
       #(rd_half);
-      if (rd_clk_on || rd_clk) begin
+      if ((rd_clk_on && !rd_stall) || rd_clk) begin
         rd_clk = ~rd_clk;
       end
     end
@@ -140,7 +143,7 @@ module tb_lhs_link_fifo;
       fwd_bit = fwd_skew_in[i];
       forever begin
         @(fwd_skew_in[i]);
-        fwd_gap = to_next_edge(rd_edge_time, rd_half, rd_clk_on);
+        fwd_gap = to_next_edge(rd_edge_time, rd_half, rd_clk_on && !rd_stall);
         if (fwd_gap > 0.0 && fwd_gap < 0.6 * wr_half && $urandom_range(1) == 0) begin
           #(fwd_gap + 0.01);
           late_bits++;
@@ -153,7 +156,7 @@ module tb_lhs_link_fifo;
       bwd_bit = bwd_skew_in[i];
       forever begin
         @(bwd_skew_in[i]);
-        bwd_gap = to_next_edge(wr_edge_time, wr_half, wr_clk_on);
+        bwd_gap = to_next_edge(wr_edge_time, wr_half, wr_clk_on && !wr_stall);
         if (bwd_gap > 0.0 && bwd_gap < 0.6 * rd_half && $urandom_range(1) == 0) begin
           #(bwd_gap + 0.01);
           late_bits++;
@@ -406,6 +409,94 @@ module tb_lhs_link_fifo;
     end
     return missing;
   endfunction
+
+  // ===========================================================================
+  // Clock stalls inside the resynchronization
+  // ===========================================================================
+
+  // A half that sees its peer's go before the echo of its own stop serves
+  // that go in ASK_STOP and raises its own go one cycle later. On half of
+  // these occasions its clock is stopped in that cycle, so the peer ends its
+  // HOLD still stopped. The order needs the peer's stop and echo of stop to
+  // reach the half at one edge, which is likely once the faster side has been
+  // stalled in SETTLE after a hold. As for the phase counts, the triggers read
+  // the halves. The check reads only the link_up of the other half, which
+  // must stay low because a stalled half can neither echo nor raise a request.
+  int settle_stalls = 0;
+  int go_chances    = 0;
+  int go_stalls     = 0;
+  int stopped_holds = 0;
+
+  function automatic logic [1:0] echo_go_of(bit writer);
+    return writer ? u_wr.u_resync.echo_go_q : u_rd.u_resync.echo_go_q;
+  endfunction
+
+  function automatic bit stopped_in_hold(bit writer);
+    return (writer ? wr_phase() : rd_phase()) == "PHASE_HOLD"
+        && (writer ? u_wr.u_resync.stopped_q : u_rd.u_resync.stopped_q);
+  endfunction
+
+  function automatic bit holding(bit writer);
+    return writer ? u_wr.u_resync.hold : u_rd.u_resync.hold;
+  endfunction
+
+  function automatic bit may_stall();
+    return !wr_stall && !rd_stall && wr_clk_on && rd_clk_on && wr_rst_n && rd_rst_n;
+  endfunction
+
+  task automatic stall_clock(bit writer);
+    int held_edges;
+    if (writer) wr_stall = 1'b1;
+    else rd_stall = 1'b1;
+    held_edges = 0;
+    repeat ($urandom_range(10, 20)) begin
+      if (writer) @(posedge rd_clk);
+      else @(posedge wr_clk);
+      #(0.001);
+      if ((writer ? rd_link_up : wr_link_up) !== 1'b0) begin
+        fail($sformatf("%s came up while the %s clock was stalled in the resynchronization",
+                       writer ? "reader" : "writer", writer ? "writer" : "reader"));
+        break;
+      end
+      held_edges = stopped_in_hold(!writer) ? held_edges + 1 : 0;
+      if (held_edges == 4) begin
+        stopped_holds++;
+      end
+    end
+    if (writer) wr_stall = 1'b0;
+    else rd_stall = 1'b0;
+  endtask
+
+  task automatic watch_for_stall(bit writer);
+    logic [1:0] previous;
+    string      phase;
+    forever begin
+      if (writer) @(posedge wr_clk);
+      else @(posedge rd_clk);
+      previous = echo_go_of(writer);
+      #(0.001);
+      phase = writer ? wr_phase() : rd_phase();
+
+      // Go served before own go
+      if (echo_go_of(writer) != previous && phase == "PHASE_ASK_STOP" && may_stall()) begin
+        go_chances++;
+        if ($urandom_range(1) == 0) begin
+          go_stalls++;
+          stall_clock(writer);
+        end
+
+      // Late out of SETTLE
+      end else if (phase == "PHASE_SETTLE" && !holding(writer) && may_stall()
+                   && (writer ? wr_half < rd_half : rd_half < wr_half)
+                   && $urandom_range(3) == 0) begin
+        settle_stalls++;
+        stall_clock(writer);
+      end
+    end
+  endtask
+
+  initial watch_for_stall(1'b1);
+  initial watch_for_stall(1'b0);
 
   // ===========================================================================
   // Resets
@@ -816,6 +907,9 @@ module tb_lhs_link_fifo;
     $display("simulated %0t, first-cycle checks %0d, writer full cycles %0d, reader stalls %0d",
              $realtime, first_checks, full_cycles, stall_cycles);
     $display("crossing bit changes seen one edge late %0d", late_bits);
+    $display("stalls in SETTLE %0d, go served in ASK_STOP %0d, stalls there %0d",
+             settle_stalls, go_chances, go_stalls);
+    $display("peer held stopped past HOLD %0d", stopped_holds);
     foreach (phase_hits[key]) begin
       $display("  %s: %0d", key, phase_hits[key]);
     end
@@ -825,7 +919,7 @@ module tb_lhs_link_fifo;
     if (delivered < 5000 || wr_resets < 20 || rd_resets < 20 || pulse_resets == 0 ||
         joint_resets == 0 || second_resets < 4 || stopped_resets == 0 || full_cycles == 0 ||
         stall_cycles == 0 || late_bits < 1000 || wr_max_ratio < 7.0 || rd_max_ratio < 7.0 ||
-        missing_phase_hits() != 0 || edge_cases.num() != 6) begin
+        missing_phase_hits() != 0 || edge_cases.num() != 6 || stopped_holds == 0) begin
       fail("too little traffic or too few resets to judge the test");
     end
     if (errors == 0) begin
