@@ -1391,3 +1391,74 @@ m111    ``eq_pwr_solve_m111.ys``, then ABC's ``dprove``      proved
 
 The cover task of ``fv_link_m42`` reached its points at steps 11, 11 and 27,
 as before. The cover task of ``fv_eng_m108`` was not run again.
+
+
+21 Draw on the merge count, flush record, TAP lock and sequencer view
+=====================================================================
+
+The mend of the merge count moved no row. The TAP register lock moved m49
+(``lhs_tap.sv`` 278 to 290) and m55 (117 to 129), and ``follow.py`` carried
+both to their new lines with the same text.
+
+Rows m134 to m140 were drawn on the lines changed since ``21c5655``, the last
+commit before these changes, with seed 9, ``--file-limit 6`` and the unit test
+that each change added or that reaches the changed lines. The draws for
+``lhs_cmd_queue`` and ``lhs_eng`` were made twice, once with one datapath row
+and once with the class list of the second command below, so the table keeps
+three rows of ``lhs_cmd_queue`` and two of ``lhs_eng`` from these draws. The
+commands are recorded above the table.
+
+.. code-block:: none
+
+   draw.py --add 1 datapath --seed 9 --file-limit 6 --changed-since 21c5655
+     --test regs_merge_many --files 'lhs_cmd_queue'
+   draw.py --add 1 control --add 1 datapath --seed 9 --file-limit 6
+     --changed-since 21c5655 --test regs_merge_many --files 'lhs_cmd_queue'
+   draw.py --add 1 datapath --seed 9 --file-limit 6 --changed-since 21c5655
+     --test eng_flush_stale --files 'lhs_eng_record'
+   draw.py --add 1 datapath --seed 9 --file-limit 6 --changed-since 21c5655
+     --test tap_lock --files 'lhs_tap'
+   draw.py --add 1 datapath --seed 9 --file-limit 6 --changed-since 21c5655
+     --test eng_abort --files 'lhs_eng'
+
+A control draw on ``lhs_tap`` found no changed control line. The following
+table gives the outcome of each new row and of the two moved rows, from
+``python3 dv/mutants/run.py -j 3 --ids m49,m55,m134,m135,m136,m137,m138,m139,m140``,
+which ended with ``9 passed, 0 failed``. Each mutant is a deliberate test bug
+applied to its own copy of the sources, never to the product.
+
+====  =====  ========  ============================  ============  ========================  ======
+Id    Unit   Class     File and line                 Operator      Test                      Result
+====  =====  ========  ============================  ============  ========================  ======
+m49   tap    control   ``lhs_tap.sv`` 290            eq_flip       tap_reg_access.s1         killed
+m55   tap    control   ``lhs_tap.sv`` 129            cond_invert   tap_reg_access.s1         killed
+m134  regs   datapath  ``lhs_cmd_queue.sv`` 313      arith_swap    regs_merge_many.s1        killed
+m135  eng    datapath  ``lhs_eng_record.sv`` 150     ternary_swap  eng_flush_stale.s1        killed
+m136  eng    datapath  ``lhs_eng.sv`` 278            eq_flip       eng_abort.s1              killed
+m137  regs   control   ``lhs_cmd_queue.sv`` 307      arith_swap    regs_merge_many.s1        killed
+m138  regs   datapath  ``lhs_cmd_queue.sv`` 326      stuck_zero    regs_merge_many.s1        killed
+m139  tap    datapath  ``lhs_tap.sv`` 70             const_bit     tap_lock.s1               killed
+m140  eng    datapath  ``lhs_eng.sv`` 277            eq_flip       eng_abort.s1              killed
+====  =====  ========  ============================  ============  ========================  ======
+
+The following table gives what caught each new row.
+
+====  =============================================  ===============================================
+Id    Change                                         Caught by
+====  =============================================  ===============================================
+m134  Pending merges subtracted from TRIG_MERGED     Assertion ``a_merged_step`` of
+                                                     ``lhs_cmd_queue``
+m135  The flush chain reported only without the      The engine testbench's record check (chain 9
+      flush                                          of a failed flush read as 0)
+m136  The live flag of the sequencer view set in     Assertion ``a_iso_view_live`` of ``lhs_eng``
+      IDLE
+m137  The population count of pending merges         The register testbench's TRIG_MERGED against
+      subtracting                                    the expiries it counts
+m138  TRIG_MERGED held at 0                          The register testbench's TRIG_MERGED against
+                                                     the expiries it counts
+m139  The register lock set at a TAP reset           Assertion ``a_lock_is_reg_access`` of
+                                                     ``lhs_tap``
+m140  The held flag of the sequencer view inverted   Assertion ``a_iso_view_held`` of ``lhs_eng``
+====  =============================================  ===============================================
+
+The table now holds 121 rows and keeps two waivers (m22 and m25).

@@ -360,6 +360,18 @@ top_flush_abort         Six software aborts, each in a random period of the flus
                         session of 100 cells: no chain input changes within a period up to
                         the edge that stops the enables, record SOFTWARE_ABORT, partition
                         held, RELEASE
+top_flush_stale         Four rounds on random partitions, each a flush with one broken       Section 9.7, section 6.4
+                        chain (20, 200 and two random chains), two sessions without the
+                        flush and a passing flush. Every record as the model gives, the
+                        sessions without the flush with FLUSH_RUN, FLUSH_PASS and
+                        FLUSH_CHAIN 0
+top_trig_merged         Periodic timers at PERIOD 1 and 2 on up to eight partitions with     REG-13 to REG-16
+                        CTRL.ENABLE 0, with queued commands of both kinds, a full queue
+                        and a run long enough to saturate TRIG_MERGED. A bus monitor
+                        counts the expiries from the edge at which each PERIOD write
+                        executes. Entries added, TRIG_MERGED and TRIG_DROPPED add up to
+                        the expiries, drops only with the queue full, TRIG_MERGED ending
+                        at 0xFFFF
 ======================  ===================================================================  ==========================
 
 The memory BIST tests are listed in section 8.2 and the LOS tests in
