@@ -729,3 +729,67 @@ The specification carries both fixes.
        rule compares equal values (REG-10, REG-15, TEMPLATE_CMD).
      - ``top_los_mem_template``, ``regs_launch``, assertion
        ``a_memory_launch_loc``
+
+11 Findings of the record, counter and crossing checks
+======================================================
+
+A check of the record fields, the register counters and the clock-domain
+crossings against the specification found the faults below in the RTL. Each
+is fixed in the RTL, and each test named was seen to fail on the RTL before
+its fix, except where the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - A logic session with the flush on a partition with chain 20 broken
+       reports FLUSH_CHAIN 20. The next two sessions on that partition run no
+       flush and pass, and their records still read FLUSH_CHAIN 20, because
+       the flush check keeps its result until the next flush starts.
+     - low
+     - The record takes the flush chain only when the session ran the flush,
+       and reads 0 otherwise (section 9.7). The assertion
+       ``a_flush_chain_failed`` of ``lhs_eng_record`` holds the chain at 0
+       whenever the flush did not run or passed.
+     - ``top_flush_stale``, ``eng_flush_stale``, and the scoreboard's check
+       of FLUSH_PASS and FLUSH_CHAIN in every logic record
+   * - 56
+     - Four periodic timers at PERIOD 1 with CTRL.ENABLE 0. Their triggers
+       stay pending, so several partitions fold an expiry into a pending
+       trigger at one edge, and TRIG_MERGED counts at most one of them. Of
+       296 expiries, 4 enter the queue, 160 are counted as merged and 132 are
+       counted nowhere.
+     - low
+     - The command queue registers one merge flag per partition and adds
+       their population count to TRIG_MERGED in the next cycle, with the
+       queue merge, saturating at 0xFFFF (REG-15).
+     - ``top_trig_merged``, ``regs_merge_many``, assertions
+       ``a_trigger_outcome``, ``a_merged_step`` and ``a_merged_no_wrap``
+   * - 57
+     - The TAP register lock crossed into the central domain as a decode of
+       the five instruction-register flops. At Update-IR from SIB_SELECT
+       (0x09) to a bypass code, or at a TAP reset from bypass code 0x18, the
+       decode can pulse high while the bits settle, the synchronizer can take
+       the pulse, and an APB access in the next cycles (a CMD_PUSH, a COMMIT)
+       completes with PSLVERR and no effect. The engine's view of the
+       partition sequencer sampled two decodes of the sequencer state (held
+       and live) in the same way, and a power-on reset that strikes while
+       they settle can show a held or live partition that is neither.
+     - medium
+     - The lock is a flop on ``tck_i`` loaded at Update-IR with the decode of
+       the shift register and cleared by the TAP reset (TAP-6). The engine
+       samples only the sequencer's state and flag flops and decodes held
+       and live after the synchronizer. ``make lint`` refuses, in every
+       build, a synchronizer input driven by anything but a flop, a pin or a
+       constant (physical design document, section 3).
+     - The synchronizer input check of ``make lint``, which fails on the RTL
+       before the fix. ``tap_lock`` and assertions ``a_lock_is_reg_access``,
+       ``a_iso_view_held`` and ``a_iso_view_live``. A simulation without
+       delays cannot show the pulse, so ``tap_lock`` passes on the RTL
+       before the fix too.

@@ -91,6 +91,53 @@ period. Towards the central controller it is half of one, which keeps the
 skew of every Gray bus under one period of the faster clock. No other signal
 crosses between these clocks, so the exception covers exactly the links.
 
+Every synchronizer input in the three builds is driven by a flop of its
+source domain, by a pin or by another synchronizer, never by logic that can
+pulse while its inputs settle. ``make lint`` checks this for each build with
+``rtl/lint/sync_inputs.py``, which keeps ``lhs_sync`` and ``lhs_reset_sync``
+as boxes, flattens the rest and fails on any other driver of their inputs
+(103 synchronizers in ``lhs_core``, 14 in ``lhs_eng`` and 439 in
+``lhs_top``). The following table gives the source of each kind of crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Crossing
+     - Source
+   * - TAP register lock (``tck_i`` to ``clk_i``)
+     - Its own flop, loaded at Update-IR together with the instruction
+       register and cleared by the TAP reset
+   * - TAP access handshake
+     - Request, acknowledge, held data loaded when the request is accepted
+       and a response held while the acknowledge is high, all flops. The
+       busy flag comes from the destination's pending flop.
+   * - Budget handshake
+     - The pins ``pwr_req_i`` and ``pwr_level_i``. The power controller must
+       drive them from flops and hold the level while the request is high.
+   * - Link FIFO halves
+     - Gray write and read pointers, resynchronization requests and echoes,
+       pending and held flags, all flops, wired by ``lhs_top`` with no logic
+       between. The storage is read through a multiplexer and timed by the
+       pointers.
+   * - Engine view of the partition sequencer
+     - The state, timeout and engine-reset flops of ``lhs_iso``. Held and live
+       are decoded after the synchronizer.
+   * - Sequencer requests into ``lhs_iso``
+     - The engine controller's request flops, the engine reset and the pin
+       ``quiesce_ack_i``
+   * - Repair-path reset copy
+     - The pin ``part_rst_ni`` (section 12)
+   * - Debug snapshot handshake
+     - Data held in flops loaded when the request is accepted
+   * - Reset synchronizers
+     - Reset pins
+
+The check accepts a pin as a driver, so it relies on the block's
+environment for ``pwr_req_i``, ``pwr_level_i``, ``quiesce_ack_i`` and the
+reset pins, and it does not follow the held data of ``lhs_hs_sync``, whose
+sources the table lists from a reading of the RTL.
+
 4 Exceptions
 ============
 
@@ -492,6 +539,19 @@ registers, 42,528.8 um2). The scan enable that falls after the launch edge
 (PAR-33) leaves ``lhs_occ`` from a register, as the LOC scan enable does, and
 is timed by the layout of section 9 with the other partition outputs. The
 flat synthesis of ``lhs_top`` was not run on this RTL.
+
+6.3 Record, counter and crossing fixes
+--------------------------------------
+
+The last changes gate the flush chain of the record with the flush bit, count
+every pending trigger merge of a cycle in TRIG_MERGED through a registered
+population count, load the TAP register lock into a flop of its own and
+decode the engine's held and live flags after the synchronizer.
+``make synth-lhs_eng`` on the final RTL meets ``clk`` by +217.4 ps (34,358
+cells, 8,476 registers, 8,324.5 um2), and ``make synth-lhs_core`` meets
+``clk_i`` by +114.8 ps (274,898 cells, 55,638 registers, 42,538.6 um2). The
+engine moved by more than its changes explain, as engine paths do between
+runs (section 7). The flat synthesis of ``lhs_top`` was not run on this RTL.
 
 7 Failing and near-failing paths
 ================================
@@ -1062,34 +1122,33 @@ did not pass.
 
 ``make pnr`` synthesizes, lays out and proves each block in turn, then runs
 the check. The following table gives the results of one ``make pnr`` on the
-final RTL with launch-off-shift patterns (section 6.2), which passed the check
-for both blocks. ``lhs_core`` is laid out whole, with its units flattened, and
-needs no split. The run times were taken while a CI campaign shared the
-machine.
+final RTL (section 6.3), which passed the check for both blocks. ``lhs_core``
+is laid out whole, with its units flattened, and needs no split. The run
+times were taken while unit and top-level tests shared the machine.
 
 =============================  ===========  ============
 Result                         ``lhs_eng``  ``lhs_core``
 =============================  ===========  ============
-Cells at synthesis             34,510       285,014
-Registers                      8,482        58,229
-Standard cells after layout    43,024       353,945
+Cells at synthesis             34,358       285,059
+Registers                      8,476        58,254
+Standard cells after layout    42,988       351,660
 Macros                         3            0
-Utilization                    42.9%        44.9%
-Signal nets routed             41,426 of    366,535 of
-                               41,426       366,535
+Utilization                    43.0%        44.7%
+Signal nets routed             41,449 of    365,457 of
+                               41,449       365,457
 Router DRC violations          0            0
 Antenna violations             0            0
-Worst setup slack ``WC`` (ps)  +468.1       +943.2
-Worst setup slack ``BC`` (ps)  +680.6       +1,497.8
-Worst hold slack ``WC`` (ps)   +60.9        +50.1
-Worst hold slack ``BC`` (ps)   +11.4        +17.7
+Worst setup slack ``WC`` (ps)  +435.5       +900.8
+Worst setup slack ``BC`` (ps)  +677.9       +1,489.3
+Worst hold slack ``WC`` (ps)   +56.9        +47.1
+Worst hold slack ``BC`` (ps)   +14.2        +15.2
 Slew, capacitance, fan-out     none         none
 violations
 Equivalence of the routed      proved       proved, 34
 netlist                                     of 34 proofs
-Run time: synthesis, layout,   11 s,        90 s,
-equivalence                    127 s,       485 s,
-                               38 s         242 s
+Run time: synthesis, layout,   5 s,         36 s,
+equivalence                    53 s,        281 s,
+                               19 s         253 s
 =============================  ===========  ============
 
 10 Equivalence
@@ -1112,7 +1171,7 @@ finds a difference, gives no answer or cannot run fails ``make pnr``, and all
 proofs of one block share one time budget of one hour.
 
 The engine is proved whole, with the stages of its synthesis as hints, and
-its routed netlist of section 9 was proved equal in 63 s. The central
+its routed netlist of section 9 was proved equal in 19 s. The central
 controller is proved as a chain of the following proofs, and its result is a
 pass only if every one of them passes. ``layout`` compares the two netlists
 register by register from the first frame, with no reset, which is
@@ -1146,25 +1205,24 @@ register that no reset sets (data registers such as the link storage) may
 hold any value that the RTL leaves open, picked once the reset is seen.
 In release 1.0, ``lhs_dma`` and ``lhs_sess`` proved only with it. The
 following table gives the results of the chain of ``lhs_core`` in the run of
-section 9. All 34 proofs passed in 1,564 s of the budget of 3,600 s, on a
-machine that also ran a CI campaign. ``lhs_pwr`` took 771 s, against 2,064 s
-in the earlier run of the memory BIST RTL under a heavier load and 112 s in
-release 1.0.
+section 9. All 34 proofs passed in 253 s of the budget of 3,600 s. ``lhs_pwr``
+took 131 s, against 771 s in the run of the launch-off-shift RTL, which
+shared the machine with a CI campaign.
 
 ================================  ===========  ===========  ==========
 Proof                             Exit status  Seconds      Result
 ================================  ===========  ===========  ==========
-``layout``                        0            162          proved
-``top``                           0            3            proved
-``lhs_tap``                       0            3            proved
-``lhs_log``                       0            16           proved
-``lhs_sched``                     0            31           proved
-``lhs_regs``                      0            142          proved
-``lhs_sess_link``, 24 variants    0 each       2 to 4 each  proved
-``lhs_pwr``                       0            771          proved
-``lhs_dma``                       0            62           proved
-``lhs_sess``                      0            201          proved
-``lhs_sess_check``                0            88           proved
+``layout``                        0            10           proved
+``top``                           0            0            proved
+``lhs_tap``                       0            0            proved
+``lhs_log``                       0            2            proved
+``lhs_sched``                     0            5            proved
+``lhs_regs``                      0            20           proved
+``lhs_sess_link``, 24 variants    0 each       0 to 1 each  proved
+``lhs_pwr``                       0            131          proved
+``lhs_dma``                       0            12           proved
+``lhs_sess``                      0            49           proved
+``lhs_sess_check``                0            12           proved
 ================================  ===========  ===========  ==========
 
 In release 1.0, ``lhs_sess_check`` had given no answer in five attempts of up to
@@ -1195,16 +1253,40 @@ in the simulator from X, with the ASAP7 cell models of the flow's platform
 and without their timing. The SRAM macros keep the project's own models.
 It runs two tests, and both must pass.
 
-The first, ``dv/gate/tb_gate_reset.sv``, joins the two netlists by link 0,
-holds the other links' far sides in reset, asserts every reset for 20
-central cycles and releases it. From 40 cycles after the release it checks
-every output of both blocks in each of 200 cycles. A control output must be
-known. A data output (APB read data, the AXI address and write channels,
-RAS data, TDO and the chain inputs) may be unknown only while the output that
-qualifies it is low. The link FIFO storage may be unknown in any cycle,
-because the far side reads only the entries between the pointers, which are
-control outputs. The test also checks that link 0 has left reset at both
-ends.
+The first, ``dv/gate/tb_gate_reset.sv``, joins the two netlists by link 0
+and holds the far sides of the other links in reset. It asserts every reset,
+the engine's power-on reset included, for 20 central cycles and then releases
+them. The engine's memory read data is driven with a constant known pattern.
+From 40 cycles after the release it checks every output of both blocks in
+each of 200 cycles. A control output must be known. The control outputs of
+the memory and repair ports are ``mem_en_o``, ``mem_we_o``, ``mem_re_o`` and
+``rep_we_o``. A data output may be unknown only while the output that
+qualifies it is low. The following table gives the data outputs and their
+qualifiers.
+
+=====================================  ===============================
+Data output                            Qualifier
+=====================================  ===============================
+``prdata_o``                           ``pready_o``
+AXI write address fields               ``axi_awvalid_o``
+AXI write data, strobes and last       ``axi_wvalid_o``
+AXI read address fields                ``axi_arvalid_o``
+``ras_data_o``                         ``ras_valid_o``
+``tdo_o``                              ``tdo_en_o``
+``chain_in_o``                         ``scan_en_o``
+``mem_id_o``                           ``mem_en_o``
+``mem_addr_o`` and ``mem_wdata_o``     ``mem_we_o`` or ``mem_re_o``
+``rep_id_o`` and ``rep_data_o``        ``rep_we_o``
+=====================================  ===============================
+
+The link FIFO storage may be unknown in any cycle, because the far side reads
+only the entries between the pointers, which are control outputs. No session
+runs in this test, so the memory and repair data outputs are never
+qualified, and the rule that they are 0 outside their qualifiers (MBS-1,
+MBS-3) is left to the assertions of ``lhs_mem_port``. The test also checks
+that link 0 has left reset at both ends at the end of the run. It cannot see
+a missing power-on reset on the repair write flop, because that flop loads 0
+from its input while the engine reset is asserted with the clock running.
 
 The second is the top-level test ``plain_smoke`` (plain mode, one session
 end to end, checked against the reference model) on ``lhs_top`` with
@@ -1215,8 +1297,8 @@ with its resets (verification plan, section 7.3), which reaches the netlist
 as it does the RTL.
 
 The following table gives the results of ``make gates`` on the final RTL
-with launch-off-shift patterns (section 6.2). Its netlists have 34,510 cells
-(``lhs_eng``) and 274,844 cells (``lhs_core``).
+(section 6.3). Its netlists have 34,358 cells (``lhs_eng``) and 274,898
+cells (``lhs_core``).
 
 =====================  ========  =============================================
 Test                   Result    Notes
@@ -1224,7 +1306,7 @@ Test                   Result    Notes
 Reset from X           passed    0 errors. In the last checked cycle 7,192
                                  bits of data outputs were unknown, none of
                                  them qualified.
-``plain_smoke``        passed    6,063 checks, 1 record, 0 errors.
+``plain_smoke``        passed    6,065 checks, 1 record, 0 errors.
 =====================  ========  =============================================
 
 12 Reset-domain crossings
