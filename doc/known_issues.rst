@@ -216,6 +216,33 @@ The following checks run with limits that the reader should know.
   ``make soak`` outside it (verification plan, section 10).
 - Engine paths move by up to about 100 ps between synthesis runs of the same
   RTL (physical design document, section 6).
+- The gate-level reset check (physical design document, section 11) cannot
+  see a missing power-on reset on the repair write flop, because that flop
+  loads 0 from its input while the engine reset is asserted with the clock
+  running. It checks the memory and repair data outputs for unknown bits only
+  while qualified, and no session runs in it, so their rule of 0 outside
+  the qualifier rests on the assertions of ``lhs_mem_port``.
+- The synchronizer input check of ``make lint`` accepts a pin as a driver, so
+  ``pwr_req_i``, ``pwr_level_i``, ``quiesce_ack_i`` and the reset pins must
+  come from flops or glitch-free sources outside the block. It checks the
+  inputs of ``lhs_sync`` and ``lhs_reset_sync`` and does not follow the held
+  data of ``lhs_hs_sync``.
+- ``tap_lock`` passes on the RTL before the lock flop too, because a
+  simulation without delays cannot show the pulse of a decode. The check
+  that failed before that fix is the synchronizer input check.
+- Under Verilator a TRST pulse that starts and ends between two TCK edges
+  trips the ``lhs_sync`` assertion that its output follows its input, while
+  the default simulator accepts it. ``tap_lock`` keeps TCK running during
+  TRST, and no test makes such a pulse.
+- The branch of ``lhs_link_resync`` that serves a stop while the link is up
+  (line 142, cover ``stop_served_in_up``) is reached by no test from a zero
+  start state. A bounded model of the two halves, outside the repository,
+  reached it only when a crossing bit was seen late twice. It is not
+  excluded. From the random start state of ``make coverage`` Verilator
+  counts the logic that it evaluates on the random state before the reset as
+  hits, which reaches this branch and the excluded phase-case default 4 to
+  24 times a run, so the branch figures of the modules read slightly higher
+  than the stimulus earns.
 
 6 Deliberate deviations
 =======================
@@ -267,6 +294,12 @@ The following checks run with limits that the reader should know.
   ``dv/grade/transition_selftest.py`` and ``dv/grade/lhs_sched_grade.py``,
   the fork per partition of the session-table testbench, and the port
   harness shared by the ``lhs_occ`` unit testbench and its formal harness.
+- The duplicates tool lists, among the lines added with the flush record,
+  trigger count and gate-level changes, the engine port connections of the
+  gate-level reset testbench (also in the engine, memory BIST and top-level
+  testbenches), the session setup of ``eng_flush_stale`` beside that of
+  ``eng_flush_fault``, and declarations of the merge counter shaped like
+  others of the package and session credits. These were not merged.
 - ``lhs_pwr`` is about a third of the cells of ``lhs_core``, mostly the
   prefix sums of the parallel cut solver (physical design document,
   section 8). This share was counted on release 1.0.
