@@ -210,9 +210,9 @@ The following checks run with limits that the reader should know.
   closed, later than the lag of its check, so that a window begun after a
   change of RAMP_STEP saw its cost rise from 0 (seeds 2 and 4). The four
   soak seeds have passed under Verilator in the two coverage runs since.
-- ``.ci/run`` on a clean clone took 32 minutes 13 s on eight cores on the
-  final RTL, while a synthesis and layout run and some default-simulator
-  runs shared the machine at the lowest priority. Soak seeds 3 and 4 run in
+- ``.ci/run`` on a clean clone took 28 minutes 27 s on eight cores on the
+  final RTL, while a ``make utilization`` run shared the machine for its first
+  ten minutes. Soak seeds 3 and 4 run in
   ``make soak`` outside it (verification plan, section 10).
 - Engine paths move by up to about 100 ps between synthesis runs of the same
   RTL (physical design document, section 6).

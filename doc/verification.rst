@@ -1097,7 +1097,8 @@ testbench is built once, and all of its tests run from that build. The figures
 are summed over the passing runs and given per module of ``rtl/lhs_top.f``.
 The target is 90 % of the lines and 90 % of the branches of every module.
 Points are left out only in ``dv/coverage/exclusions.txt``, each with its
-reason. The target fails on a module below 90 %, on a failing run, on a
+reason and a text that must stand on the first line of its range, so a range
+that an edit has moved off its code fails the report. The target fails on a module below 90 %, on a failing run, on a
 missing or unreadable coverage file, and on a cover point with a bin that was
 never hit. The uncovered lines of each module are written to
 ``holes.txt`` in the output folder.
@@ -1196,9 +1197,9 @@ exclusion lines of the memory BIST units corrected after the split of
 ``lhs_mbist`` (``dv/coverage/report.py``). 453 runs passed and give the
 figures. ``top_mem_cover_points`` passed both seeds, and
 ``top_mem_repair_race_abort_d16``, then marked ``known:verilator``, failed.
-In the last ``.ci/run``, on the final RTL with LOS patterns, 574 runs passed
-with the session table's testbench built, the total was 99.8 % of 2,454
-lines and 99.3 % of 1,508 branches, every module of ``rtl/lhs_top.f`` reached
+In the last ``.ci/run``, on the final RTL, 583 runs passed with the session
+table's testbench built, the total was 99.9 % of 2,456 lines and 99.4 % of
+1,514 branches, every module of ``rtl/lhs_top.f`` reached
 90 % of both and every cover point was hit (section 10).
 
 The total is 99.7 % of 2,393 lines and 99.0 % of 1,490 branches. Every
@@ -1750,24 +1751,26 @@ targets tests, ``top_commit``, ``top_mem_cover_points``, ``top_utilization``,
 on the cycle that it missed before. The 364 unit runs all passed under
 Verilator with coverage.
 
-One ``.ci/run`` on a clean clone of the final RTL with LOS patterns, with an
-empty HOME on eight cores, took 32 minutes 13 s and ended with ``1457 passed,
-0 failed``. The steps took the times below. Coverage ran beside the others
-from the start, so the total is its time. A synthesis and layout run and some
-default-simulator runs shared the machine at the lowest priority.
+One ``.ci/run`` on a clean clone of the final RTL, with an empty HOME on
+eight cores, took 28 minutes 27 s and ended with ``1482 passed, 0 failed``.
+The steps took the times below. Coverage ran beside the others from the
+start, so the total is its time. A ``make utilization`` run shared the
+machine for its first ten minutes. The lint step now includes the
+synchronizer input check, which takes about a minute on ``lhs_top``.
 
 =========  ============  ========================================
 Step       Time (s)      Result
 =========  ============  ========================================
-lint       72            3 passed
-elab       5             3 passed
-test       1,203         576 passed
-formal     372           21 passed
-mutants    179           106 passed
-coverage   1,923         748 passed, 574 runs, 2 known failures
+lint       286           3 passed
+elab       4             3 passed
+test       1,105         585 passed
+formal     353           21 passed
+mutants    114           113 passed
+coverage   1,707         757 passed, 583 runs, 2 known failures
 =========  ============  ========================================
 
-``top_soak`` seeds 1 and 2 took 158 s and 164 s in the simulator, and the two
-known failures were the seeds of ``top_los_model_selftest`` under Verilator.
-``top_mem_repair_race_abort_d16`` passed under Verilator and is no longer
-marked known.
+The two known failures were the seeds of ``top_los_model_selftest`` under
+Verilator. The run of the LOS RTL before the last fixes took 32 minutes 13 s
+and ended with ``1457 passed, 0 failed``. In it ``top_soak`` seeds 1 and 2
+took 158 s and 164 s in the simulator, and ``top_mem_repair_race_abort_d16``
+passed under Verilator, so it is no longer marked known.

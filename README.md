@@ -78,8 +78,9 @@ The test command is
 make lint test elab coverage formal mutants
 ```
 
-`make lint` checks the formatting of the RTL and runs Verilator `-Wall` and
-slang on each shipped build. `make test` runs every test listed in a
+`make lint` checks the formatting of the RTL, runs Verilator `-Wall` and
+slang on each shipped build and checks that every synchronizer input is driven
+by a flop, a pin or a constant. `make test` runs every test listed in a
 `tests.list` under `dv/` in the simulator, `make elab` checks every build for
 latches, loops and undriven or multiply driven nets, `make coverage` runs the
 same tests under Verilator and reports line, branch and cover-point coverage
@@ -124,13 +125,13 @@ run marked as a known failure under Verilator.
 
 ## Measured results
 
-The following figures were measured by the make targets named, on the RTL
-with launch-off-shift patterns. The synthesis, layout, equivalence and gate
-figures and the `.ci/run` figures were taken on the final RTL of this
-release. The target, toggle and grading figures come from runs on the same
-RTL before two changes that alter no logic (the VERSION constant raised to
-1.2 and a declaration moved in the session row), and `.ci/run` passed every
-one of those tests again on the final RTL.
+The following figures were measured by the make targets named, on the final
+RTL, which holds the launch-off-shift patterns and the fixes of the flush
+record, the trigger merge count, the TAP register lock and the engine's view
+of the partition sequencer. The target and toggle figures are those that
+`.ci/run` printed in its test step. The grading figures and the protocol
+models come from earlier runs, because `lhs_sched` and the link protocols
+did not change since.
 
 | Figure | Required | Measured | Make target |
 |---|---|---|---|
@@ -147,17 +148,17 @@ one of those tests again on the final RTL.
 | Stuck-at coverage of `lhs_sched`, plain mode, 8,192 patterns | 90 % | 96.87 % | `make grade` |
 | Loss of the low-toggle weights against plain mode | 3 points or less | none (1.35 to 1.82 points above plain) | `make grade` |
 | Transition-fault coverage of `lhs_sched`, plain mode, 8,192 patterns | none given | LOC 19.77 %, LOS 94.66 % | `make grade` |
-| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.8 % of lines (2,450 of 2,454) and 99.3 % of branches (1,498 of 1,508), every cover point hit, the LOS points included (574 runs passed; the two seeds of `top_los_model_selftest` failed under Verilator, where they are marked known) | `make coverage` (in `.ci/run`) |
+| Line and branch coverage per module, from a random start state | 90 % | every module 90 % or more, total 99.9 % of lines (2,454 of 2,456) and 99.4 % of branches (1,505 of 1,514), every cover point hit, the LOS points included (583 runs passed; the two seeds of `top_los_model_selftest` failed under Verilator, where they are marked known) | `make coverage` (in `.ci/run`) |
 | Proofs of `lhs_iso`, `lhs_occ`, the token manager and `lhs_bira` | pass | all 21 proofs pass on the final RTL: `lhs_iso`, the three of `lhs_occ` (two unbounded, one cover run to depth 40), the 13 of the token manager and the four of `lhs_bira` | `make formal` (in `.ci/run`) |
-| Mutants | every one killed, at most two waived | 113 rows: 106 killed, 5 equivalent (proved), 2 waived | `make mutants` |
-| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +96.4 ps, `lhs_core` +134.5 ps | `make synth-lhs_eng`, `make synth-lhs_core` |
+| Mutants | every one killed, at most two waived | 120 rows: 113 killed, 5 equivalent (proved), 2 waived | `make mutants` (in `.ci/run`) |
+| Setup slack at synthesis, slow corner, ideal clocks | 0 ps or more | `lhs_eng` +217.4 ps, `lhs_core` +114.8 ps | `make synth-lhs_eng`, `make synth-lhs_core` |
 | Flat synthesis of `lhs_top`, an estimate only (see below) | none | missed on partition clocks in four runs, -44.8 ps at best and -136.6 ps in the last, all on the RTL before the memory BIST closure and not run again | `make synth-lhs_top` |
-| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +468.1 ps, +11.4 ps, 0 | `make pnr` |
-| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +943.2 ps, +17.7 ps, 0 | `make pnr` |
+| `lhs_eng` laid out alone: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +435.5 ps, +14.2 ps, 0 | `make pnr` |
+| `lhs_core` laid out whole: setup (WC), hold (BC), router DRC | 0 ps or more, 0 | +900.8 ps, +15.2 ps, 0 | `make pnr` |
 | Routed netlists equal to the RTL | proved | both proved (`lhs_core` unit by unit, 34 of 34 proofs) | `make pnr` |
-| Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass: every control output known after reset from X, `plain_smoke` passes | `make gates` |
-| Protocol models | no error | all three pass (release 1.1 RTL; the link protocols did not change) | `make model` |
-| `.ci/run` on a clean clone, eight cores | 60 minutes | 32 minutes 13 s, 1,457 checks passed, 0 failed | `.ci/run` |
+| Netlists from X, `plain_smoke` with `lhs_core` as its netlist | pass | pass: every control output of both blocks known after reset from X, the memory and repair ports of the engine included, and every data output known while qualified; `plain_smoke` passes | `make gates` |
+| Protocol models | no error | all three pass (release 1.1 RTL; the link protocols did not change since) | `make model` |
+| `.ci/run` on a clean clone, eight cores | 60 minutes | 28 minutes 27 s, 1,482 checks passed, 0 failed | `.ci/run` |
 
 The flat synthesis of `lhs_top` times the 24 engines and the central
 controller as one netlist and estimates every wire from the area of the whole
